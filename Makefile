@@ -1,0 +1,24 @@
+# Gooding-TLB build entry points. Tool commands come from tools/tools.mk.
+include tools/tools.mk
+
+BUILD_DIR ?= build
+TOP_F     := rtl/gdt_cluster.f
+export SIM_CMD BUILD_DIR
+
+.PHONY: all lint test elab clean
+
+all: lint test elab
+
+lint:
+	$(LINT_VERILATOR) -f $(TOP_F) -f rtl/lint_waivers.vlt --top-module gdt_cluster
+	$(LINT_VERILATOR) -f $(TOP_F) -f rtl/lint_waivers.vlt --top-module gdt_cluster_formal
+	$(LINT_SLANG) -f $(TOP_F) --top gdt_cluster
+
+test:
+	dv/run_tests.sh $(TESTS)
+
+elab:
+	$(ELAB_CMD) -f $(TOP_F)
+
+clean:
+	rm -rf $(BUILD_DIR)

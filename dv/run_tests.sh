@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# Runs the tests listed in dv/**/tests.list with the simulator command in SIM_CMD.
+# A line is: name file-list top seed [plusargs...]
+# A test passes when the simulator exits 0 and its log ends with TEST PASSED.
+# Tests named in the failing-tests section of doc/known_issues.rst are run and
+# reported, but do not fail the run.
+set -u
+cd "$(dirname "$0")/.."
+: "${SIM_CMD:?SIM_CMD is not set}"
+filter="${1:-}"
+build="${BUILD_DIR:-build}/tests"
+mkdir -p "$build"
+known=$(sed -n '/^Failing tests/,/^[A-Z][a-z].*$/p' doc/known_issues.rst 2>/dev/null |
+        grep -o '^- ``[A-Za-z0-9_]*``' | tr -d '`- ' || true)
+passed=0; failed=0; known_failed=0; fixed=()
+while read -r name flist top seed args; do
+  [ -z "$name" ] && continue
+  case "$name" in \#*) continue ;; esac
+  [ -n "$filter" ] && [[ "$name" != $filter ]] && continue
+  log="$build/$name.log"
+  start=$(date +%s)
+  timeout "${TEST_TIMEOUT:-600}" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" $args >"$log" 2>&1
+  rc=$?
+  secs=$(( $(date +%s) - start ))
+  if [ $rc -eq 0 ] && tail -n 5 "$log" | grep -q '^TEST PASSED'; then
+    result=pass
+  else
+    result=fail
+  fi
+  if echo "$known" | grep -qx "$name"; then
+    if [ $result = pass ]; then fixed+=("$name"); fi
+    echo "known  $result $name (${secs}s) $log"
+    known_failed=$((known_failed + 1))
+    continue
+  fi
+  if [ $result = pass ]; then
+    passed=$((passed + 1)); echo "pass   $name (${secs}s)"
+  else
+    failed=$((failed + 1)); echo "FAIL   $name rc=$rc (${secs}s) $log"
+    tail -n 20 "$log" | sed 's/^/    /'
+  fi
+done < <(cat $(find dv -name tests.list | sort))
+for f in "${fixed[@]}"; do echo "note: $f is listed as failing but passed"; done
+echo "$known_failed known failing (listed in doc/known_issues.rst)"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ] && [ $((passed + known_failed)) -gt 0 ]

@@ -1,0 +1,693 @@
+// Gooding-TLB shared types, configuration and helper functions
+package gdt_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Fixed field widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned XLEN           = 64;
+  localparam int unsigned PaWidth        = 56;
+  localparam int unsigned PpnWidth       = 44;
+  localparam int unsigned VpnWidth       = 36;   // Sv48 VA[47:12]
+  localparam int unsigned GpaWidth       = 50;   // Sv48x4 guest physical address
+  localparam int unsigned AsidWidth      = 16;
+  localparam int unsigned VmidWidth      = 14;
+  localparam int unsigned RobIdxWidth    = 8;    // 128-entry ROB plus lap bit
+  localparam int unsigned EpochWidth     = 8;
+  localparam int unsigned CoreIdWidth    = 2;
+  localparam int unsigned ClusterIdWidth = 4;
+  localparam int unsigned PageOffWidth   = 12;
+  localparam int unsigned LevelWidth     = 2;
+  localparam int unsigned SetHashWidth   = 8;
+
+  // Structure limits, used to size fields that travel between units
+  localparam int unsigned MaxCores       = 4;
+  localparam int unsigned MaxSlices      = 4;
+  localparam int unsigned MaxMissEntries = 8;
+  localparam int unsigned MaxContexts    = 8;
+  localparam int unsigned MaxWays        = 4;
+  localparam int unsigned MaxLeaves      = 10;
+  localparam int unsigned MaxSwitches    = MaxLeaves - 1;
+
+  localparam int unsigned MissIdWidth    = $clog2(MaxMissEntries);
+  localparam int unsigned SliceIdWidth   = $clog2(MaxSlices);
+  localparam int unsigned CtxIdWidth     = $clog2(MaxContexts);
+  localparam int unsigned WayWidth       = $clog2(MaxWays);
+  localparam int unsigned LeafIdWidth    = $clog2(MaxLeaves);
+  localparam int unsigned NodeIdWidth    = $clog2(MaxLeaves + MaxSwitches);
+
+  // AXI5 master
+  localparam int unsigned AxiIdWidth     = 3;
+  localparam int unsigned AxiAddrWidth   = PaWidth;
+  localparam int unsigned AxiDataWidth   = 64;
+  localparam int unsigned AxiUserWidth   = 1;
+
+  // APB4
+  localparam int unsigned ApbAddrWidth   = 12;
+  localparam int unsigned ApbDataWidth   = 32;
+
+  // Fabric port
+  localparam int unsigned FabricWidth    = 64;
+
+  // Tree ratio registers
+  localparam int unsigned RatioWidth     = 8;
+  localparam int unsigned CountWidth     = 4;
+
+  typedef logic [RobIdxWidth-1:0]    rob_idx_t;
+  typedef logic [EpochWidth-1:0]     epoch_t;
+  typedef logic [VpnWidth-1:0]       vpn_t;
+  typedef logic [PpnWidth-1:0]       ppn_t;
+  typedef logic [PaWidth-1:0]        pa_t;
+  typedef logic [AsidWidth-1:0]      asid_t;
+  typedef logic [VmidWidth-1:0]      vmid_t;
+  typedef logic [CoreIdWidth-1:0]    core_id_t;
+  typedef logic [MissIdWidth-1:0]    miss_id_t;
+  typedef logic [SliceIdWidth-1:0]   slice_id_t;
+  typedef logic [CtxIdWidth-1:0]     ctx_id_t;
+  typedef logic [WayWidth-1:0]       way_t;
+  typedef logic [SetHashWidth-1:0]   set_idx_t;
+  typedef logic [LeafIdWidth-1:0]    leaf_id_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  // Tree table. Node numbers below MaxLeaves are leaves, the rest are
+  // switches (node MaxLeaves + s is switch s). Switch 0 is the root, and its
+  // parent port faces the shootdown engine. Ratios are the expected flits
+  // per fence on each switch input, and loads are ceil(larger / smaller) for
+  // the two inputs that meet at each output.
+  typedef struct packed {
+    logic [MaxSwitches-1:0][NodeIdWidth-1:0] left_node;
+    logic [MaxSwitches-1:0][NodeIdWidth-1:0] right_node;
+    logic [MaxSwitches-1:0][MaxLeaves-1:0]   left_leaves;
+    logic [MaxSwitches-1:0][MaxLeaves-1:0]   right_leaves;
+    logic [MaxSwitches-1:0][RatioWidth-1:0]  ratio_parent;
+    logic [MaxSwitches-1:0][RatioWidth-1:0]  ratio_left;
+    logic [MaxSwitches-1:0][RatioWidth-1:0]  ratio_right;
+    logic [MaxSwitches-1:0][CountWidth-1:0]  load_parent_out;
+    logic [MaxSwitches-1:0][CountWidth-1:0]  load_left_out;
+    logic [MaxSwitches-1:0][CountWidth-1:0]  load_right_out;
+    logic [MaxLeaves-1:0][3:0]               leaf_depth;
+  } tree_table_t;
+
+  typedef struct packed {
+    int unsigned NumCores;
+    int unsigned ItlbEntries;
+    int unsigned DtlbEntries;
+    int unsigned ShadowEntries;
+    int unsigned MissEntries;
+    int unsigned WaiterSlots;
+    int unsigned NumSlices;
+    int unsigned SliceSets;
+    int unsigned SliceWays;
+    int unsigned SliceBanks;
+    int unsigned WalkContexts;
+    int unsigned VsWalkCacheEntries;
+    int unsigned GWalkCacheEntries;
+    int unsigned GpaCacheEntries;
+    int unsigned RobIdxBits;
+    int unsigned EpochBits;
+    int unsigned NumLeaves;
+    int unsigned NumSwitches;
+    tree_table_t Tree;
+  } gdt_cfg_t;
+
+  // Leaf numbering: cores first, then slices, the walker and the fabric port
+  function automatic int unsigned leaf_core(gdt_cfg_t cfg, int unsigned core);
+    return core;
+  endfunction
+
+  function automatic int unsigned leaf_slice(gdt_cfg_t cfg, int unsigned slice);
+    return cfg.NumCores + slice;
+  endfunction
+
+  function automatic int unsigned leaf_walker(gdt_cfg_t cfg);
+    return cfg.NumCores + cfg.NumSlices;
+  endfunction
+
+  function automatic int unsigned leaf_fabric(gdt_cfg_t cfg);
+    return cfg.NumCores + cfg.NumSlices + 1;
+  endfunction
+
+  `include "gdt_tree_table.svh"
+
+  localparam gdt_cfg_t ReleaseCfg = '{
+    NumCores:           4,
+    ItlbEntries:        48,
+    DtlbEntries:        64,
+    ShadowEntries:      16,
+    MissEntries:        8,
+    WaiterSlots:        16,
+    NumSlices:          4,
+    SliceSets:          256,
+    SliceWays:          4,
+    SliceBanks:         4,
+    WalkContexts:       8,
+    VsWalkCacheEntries: 32,
+    GWalkCacheEntries:  32,
+    GpaCacheEntries:    64,
+    RobIdxBits:         RobIdxWidth,
+    EpochBits:          EpochWidth,
+    NumLeaves:          10,
+    NumSwitches:        9,
+    Tree:               ReleaseTree
+  };
+
+  // Two cores, one eight-entry slice (two sets of four ways) and two walk
+  // contexts, with five leaves and a tree table of its own
+  localparam gdt_cfg_t FormalCfg = '{
+    NumCores:           2,
+    ItlbEntries:        4,
+    DtlbEntries:        4,
+    ShadowEntries:      4,
+    MissEntries:        2,
+    WaiterSlots:        4,
+    NumSlices:          1,
+    SliceSets:          2,
+    SliceWays:          4,
+    SliceBanks:         2,
+    WalkContexts:       2,
+    VsWalkCacheEntries: 4,
+    GWalkCacheEntries:  4,
+    GpaCacheEntries:    4,
+    RobIdxBits:         RobIdxWidth,
+    EpochBits:          EpochWidth,
+    NumLeaves:          5,
+    NumSwitches:        4,
+    Tree:               FormalTree
+  };
+
+  // ---------------------------------------------------------------------------
+  // Enumerations
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    AccFetch         = 4'd0,
+    AccLoad          = 4'd1,
+    AccStore         = 4'd2,
+    AccAmo           = 4'd3,
+    AccHlv           = 4'd4,
+    AccHlvx          = 4'd5,
+    AccHsv           = 4'd6,
+    AccSfenceVma     = 4'd8,
+    AccHfenceVvma    = 4'd9,
+    AccHfenceGvma    = 4'd10,
+    AccSinvalVma     = 4'd11,
+    AccHinvalVvma    = 4'd12,
+    AccHinvalGvma    = 4'd13,
+    AccSfenceWInval  = 4'd14,
+    AccSfenceInvalIr = 4'd15
+  } access_e;
+
+  typedef enum logic [1:0] {
+    PrivU = 2'd0,
+    PrivS = 2'd1,
+    PrivM = 2'd3
+  } priv_e;
+
+  // RISC-V exception codes, so the core can raise the answer as it is
+  typedef enum logic [4:0] {
+    CauseNone           = 5'd0,
+    CauseFetchAccess    = 5'd1,
+    CauseLoadAccess     = 5'd5,
+    CauseStoreAccess    = 5'd7,
+    CauseFetchPage      = 5'd12,
+    CauseLoadPage       = 5'd13,
+    CauseStorePage      = 5'd15,
+    CauseFetchGuestPage = 5'd20,
+    CauseLoadGuestPage  = 5'd21,
+    CauseStoreGuestPage = 5'd23
+  } cause_e;
+
+  typedef enum logic [1:0] {
+    Level4K = 2'd0,
+    Level2M = 2'd1,
+    Level1G = 2'd2
+  } level_e;
+
+  // satp / vsatp / hgatp MODE values
+  localparam logic [3:0] SatpBare = 4'd0;
+  localparam logic [3:0] SatpSv39 = 4'd8;
+  localparam logic [3:0] SatpSv48 = 4'd9;
+
+  // ---------------------------------------------------------------------------
+  // Core port structs
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [XLEN-1:0] va;         // rs1 for fences
+    access_e         access;
+    priv_e           priv;       // effective privilege (MPRV already applied)
+    logic            virt;       // effective V
+    rob_idx_t        rob;
+    logic            spec;
+    asid_t           operand;    // rs2 for fences (ASID or VMID)
+    logic            rs1_zero;
+    logic            rs2_zero;
+  } core_req_t;
+
+  typedef struct packed {
+    rob_idx_t         rob;
+    logic             fence_ack;
+    cause_e           cause;     // CauseNone when the translation succeeded
+    pa_t              pa;
+    logic [GpaWidth-1:0] gpa;    // guest-page faults only
+  } core_rsp_t;
+
+  typedef struct packed {
+    logic [3:0]    satp_mode;
+    asid_t         satp_asid;
+    ppn_t          satp_ppn;
+    logic [3:0]    vsatp_mode;
+    asid_t         vsatp_asid;
+    ppn_t          vsatp_ppn;
+    logic [3:0]    hgatp_mode;
+    vmid_t         hgatp_vmid;
+    ppn_t          hgatp_ppn;
+    logic          mstatus_sum;
+    logic          mstatus_mxr;
+    logic          vsstatus_sum;
+    logic          vsstatus_mxr;
+  } csr_t;
+
+  // ---------------------------------------------------------------------------
+  // Translation entry, shared by L1, shadow, slice and walk results.
+  // It packs into 128 bits with room to spare (see SliceEntryWidth).
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic r;
+    logic w;
+    logic x;
+    logic u;
+    logic a;
+    logic d;
+  } perm_t;
+
+  typedef struct packed {
+    vpn_t     vpn;        // bits below the page size are zero
+    level_e   level;
+    logic     virt;       // guest translation (VS+G combined)
+    asid_t    asid;
+    vmid_t    vmid;
+    logic     g;
+    core_id_t core;       // owning core unless ASIDs are cluster-wide
+    ppn_t     ppn;
+    perm_t    perm;
+    logic [2:0] gperm;    // G-stage R, W, X of a combined entry
+  } tlb_entry_t;
+
+  localparam int unsigned TlbEntryWidth   = $bits(tlb_entry_t);
+  localparam int unsigned SliceEntryWidth = 128;
+
+  // Context of a lookup. Entries match when vpn, context and level agree.
+  typedef struct packed {
+    logic     virt;
+    asid_t    asid;
+    vmid_t    vmid;
+    core_id_t core;
+  } tlb_ctx_t;
+
+  // ---------------------------------------------------------------------------
+  // Slice lookup, answer and promotion
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    slice_id_t slice;
+    core_id_t  core;
+    miss_id_t  miss;
+    vpn_t      vpn;
+    tlb_ctx_t  ctx;
+    logic      shared_ids;  // ASIDs and VMIDs are cluster-wide, ignore core
+  } slice_req_t;
+
+  typedef struct packed {
+    core_id_t   core;
+    miss_id_t   miss;
+    logic       hit;
+    tlb_entry_t entry;
+    set_idx_t   set;
+    way_t       way;
+    epoch_t     epoch;
+  } slice_rsp_t;
+
+  // Translation handed to the shadow buffer, with its owners per L1
+  typedef struct packed {
+    tlb_entry_t entry;
+    logic       itlb_owner_valid;
+    rob_idx_t   itlb_owner;
+    logic       dtlb_owner_valid;
+    rob_idx_t   dtlb_owner;
+    logic       from_walk;   // else an L2 hit at (slice, set, way)
+    slice_id_t  slice;       // slice of the looked-up 4 KiB VPN
+    set_idx_t   set;
+    way_t       way;
+    epoch_t     epoch;
+  } shadow_ins_t;
+
+  typedef enum logic [0:0] {
+    PromoFill  = 1'b0,
+    PromoTouch = 1'b1
+  } promo_kind_e;
+
+  typedef struct packed {
+    slice_id_t   slice;
+    core_id_t    core;
+    promo_kind_e kind;
+    tlb_entry_t  entry;    // fills
+    set_idx_t    set;      // touches
+    way_t        way;      // touches
+    epoch_t      epoch;
+  } promo_t;
+
+  // ---------------------------------------------------------------------------
+  // Walks
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    core_id_t  core;
+    miss_id_t  miss;
+    vpn_t      vpn;
+    tlb_ctx_t  ctx;
+    logic      shared_ids;
+    logic      needs_d;     // part of the merge key
+    logic [3:0] mode;       // satp or vsatp MODE
+    ppn_t      root_ppn;    // satp or vsatp PPN
+    logic [3:0] g_mode;     // hgatp MODE (release 2)
+    ppn_t      g_root_ppn;  // hgatp PPN (release 2)
+    rob_idx_t  age;         // oldest live waiter minus retire pointer
+    logic      nonspec;     // oldest waiter is at the ROB head or not speculative
+  } walk_req_t;
+
+  typedef struct packed {
+    logic [MaxCores-1:0][MaxMissEntries-1:0] targets;
+    logic       dropped;     // abandoned or restarted, repeat the lookup
+    cause_e     cause;       // page or access fault of the walk itself
+    logic       fault;
+    logic [GpaWidth-1:0] gpa;
+    tlb_entry_t entry;
+    epoch_t     epoch;
+  } walk_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Fences and the invalidation tree
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    ScopeAll       = 3'd0,   // everything
+    ScopeAsid      = 3'd1,   // one ASID, global entries kept
+    ScopeAddr      = 3'd2,   // one page, every ASID
+    ScopeAddrAsid  = 3'd3,   // one page of one ASID, global entries kept
+    ScopeVmid      = 3'd4,   // everything of one VMID (HFENCE forms)
+    ScopeVmidAddr  = 3'd5,   // guest page in one VMID
+    ScopeGpa       = 3'd6    // G-stage by guest physical address
+  } scope_kind_e;
+
+  typedef struct packed {
+    scope_kind_e kind;
+    logic        virt;      // applies to guest entries only
+    vpn_t        vpn;
+    asid_t       asid;
+    vmid_t       vmid;
+  } scope_t;
+
+  typedef struct packed {
+    core_id_t  core;
+    rob_idx_t  rob;
+    access_e   access;
+    scope_t    scope;
+  } fence_req_t;
+
+  typedef enum logic [1:0] {
+    FlitScope = 2'd0,   // broadcast down the tree
+    FlitAck   = 2'd1,   // unicast from a leaf up to the engine
+    FlitFrame = 2'd2    // unicast to one leaf (fabric traffic, release 3)
+  } flit_kind_e;
+
+  typedef struct packed {
+    flit_kind_e kind;
+    leaf_id_t   leaf;      // destination of a frame, source of an ack
+    logic       last;      // last scope of its group
+    epoch_t     epoch;     // epoch a leaf adopts as it applies this scope
+    scope_t     scope;
+  } inv_flit_t;
+
+  // ---------------------------------------------------------------------------
+  // AXI5 channels
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [7:0]              len;
+    logic [2:0]              size;
+    logic [1:0]              burst;
+    logic                    lock;
+    logic [3:0]              cache;
+    logic [2:0]              prot;
+    logic [3:0]              qos;
+    logic [5:0]              atop;
+    logic [AxiUserWidth-1:0] user;
+  } axi_aw_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0]   data;
+    logic [AxiDataWidth/8-1:0] strb;
+    logic                      last;
+    logic [AxiUserWidth-1:0]   user;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [1:0]              resp;
+    logic [AxiUserWidth-1:0] user;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [7:0]              len;
+    logic [2:0]              size;
+    logic [1:0]              burst;
+    logic                    lock;
+    logic [3:0]              cache;
+    logic [2:0]              prot;
+    logic [3:0]              qos;
+    logic [AxiUserWidth-1:0] user;
+  } axi_ar_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiDataWidth-1:0] data;
+    logic [1:0]              resp;
+    logic                    last;
+    logic [AxiUserWidth-1:0] user;
+  } axi_r_t;
+
+  localparam logic [1:0] AxiRespOkay   = 2'b00;
+  localparam logic [1:0] AxiRespExOkay = 2'b01;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
+
+  // ---------------------------------------------------------------------------
+  // Control from the register block
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic shared_ids;    // ASIDs and VMIDs are cluster-wide
+    logic ad_hardware;   // hardware A/D update (release 2)
+    logic broadcast;     // send local fences to other clusters (release 3)
+    logic [MaxSwitches-1:0][2:0][CountWidth-1:0] count_load;  // clamped loads
+  } ctrl_t;
+
+  typedef struct packed {
+    logic l1_hit;
+    logic shadow_hit;
+    logic l2_hit;
+    logic bank_conflict;
+    logic walk;
+    logic fence;
+  } core_events_t;
+
+  // ---------------------------------------------------------------------------
+  // Age and epoch arithmetic
+  // ---------------------------------------------------------------------------
+  // Distance of a ROB index from the oldest live instruction. Index X is
+  // retired when it lies behind the retire pointer, that is when the
+  // distance wraps past the ROB size.
+  function automatic rob_idx_t rob_age(rob_idx_t idx, rob_idx_t retire_ptr);
+    return rob_idx_t'(idx - retire_ptr);
+  endfunction
+
+  function automatic logic rob_retired(rob_idx_t idx, rob_idx_t retire_ptr);
+    return rob_age(idx, retire_ptr)[RobIdxWidth-1];
+  endfunction
+
+  // Squash index S covers X when X is younger than S. S may be the retire
+  // pointer minus one, which squashes everything not yet retired.
+  function automatic logic rob_squashed(rob_idx_t idx, rob_idx_t squash_idx,
+                                        rob_idx_t retire_ptr);
+    rob_idx_t age_x;
+    rob_idx_t age_s;
+    age_x = rob_age(idx, retire_ptr);
+    age_s = rob_age(squash_idx, retire_ptr);
+    if (rob_retired(idx, retire_ptr)) return 1'b0;
+    if (age_s == {RobIdxWidth{1'b1}}) return 1'b1;
+    return age_x > age_s;
+  endfunction
+
+  function automatic logic rob_older(rob_idx_t a, rob_idx_t b, rob_idx_t retire_ptr);
+    return rob_age(a, retire_ptr) < rob_age(b, retire_ptr);
+  endfunction
+
+  // A received epoch is stale when it lies behind the receiver's own
+  function automatic logic epoch_stale(epoch_t received, epoch_t own);
+    epoch_t diff;
+    diff = epoch_t'(own - received);
+    return (diff != '0) && !diff[EpochWidth-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Hashes
+  // ---------------------------------------------------------------------------
+  function automatic slice_id_t slice_hash(vpn_t vpn);
+    return slice_id_t'(vpn[1:0] ^ vpn[9:8] ^ vpn[17:16] ^ vpn[25:24]);
+  endfunction
+
+  // Each page size hashes the VPN bits above its own page offset. The two
+  // slice-select bits are skipped for 4 KiB pages, so a slice uses all of
+  // its sets.
+  function automatic set_idx_t set_hash_4k(vpn_t vpn);
+    return set_idx_t'(vpn[9:2] ^ vpn[17:10] ^ vpn[25:18]);
+  endfunction
+
+  function automatic set_idx_t set_hash_2m(vpn_t vpn);
+    return set_idx_t'(vpn[16:9] ^ vpn[24:17] ^ vpn[32:25]);
+  endfunction
+
+  function automatic set_idx_t set_hash_1g(vpn_t vpn);
+    return set_idx_t'(vpn[25:18] ^ vpn[33:26] ^ {6'b0, vpn[35:34]});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Matching
+  // ---------------------------------------------------------------------------
+  function automatic vpn_t level_mask(level_e level);
+    case (level)
+      Level2M: return {{(VpnWidth-9){1'b1}}, 9'b0};
+      Level1G: return {{(VpnWidth-18){1'b1}}, 18'b0};
+      default: return {VpnWidth{1'b1}};
+    endcase
+  endfunction
+
+  // Lookup match of a valid entry against a VPN and context
+  function automatic logic entry_match(tlb_entry_t entry, vpn_t vpn,
+                                       tlb_ctx_t ctx, logic shared_ids);
+    logic vpn_ok;
+    logic asid_ok;
+    logic vmid_ok;
+    logic core_ok;
+    vpn_ok  = ((entry.vpn ^ vpn) & level_mask(entry.level)) == '0;
+    asid_ok = entry.g || (entry.asid == ctx.asid);
+    vmid_ok = !ctx.virt || (entry.vmid == ctx.vmid);
+    core_ok = shared_ids || (entry.core == ctx.core);
+    return vpn_ok && (entry.virt == ctx.virt) && asid_ok && vmid_ok && core_ok;
+  endfunction
+
+  // Two entries cover a common page of one context
+  function automatic logic entry_overlap(tlb_entry_t a, tlb_entry_t b);
+    vpn_t mask;
+    mask = level_mask(a.level) & level_mask(b.level);
+    return (((a.vpn ^ b.vpn) & mask) == '0) && (a.virt == b.virt) &&
+           (a.asid == b.asid) && (a.vmid == b.vmid) && (a.g == b.g) &&
+           (a.core == b.core);
+  endfunction
+
+  // A fence scope covers an entry
+  function automatic logic scope_match(scope_t scope, tlb_entry_t entry);
+    logic vpn_hit;
+    vpn_hit = ((entry.vpn ^ scope.vpn) & level_mask(entry.level)) == '0;
+    case (scope.kind)
+      ScopeAll:      return scope.virt ? entry.virt : 1'b1;
+      ScopeAsid:     return (entry.virt == scope.virt) && !entry.g &&
+                            (entry.asid == scope.asid) &&
+                            (!scope.virt || entry.vmid == scope.vmid);
+      ScopeAddr:     return (entry.virt == scope.virt) && vpn_hit &&
+                            (!scope.virt || entry.vmid == scope.vmid);
+      ScopeAddrAsid: return (entry.virt == scope.virt) && vpn_hit && !entry.g &&
+                            (entry.asid == scope.asid) &&
+                            (!scope.virt || entry.vmid == scope.vmid);
+      ScopeVmid:     return entry.virt && (entry.vmid == scope.vmid);
+      ScopeVmidAddr: return entry.virt && (entry.vmid == scope.vmid) && vpn_hit;
+      ScopeGpa:      return entry.virt && (entry.vmid == scope.vmid);
+      default:       return 1'b1;
+    endcase
+  endfunction
+
+  // A fence scope covers a lookup or walk key (VPN and context)
+  function automatic logic scope_match_key(scope_t scope, vpn_t vpn, tlb_ctx_t ctx);
+    tlb_entry_t probe;
+    probe       = '0;
+    probe.vpn   = vpn;
+    probe.level = Level4K;
+    probe.virt  = ctx.virt;
+    probe.asid  = ctx.asid;
+    probe.vmid  = ctx.vmid;
+    probe.core  = ctx.core;
+    return scope_match(scope, probe);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Permission check of a leaf translation for one access
+  // ---------------------------------------------------------------------------
+  function automatic logic is_fetch(access_e access);
+    return access == AccFetch;
+  endfunction
+
+  function automatic logic is_write(access_e access);
+    return access inside {AccStore, AccAmo, AccHsv};
+  endfunction
+
+  function automatic cause_e page_fault_cause(access_e access);
+    if (is_fetch(access)) return CauseFetchPage;
+    if (is_write(access)) return CauseStorePage;
+    return CauseLoadPage;
+  endfunction
+
+  function automatic cause_e access_fault_cause(access_e access);
+    if (is_fetch(access)) return CauseFetchAccess;
+    if (is_write(access)) return CauseStoreAccess;
+    return CauseLoadAccess;
+  endfunction
+
+  // Single-stage permission check. A clear A, or a clear D for a write, is
+  // reported separately because it is a miss in the TLBs and a fault (or an
+  // update) at the walker.
+  function automatic logic perm_ok(perm_t perm, access_e access, priv_e priv,
+                                   logic sum, logic mxr);
+    logic priv_ok;
+    logic type_ok;
+    if (priv == PrivU) priv_ok = perm.u;
+    else               priv_ok = !perm.u || (sum && !is_fetch(access));
+    if (is_fetch(access))      type_ok = perm.x;
+    else if (is_write(access)) type_ok = perm.w;
+    else if (access == AccHlvx) type_ok = perm.x;
+    else                       type_ok = perm.r || (mxr && perm.x);
+    return priv_ok && type_ok;
+  endfunction
+
+  function automatic logic ad_ok(perm_t perm, access_e access);
+    return perm.a && (!is_write(access) || perm.d);
+  endfunction
+
+  function automatic logic va_canonical_sv48(logic [XLEN-1:0] va);
+    return (va[XLEN-1:47] == '0) || (va[XLEN-1:47] == '1);
+  endfunction
+
+  function automatic pa_t make_pa(tlb_entry_t entry, logic [XLEN-1:0] va);
+    ppn_t ppn;
+    ppn = entry.ppn;
+    case (entry.level)
+      Level2M: ppn[8:0]  = va[20:12];
+      Level1G: ppn[17:0] = va[29:12];
+      default: ;
+    endcase
+    return {ppn, va[PageOffWidth-1:0]};
+  endfunction
+
+  function automatic logic is_fence(access_e access);
+    return access[3];
+  endfunction
+
+endpackage
