@@ -1,0 +1,263 @@
+Design specification
+====================
+
+Gooding-TLB translates addresses for a cluster of four RISC-V cores. Each
+core has its own ITLB, DTLB, shadow buffer and miss handler. The cores share
+four L2 slices, a walk scheduler with eight walk contexts, one AXI5 master
+and a shootdown engine that reaches every structure through a tree of
+three-port switches. Everything runs on one 533 MHz clock with one
+active-low reset, which is asserted asynchronously and deasserted
+synchronously inside the cluster.
+
+One rule shapes the design: nothing speculative writes shared state. A walk
+result, an L2 hit and an LRU touch are parked in the requesting core's shadow
+buffer. They are applied when the instruction that owns them retires, and
+dropped when it is squashed. Walk-cache fills follow the same path in
+release 2.
+
+What the ports do is specified in doc/interface.rst. This document explains
+how the units produce it, for a designer joining the team.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - job
+   * - ``gdt_core_tlb``
+     - 4
+     - request pipeline, ITLB, DTLB, shadow buffer, miss handler, promotion,
+       fence slot, tree leaf
+   * - ``gdt_l1_tlb``
+     - 8
+     - fully associative TLB with lookup, invalidation-compare and insert
+       ports
+   * - ``gdt_shadow_buffer``
+     - 4
+     - 16 owned speculative entries, looked up beside the L1, promoted in
+       retire order
+   * - ``gdt_miss_handler``
+     - 4
+     - 8 outstanding misses, merging, slice choice, the refill lane
+   * - ``gdt_slice_xbar``
+     - 1
+     - routes lookups, answers and promotion records between cores and
+       slices
+   * - ``gdt_l2_slice``
+     - 4
+     - 1,024 entries in four banks, 6-cycle pipeline, filters, sweeps,
+       deferred LRU
+   * - ``gdt_walk_scheduler``
+     - 1
+     - 8 walk contexts, duplicate merging, age order, results
+   * - ``gdt_walker``
+     - 1
+     - shared pipelined PTE step unit
+   * - ``gdt_axi_master``
+     - 1
+     - read IDs, response steering
+   * - ``gdt_shootdown_engine``
+     - 1
+     - fence groups, epochs, acknowledgment collection
+   * - ``gdt_inv_switch``, ``gdt_inv_tree``
+     - 9, 1
+     - three-port switches placed from the package's tree table
+   * - ``gdt_fabric_port``
+     - 1
+     - tree leaf for inter-cluster traffic (release 3)
+   * - ``gdt_apb_regs``
+     - 1
+     - configuration, status and counters
+
+Shared pieces sit in ``rtl/common``: a FIFO, a round-robin arbiter, a reset
+synchronizer and the one-port RAM wrapper. The package ``gdt_pkg`` holds the
+configuration struct with the release and formal configurations, every
+struct that crosses a unit boundary, the hash functions, the scope and
+permission helpers and the tree table, which ``rtl/pkg/gen_tree_table.py``
+generates (see doc/invalidation_tree.rst).
+
+Lookup path
+-----------
+
+A request accepted in cycle T is compared in T+1 against the ITLB (fetches)
+or the DTLB (everything else) and against the shadow buffer, and the hit
+vectors are registered. In T+2 one hit is selected by a fixed priority, the
+slot is checked to be still valid, the permissions are checked against the
+request, and the hit lane is driven. A store that finds D clear counts as a
+miss. M-mode and Bare translations and non-canonical addresses are answered
+in T+2 without a lookup.
+
+Every entry carries the number of its core besides the ASID, VMID, V and G
+tags. The privileged specification makes an ASID local to its hart, so two
+cores that use one ASID for different address spaces must never share an
+entry. A control bit, off at reset, declares ASIDs and VMIDs cluster-wide
+and makes every structure ignore the core tag.
+
+An L1 insert replaces every entry that overlaps its page, so an L1 never
+holds two entries that match one lookup. Without this a promotion after a
+D-clear store would leave the old and the new translation side by side, and
+an AND-OR select would build a physical address that was never mapped.
+
+A slot that a lookup matched in T+1 can be overwritten in the same cycle by
+a promotion or by a shadow insert. The victim is chosen without looking at
+the hit vector, because otherwise a wrong-path hit would change which entry a
+correct-path promotion evicts, which a timer could observe. Instead the old
+contents of an overwritten slot are kept for one cycle, and T+2 selects from
+that copy. A fence applied in that cycle clears the copy too.
+
+On a miss the miss handler takes the request in T+2. It merges the request
+only into a miss entry that has already gone to walk with the same key (4 KiB
+VPN, context and whether D is needed). Otherwise the request gets its own
+entry and presents its own lookup to the slice chosen by a hash of the 4 KiB
+VPN, in T+2 and then only in cycles T+2+2j. The slice answers five cycles
+after admission and the refill lane carries the answer one cycle later, so
+an uncontended L2 hit answers at T+8 and every lost presentation cycle adds
+two.
+
+Refill lane
+-----------
+
+L2-hit answers own their fixed cycles. Because each core admits at most one
+lookup per cycle and the slice latency is fixed, two of them never meet.
+Fence acknowledgments and then walk answers take the cycles left free. When
+answers are waiting the miss handler asks the core port to withhold ready,
+which keeps new lookups from taking the future cycles. An accepted lookup is
+never delayed.
+
+Ready and the reserve
+---------------------
+
+The core port accepts a request only when the miss handler has an entry and
+a waiter slot for it and for every request still in T+1 and T+2. One entry and
+one waiter slot are kept for the request whose ROB index equals the retire
+pointer, and ready depends on the presented ROB index so that this request
+gets in. A core may withdraw a refused request and must present its oldest
+instruction ahead of refused younger ones, otherwise younger work that waits
+for the oldest instruction to retire could hold the port forever.
+
+Shadow buffer and promotion
+---------------------------
+
+A shadow entry holds a translation, its epoch, two owners (one per L1, each a
+ROB index with a retired flag, or empty), and where it came from: a slice
+position for the LRU touch, or a walk for a slice fill. The miss handler
+inserts every translation it receives, owned by the oldest live fetch waiter
+for the ITLB and the oldest live data waiter for the DTLB.
+
+A hit moves the owner of its L1 to the older of the two instructions, at the
+T+1 match, so a squash in the same cycle already sees the older owner. A
+squash clears every owner it covers, and an entry with no owner left is
+dropped. Once an owner retires the entry is promotable and only a fence can
+remove it. Promotion runs in retire order, one entry per cycle. It inserts
+the translation only into an L1 whose owner retired, and sends the slice
+fill or LRU touch when the first owner retires. A wrong-path hit therefore
+cannot add an L1 to an entry's promotion.
+
+When the buffer is full, a new translation replaces the entry with the
+youngest speculative owner if that owner is younger than the new one, and is
+otherwise not inserted, so wrong-path work never pushes out a correct-path
+result.
+
+L2 slices
+---------
+
+A slice holds 256 sets of four ways in four banks chosen by the low set
+bits. Each bank is one 64 x 512-bit one-port RAM made of two
+fakeram7_64x256 macros, so an entry has 128 bits. Valid bits and tree-PLRU
+bits are flops.
+
+Each page size has its own set hash over the VPN bits above its page offset.
+The pipeline admits at most one lookup per cycle (P1), fairly among the
+cores, and reserves the three bank cycles it needs: the 4 KiB set at P2, the
+2 MiB set at P3 and the 1 GiB set at P4. A lookup whose bank cycles are taken
+is refused. P5 compares and picks, and P6 returns the entry with its set and
+way and the slice's epoch. Lookups change no state.
+
+Promotion records arrive as fills or touches. A fill reads its set, checks for
+a duplicate, picks the victim from the valid and PLRU bits and writes the
+whole row back, because the macros have no write mask. Its bank cycles are
+reserved in the same table as lookups and never take a cycle an admitted
+lookup holds. A second fill to one set waits while the first is between its
+read and its write. A touch changes only PLRU bits.
+
+Walks
+-----
+
+After an L2 miss the miss handler sends a walk request to the scheduler,
+which merges it with a walk in flight for the same key from any core, or
+grants a free context by age (the request whose oldest live waiter is nearest
+its core's retire pointer goes first). A context is held from its first
+memory reference to its leaf result.
+
+The walker is one pipelined step unit shared by all contexts. It checks each
+PTE for validity, reserved bits, superpage alignment, a non-leaf at the last
+level and the A and D bits, and yields the next address or the leaf. The
+access checks (privilege, U, SUM, MXR, R, W, X) are made per waiter by the
+miss handler on the leaf's permissions, because one walk serves waiters of
+different access types and privileges. A 512 GiB leaf is split to the 1 GiB
+page that holds the address.
+
+A walk whose requesters have all been squashed is abandoned. It leaves the
+merge table in that cycle and sends a dropped result to every miss entry it
+served, so a request that merged in at the last moment repeats its lookup
+instead of waiting forever. Its context and AXI ID stay reserved until the
+outstanding read returns, and that read is discarded.
+
+Shootdown and epochs
+--------------------
+
+A core sends its fence to the engine once the fence is at the retire pointer.
+The engine launches fences in groups with one group in the tree at a time.
+A group takes every pending fence and goes down the tree as one broadcast flit
+per scope, the last one marked. Each leaf applies the scopes in order and
+sends one acknowledgment for the group, and the engine answers every fence of
+the group once all ten leaves have acknowledged.
+
+Every scope flit carries its own epoch, and a leaf adopts that epoch in the
+cycle it applies the scope. What a leaf holds across cycles is checked
+against the scope in place, and what survives moves to the new epoch.
+Anything in transit between leaves (a slice answer, a walk result, a
+promotion record) carries the epoch of its data, and the receiver drops it
+when that epoch is older than its own. The miss handler then repeats the
+lookup.
+
+The architecture first gave one epoch to a whole group. That fails because
+leaves sit at different depths and apply the scopes of a group in different
+cycles. Take a group with scopes A, B and C, a core that applies them in
+cycles 10 to 12 and the walker in 11 to 13. If the epoch changed with the
+first flit, the walker would label a result for page C with the new epoch
+from cycle 12, before it had applied C, and the core would accept it in
+cycle 13. If it changed with the last flit, an old result for page A sent in
+cycle 10 would reach the core after A but before the core's epoch changed.
+With one epoch per flit, a receiver has applied exactly the scopes its epoch
+says.
+
+Slices acknowledge a scope once it is in one of their two filter slots, and
+answer as a miss any lookup that matches a filled slot. An address scope then
+probes the three sets of the address, and a wider scope starts a sweep of
+all sets, four per cycle, which one pass shares between both slots. When both
+slots are busy, a new scope widens the younger slot and restarts its
+coverage, so a slice never refuses tree traffic. A sweep yields every bank for
+four cycles after every sixteen so lookups keep a bounded latency.
+
+Invalidation tree
+-----------------
+
+The tree is built by the pairing method of Jeang, Jou and Huang, "A Binary
+Tree Based Methodology for Designing an ASNOC", section 3.3, from the
+expected invalidation traffic. doc/invalidation_tree.rst gives the figures,
+the pairing steps and the tree. Each switch output arbitrates between its two
+inputs by their traffic ratios, with a counter that bounds how long the
+weaker input waits (section 3.5 of the same paper). The register block can
+override the counter loads, clamped to the range the bounds were shown for.
+
+Release 1 limits
+----------------
+
+Release 1 translates under satp Sv48 with V = 0. Sv39, the hypervisor
+accesses and nested walks, the walk caches, hardware A/D updates, the HFENCE
+and Svinval forms with their exact scopes, the AXI write channels and the
+fabric port come in later releases. doc/known_issues.rst lists each one.
