@@ -1,0 +1,10 @@
+#!/usr/bin/env bash
+# Fails when a tool that make lint, elab or test needs is missing.
+status=0
+for tool in poppy gatesyn verilator slang make python3; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "missing tool: $tool"
+    status=1
+  fi
+done
+exit $status
