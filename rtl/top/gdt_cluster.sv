@@ -63,4 +63,389 @@ module gdt_cluster
   output logic                                  apb_pslverr_o
 );
 
+  localparam int unsigned NumCores  = Cfg.NumCores;
+  localparam int unsigned NumSlices = Cfg.NumSlices;
+  localparam int unsigned NumLeaves = Cfg.NumLeaves;
+  localparam int unsigned WalkerLeaf = NumCores + NumSlices;
+  localparam int unsigned FabricLeaf = NumCores + NumSlices + 1;
+
+  logic rst_n;
+  ctrl_t ctrl;
+
+  // reset
+  gdt_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  // core TLB to slice crossbar
+  logic         [NumCores-1:0] slc_req_valid;
+  logic         [NumCores-1:0] slc_req_ready;
+  slice_req_t   [NumCores-1:0] slc_req;
+  logic         [NumCores-1:0] slc_rsp_valid;
+  slice_rsp_t   [NumCores-1:0] slc_rsp;
+  logic         [NumCores-1:0] prm_valid;
+  logic         [NumCores-1:0] prm_ready;
+  promo_t       [NumCores-1:0] prm;
+
+  // walks
+  logic         [NumCores-1:0] walk_req_valid;
+  logic         [NumCores-1:0] walk_req_ready;
+  walk_req_t    [NumCores-1:0] walk_req;
+  logic                        walk_rsp_valid;
+  walk_rsp_t                   walk_rsp;
+  logic         [NumCores-1:0][MaxMissEntries-1:0] miss_live;
+  logic         [NumCores-1:0][MaxMissEntries-1:0] miss_nonspec;
+
+  // fences
+  logic         [NumCores-1:0] fence_valid;
+  logic         [NumCores-1:0] fence_ready;
+  fence_req_t   [NumCores-1:0] fence;
+  logic         [NumCores-1:0] fence_done;
+  logic                        fence_event;
+
+  // tree
+  logic                        root_down_valid;
+  logic                        root_down_ready;
+  inv_flit_t                   root_down_flit;
+  logic                        root_up_valid;
+  logic                        root_up_ready;
+  inv_flit_t                   root_up_flit;
+  logic         [NumLeaves-1:0] leaf_valid;
+  inv_flit_t    [NumLeaves-1:0] leaf_flit;
+  logic         [NumLeaves-1:0] leaf_ack_valid;
+  logic         [NumLeaves-1:0] leaf_ack_ready;
+  inv_flit_t    [NumLeaves-1:0] leaf_ack_flit;
+
+  // events and errors
+  core_events_t [NumCores-1:0] core_events;
+  logic                        err_axi_unexpected_id;
+  logic                        err_axi_response;
+  logic                        err_fabric_malformed;
+
+  // core TLBs
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    gdt_core_tlb #(
+      .Cfg   (Cfg),
+      .CoreId(c),
+      .req_t (req_t),
+      .rsp_t (rsp_t)
+    ) u_core_tlb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .ctrl_i          (ctrl),
+      .req_valid_i     (core_req_valid_i[c]),
+      .req_ready_o     (core_req_ready_o[c]),
+      .req_i           (core_req_i[c]),
+      .hit_valid_o     (core_hit_valid_o[c]),
+      .hit_o           (core_hit_o[c]),
+      .refill_valid_o  (core_refill_valid_o[c]),
+      .refill_o        (core_refill_o[c]),
+      .retire_ptr_i    (core_retire_ptr_i[c]),
+      .squash_valid_i  (core_squash_valid_i[c]),
+      .squash_idx_i    (core_squash_idx_i[c]),
+      .csr_i           (core_csr_i[c]),
+      .slc_req_valid_o (slc_req_valid[c]),
+      .slc_req_ready_i (slc_req_ready[c]),
+      .slc_req_o       (slc_req[c]),
+      .slc_rsp_valid_i (slc_rsp_valid[c]),
+      .slc_rsp_i       (slc_rsp[c]),
+      .prm_valid_o     (prm_valid[c]),
+      .prm_ready_i     (prm_ready[c]),
+      .prm_o           (prm[c]),
+      .walk_req_valid_o(walk_req_valid[c]),
+      .walk_req_ready_i(walk_req_ready[c]),
+      .walk_req_o      (walk_req[c]),
+      .walk_rsp_valid_i(walk_rsp_valid),
+      .walk_rsp_i      (walk_rsp),
+      .miss_live_o     (miss_live[c]),
+      .miss_nonspec_o  (miss_nonspec[c]),
+      .fence_valid_o   (fence_valid[c]),
+      .fence_ready_i   (fence_ready[c]),
+      .fence_o         (fence[c]),
+      .fence_done_i    (fence_done[c]),
+      .inv_valid_i     (leaf_valid[c]),
+      .inv_flit_i      (leaf_flit[c]),
+      .ack_valid_o     (leaf_ack_valid[c]),
+      .ack_ready_i     (leaf_ack_ready[c]),
+      .ack_flit_o      (leaf_ack_flit[c]),
+      .events_o        (core_events[c])
+    );
+  end
+
+  // slices
+  logic       [NumSlices-1:0][NumCores-1:0] xbar_req_valid;
+  logic       [NumSlices-1:0][NumCores-1:0] xbar_req_ready;
+  slice_req_t [NumCores-1:0]                xbar_req;
+  logic       [NumSlices-1:0]               xbar_rsp_valid;
+  slice_rsp_t [NumSlices-1:0]               xbar_rsp;
+  logic       [NumSlices-1:0][NumCores-1:0] xbar_prm_valid;
+  logic       [NumSlices-1:0][NumCores-1:0] xbar_prm_ready;
+  promo_t     [NumCores-1:0]                xbar_prm;
+
+  gdt_slice_xbar #(
+    .Cfg(Cfg)
+  ) u_slice_xbar (
+    .core_req_valid_i(slc_req_valid),
+    .core_req_ready_o(slc_req_ready),
+    .core_req_i      (slc_req),
+    .core_rsp_valid_o(slc_rsp_valid),
+    .core_rsp_o      (slc_rsp),
+    .core_prm_valid_i(prm_valid),
+    .core_prm_ready_o(prm_ready),
+    .core_prm_i      (prm),
+    .slc_req_valid_o (xbar_req_valid),
+    .slc_req_ready_i (xbar_req_ready),
+    .slc_req_o       (xbar_req),
+    .slc_rsp_valid_i (xbar_rsp_valid),
+    .slc_rsp_i       (xbar_rsp),
+    .slc_prm_valid_o (xbar_prm_valid),
+    .slc_prm_ready_i (xbar_prm_ready),
+    .slc_prm_o       (xbar_prm)
+  );
+
+  // Sweep state is read only by the testbench's latency checks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumSlices-1:0] sweep_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    gdt_l2_slice #(
+      .Cfg    (Cfg),
+      .SliceId(s)
+    ) u_slice (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .ctrl_i      (ctrl),
+      .lk_valid_i  (xbar_req_valid[s]),
+      .lk_ready_o  (xbar_req_ready[s]),
+      .lk_req_i    (xbar_req),
+      .rsp_valid_o (xbar_rsp_valid[s]),
+      .rsp_o       (xbar_rsp[s]),
+      .prm_valid_i (xbar_prm_valid[s]),
+      .prm_ready_o (xbar_prm_ready[s]),
+      .prm_i       (xbar_prm),
+      .inv_valid_i (leaf_valid[NumCores+s]),
+      .inv_flit_i  (leaf_flit[NumCores+s]),
+      .ack_valid_o (leaf_ack_valid[NumCores+s]),
+      .ack_ready_i (leaf_ack_ready[NumCores+s]),
+      .ack_flit_o  (leaf_ack_flit[NumCores+s]),
+      .sweep_busy_o(sweep_busy[s])
+    );
+  end
+
+  // walks
+  logic                    rd_req_valid;
+  logic                    rd_req_ready;
+  ctx_id_t                 rd_req_ctx;
+  pa_t                     rd_req_addr;
+  logic                    rd_req_spec;
+  logic                    rd_rsp_valid;
+  ctx_id_t                 rd_rsp_ctx;
+  logic [AxiDataWidth-1:0] rd_rsp_data;
+  logic                    rd_rsp_error;
+  logic                    step_valid;
+  ctx_id_t                 step_ctx;
+  logic [XLEN-1:0]         step_pte;
+  logic                    step_error;
+  logic [LevelWidth-1:0]   step_level;
+  vpn_t                    step_vpn;
+  logic                    step_needs_d;
+  logic                    done_valid;
+  ctx_id_t                 done_ctx;
+  logic                    done_leaf;
+  logic                    done_fault;
+  cause_e                  done_cause;
+  logic [LevelWidth-1:0]   done_level;
+  pa_t                     done_next_addr;
+  ppn_t                    done_ppn;
+  perm_t                   done_perm;
+  logic                    done_global;
+
+  gdt_walk_scheduler #(
+    .Cfg(Cfg)
+  ) u_walk_scheduler (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .ctrl_i          (ctrl),
+    .retire_ptr_i    (core_retire_ptr_i),
+    .walk_req_valid_i(walk_req_valid),
+    .walk_req_ready_o(walk_req_ready),
+    .walk_req_i      (walk_req),
+    .miss_live_i     (miss_live),
+    .miss_nonspec_i  (miss_nonspec),
+    .walk_rsp_valid_o(walk_rsp_valid),
+    .walk_rsp_o      (walk_rsp),
+    .inv_valid_i     (leaf_valid[WalkerLeaf]),
+    .inv_flit_i      (leaf_flit[WalkerLeaf]),
+    .ack_valid_o     (leaf_ack_valid[WalkerLeaf]),
+    .ack_ready_i     (leaf_ack_ready[WalkerLeaf]),
+    .ack_flit_o      (leaf_ack_flit[WalkerLeaf]),
+    .rd_req_valid_o  (rd_req_valid),
+    .rd_req_ready_i  (rd_req_ready),
+    .rd_req_ctx_o    (rd_req_ctx),
+    .rd_req_addr_o   (rd_req_addr),
+    .rd_req_spec_o   (rd_req_spec),
+    .rd_rsp_valid_i  (rd_rsp_valid),
+    .rd_rsp_ctx_i    (rd_rsp_ctx),
+    .rd_rsp_data_i   (rd_rsp_data),
+    .rd_rsp_error_i  (rd_rsp_error),
+    .step_valid_o    (step_valid),
+    .step_ctx_o      (step_ctx),
+    .step_pte_o      (step_pte),
+    .step_error_o    (step_error),
+    .step_level_o    (step_level),
+    .step_vpn_o      (step_vpn),
+    .step_needs_d_o  (step_needs_d),
+    .done_valid_i    (done_valid),
+    .done_ctx_i      (done_ctx),
+    .done_leaf_i     (done_leaf),
+    .done_fault_i    (done_fault),
+    .done_cause_i    (done_cause),
+    .done_level_i    (done_level),
+    .done_next_addr_i(done_next_addr),
+    .done_ppn_i      (done_ppn),
+    .done_perm_i     (done_perm),
+    .done_global_i   (done_global)
+  );
+
+  gdt_walker u_walker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .step_valid_i    (step_valid),
+    .step_ctx_i      (step_ctx),
+    .step_pte_i      (step_pte),
+    .step_error_i    (step_error),
+    .step_level_i    (step_level),
+    .step_vpn_i      (step_vpn),
+    .step_needs_d_i  (step_needs_d),
+    .done_valid_o    (done_valid),
+    .done_ctx_o      (done_ctx),
+    .done_leaf_o     (done_leaf),
+    .done_fault_o    (done_fault),
+    .done_cause_o    (done_cause),
+    .done_level_o    (done_level),
+    .done_next_addr_o(done_next_addr),
+    .done_ppn_o      (done_ppn),
+    .done_perm_o     (done_perm),
+    .done_global_o   (done_global)
+  );
+
+  gdt_axi_master #(
+    .Cfg(Cfg)
+  ) u_axi_master (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .rd_req_valid_i     (rd_req_valid),
+    .rd_req_ready_o     (rd_req_ready),
+    .rd_req_ctx_i       (rd_req_ctx),
+    .rd_req_addr_i      (rd_req_addr),
+    .rd_req_spec_i      (rd_req_spec),
+    .rd_rsp_valid_o     (rd_rsp_valid),
+    .rd_rsp_ctx_o       (rd_rsp_ctx),
+    .rd_rsp_data_o      (rd_rsp_data),
+    .rd_rsp_error_o     (rd_rsp_error),
+    .axi_aw_valid_o     (axi_aw_valid_o),
+    .axi_aw_ready_i     (axi_aw_ready_i),
+    .axi_aw_o           (axi_aw_o),
+    .axi_w_valid_o      (axi_w_valid_o),
+    .axi_w_ready_i      (axi_w_ready_i),
+    .axi_w_o            (axi_w_o),
+    .axi_b_valid_i      (axi_b_valid_i),
+    .axi_b_ready_o      (axi_b_ready_o),
+    .axi_b_i            (axi_b_i),
+    .axi_ar_valid_o     (axi_ar_valid_o),
+    .axi_ar_ready_i     (axi_ar_ready_i),
+    .axi_ar_o           (axi_ar_o),
+    .axi_r_valid_i      (axi_r_valid_i),
+    .axi_r_ready_o      (axi_r_ready_o),
+    .axi_r_i            (axi_r_i),
+    .err_unexpected_id_o(err_axi_unexpected_id),
+    .err_response_o     (err_axi_response)
+  );
+
+  // shootdown
+  gdt_shootdown_engine #(
+    .Cfg(Cfg)
+  ) u_engine (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .fence_valid_i(fence_valid),
+    .fence_ready_o(fence_ready),
+    .fence_i      (fence),
+    .fence_done_o (fence_done),
+    .down_valid_o (root_down_valid),
+    .down_ready_i (root_down_ready),
+    .down_flit_o  (root_down_flit),
+    .up_valid_i   (root_up_valid),
+    .up_ready_o   (root_up_ready),
+    .up_flit_i    (root_up_flit),
+    .fence_event_o(fence_event)
+  );
+
+  gdt_inv_tree #(
+    .Cfg(Cfg)
+  ) u_tree (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .ctrl_i           (ctrl),
+    .root_down_valid_i(root_down_valid),
+    .root_down_ready_o(root_down_ready),
+    .root_down_flit_i (root_down_flit),
+    .root_up_valid_o  (root_up_valid),
+    .root_up_ready_i  (root_up_ready),
+    .root_up_flit_o   (root_up_flit),
+    .leaf_valid_o     (leaf_valid),
+    .leaf_flit_o      (leaf_flit),
+    .leaf_ack_valid_i (leaf_ack_valid),
+    .leaf_ack_ready_o (leaf_ack_ready),
+    .leaf_ack_flit_i  (leaf_ack_flit)
+  );
+
+  gdt_fabric_port #(
+    .Cfg(Cfg)
+  ) u_fabric (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .cluster_id_i   (cluster_id_i),
+    .inv_valid_i    (leaf_valid[FabricLeaf]),
+    .inv_flit_i     (leaf_flit[FabricLeaf]),
+    .ack_valid_o    (leaf_ack_valid[FabricLeaf]),
+    .ack_ready_i    (leaf_ack_ready[FabricLeaf]),
+    .ack_flit_o     (leaf_ack_flit[FabricLeaf]),
+    .tx_valid_o     (fabric_tx_valid_o),
+    .tx_ready_i     (fabric_tx_ready_i),
+    .tx_data_o      (fabric_tx_data_o),
+    .rx_valid_i     (fabric_rx_valid_i),
+    .rx_ready_o     (fabric_rx_ready_o),
+    .rx_data_i      (fabric_rx_data_i),
+    .err_malformed_o(err_fabric_malformed)
+  );
+
+  // registers
+  gdt_apb_regs #(
+    .Cfg(Cfg)
+  ) u_regs (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_n),
+    .cluster_id_i           (cluster_id_i),
+    .psel_i                 (apb_psel_i),
+    .penable_i              (apb_penable_i),
+    .pwrite_i               (apb_pwrite_i),
+    .paddr_i                (apb_paddr_i),
+    .pwdata_i               (apb_pwdata_i),
+    .pstrb_i                (apb_pstrb_i),
+    .pprot_i                (apb_pprot_i),
+    .pready_o               (apb_pready_o),
+    .prdata_o               (apb_prdata_o),
+    .pslverr_o              (apb_pslverr_o),
+    .ctrl_o                 (ctrl),
+    .core_events_i          (core_events),
+    .fence_event_i          (fence_event),
+    .err_axi_unexpected_id_i(err_axi_unexpected_id),
+    .err_axi_response_i     (err_axi_response),
+    .err_fabric_malformed_i (err_fabric_malformed)
+  );
+
 endmodule
