@@ -488,6 +488,7 @@ package gdt_pkg;
     logic shared_ids;    // ASIDs and VMIDs are cluster-wide
     logic ad_hardware;   // hardware A/D update (release 2)
     logic broadcast;     // send local fences to other clusters (release 3)
+    logic [(1 << ClusterIdWidth)-1:0] cluster_mask;  // present clusters (release 3)
     logic [MaxSwitches-1:0][2:0][CountWidth-1:0] count_load;  // clamped loads
   } ctrl_t;
 
