@@ -20,8 +20,8 @@
     ratio_left: {RatioWidth'(1), RatioWidth'(1), RatioWidth'(1), RatioWidth'(2), RatioWidth'(1), RatioWidth'(1), RatioWidth'(3), RatioWidth'(2), RatioWidth'(5)},
     ratio_right: {RatioWidth'(1), RatioWidth'(1), RatioWidth'(1), RatioWidth'(2), RatioWidth'(2), RatioWidth'(1), RatioWidth'(4), RatioWidth'(3), RatioWidth'(7)},
     load_parent_out: {CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(2), CountWidth'(1), CountWidth'(2), CountWidth'(2), CountWidth'(2)},
-    load_left_out: {CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1)},
-    load_right_out: {CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1)},
+    load_left_out: {CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(2)},
+    load_right_out: {CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(3), CountWidth'(2), CountWidth'(3), CountWidth'(3), CountWidth'(3)},
     leaf_depth: {4'(2), 4'(3), 4'(3), 4'(3), 4'(4), 4'(4), 4'(4), 4'(4), 4'(4), 4'(4)}
   };
 
@@ -39,7 +39,7 @@
     ratio_left: {RatioWidth'(0), RatioWidth'(0), RatioWidth'(0), RatioWidth'(0), RatioWidth'(0), RatioWidth'(1), RatioWidth'(1), RatioWidth'(2), RatioWidth'(3)},
     ratio_right: {RatioWidth'(0), RatioWidth'(0), RatioWidth'(0), RatioWidth'(0), RatioWidth'(0), RatioWidth'(1), RatioWidth'(1), RatioWidth'(2), RatioWidth'(4)},
     load_parent_out: {CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(2)},
-    load_left_out: {CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1)},
-    load_right_out: {CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(1), CountWidth'(1), CountWidth'(1), CountWidth'(1)},
+    load_left_out: {CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(2)},
+    load_right_out: {CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(0), CountWidth'(2), CountWidth'(2), CountWidth'(2), CountWidth'(3)},
     leaf_depth: {4'(0), 4'(0), 4'(0), 4'(0), 4'(0), 4'(1), 4'(3), 4'(3), 4'(3), 4'(3)}
   };

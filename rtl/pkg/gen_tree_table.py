@@ -7,15 +7,15 @@ method of "A Binary Tree Based Methodology for Designing an ASNOC" (section
 traffic, and a joined group carries their sum. On a tie a leaf goes before a
 joined group, then the lower number goes first.
 """
-import math
 import sys
 
 MAX_LEAVES = 10
 MAX_SWITCHES = MAX_LEAVES - 1
+COUNT_WIDTH = 4
 
 # Expected flits per fence, split into down (scope) and up (acknowledgment).
-# The fabric leaf also carries a remote request up and its acknowledgment
-# down, each the size of one broadcast round.
+# The fabric leaf also carries remote requests and their answers, which we
+# count as two more flits each way.
 def traffic(cores, slices):
     leaves = []
     for c in range(cores):
@@ -60,7 +60,6 @@ def subtree(joins, node):
 
 def table(name, leaves):
     joins, order, number = build(leaves)
-    n_leaves = len(leaves)
     down = {i: d for i, (_, d, _) in enumerate(leaves)}
     up = {i: u for i, (_, _, u) in enumerate(leaves)}
     rows = {k: [] for k in ("left_node", "right_node", "left_leaves", "right_leaves",
@@ -75,10 +74,11 @@ def table(name, leaves):
         return MAX_LEAVES + number[node[3][1]]
 
     def load(x, y):
-        # an input with no expected traffic never competes
-        if x == 0 or y == 0:
-            return 1
-        return math.ceil(max(x, y) / min(x, y))
+        # the reference paper's counter: ceil(larger / smaller) of the two
+        # input ratios that meet at an output, within the register width
+        value = -(-max(x, y) // min(x, y))
+        assert value < (1 << COUNT_WIDTH), "counter load does not fit"
+        return value
 
     for s in range(MAX_SWITCHES):
         if s >= len(order):
@@ -98,16 +98,11 @@ def table(name, leaves):
         rows["ratio_left"].append(up_l)
         rows["ratio_right"].append(up_r)
         rows["load_parent_out"].append(load(up_l, up_r))
-        # broadcasts come only from the parent, so the sibling input of a
-        # child output carries no expected traffic
-        rows["load_left_out"].append(load(dn, 0))
-        rows["load_right_out"].append(load(dn, 0))
+        rows["load_left_out"].append(load(dn, up_r))
+        rows["load_right_out"].append(load(dn, up_l))
     for j, (a, b) in enumerate(joins):
         steps.append(f"  //   step {j + 1}: join {describe(leaves, joins, a)} ({a[0]}) and "
                      f"{describe(leaves, joins, b)} ({b[0]}) into switch {number[j]} ({a[0] + b[0]})")
-    for s, j in enumerate(order):
-        pass
-
     def walk(node, d):
         if node[3][0] == "leaf":
             depth[node[3][1]] = d
