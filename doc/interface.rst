@@ -293,7 +293,9 @@ Page-table reads are single beats: ``len`` 0, ``size`` 3 (8 bytes),
 ``burst`` INCR, any of the eight IDs, at most one read outstanding per ID.
 ``aruser[0]`` is set for a speculative walk read: it is clear only when the
 walk's oldest requester is at its ROB head or has its speculative flag clear.
-``arcache`` and ``arprot`` are fixed (see doc/design.rst). An R beat whose ID
+``arprot`` is 3'b001 (privileged data). ``arcache`` is 4'b1111 for a
+non-speculative read and 4'b1011 (no allocate) for a speculative one, so the
+cluster cache serves a speculative read without allocating. An R beat whose ID
 is not outstanding is dropped and sets the sticky error bit. An error
 response (SLVERR or DECERR) gives an access fault to every request waiting on
 that walk and sets a sticky error bit. The AW and W channels keep valid low

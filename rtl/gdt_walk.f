@@ -1,0 +1,3 @@
+rtl/walk/gdt_walker.sv
+rtl/walk/gdt_axi_master.sv
+rtl/walk/gdt_walk_scheduler.sv
