@@ -235,6 +235,24 @@ cycle 10 would reach the core after A but before the core's epoch changed.
 With one epoch per flit, a receiver has applied exactly the scopes its epoch
 says.
 
+The Murphi model of this path (model/README.rst) settled three details that
+every leaf follows:
+
+- An item that arrives in the cycle a leaf applies a scope is judged against
+  the epoch the leaf takes on in that cycle, and an item that leaves in that
+  cycle carries the old epoch. Otherwise an arrival slips past both the epoch
+  check and that cycle's scope check.
+- An item that a scope covers is dropped, or marked so that it never moves to
+  a later epoch. A walk that has finished but not yet sent its result keeps a
+  sticky mark, because a later scope that misses it would otherwise relabel
+  pre-fence data with the new epoch.
+- A slice fill between its read and its write counts as held, so it is
+  checked against the filter slots at its write.
+
+Epochs are eight bits and compared modulo 256, so nothing may be in transit
+across more than 127 scopes. Queues between leaves are a few entries deep and
+a group holds at most one scope per core, so this holds with a wide margin.
+
 Slices acknowledge a scope once it is in one of their two filter slots, and
 answer as a miss any lookup that matches a filled slot. An address scope then
 probes the three sets of the address, and a wider scope starts a sweep of
