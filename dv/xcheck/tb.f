@@ -1,0 +1,2 @@
+-f rtl/gdt_cluster.f
+dv/xcheck/tb_xcheck.sv
