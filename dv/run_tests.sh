@@ -2,7 +2,7 @@
 # Runs the tests listed in dv/**/tests.list with the simulator command in SIM_CMD.
 # A line is: name file-list top seed [plusargs...]
 # A test passes when the simulator exits 0 and its log ends with TEST PASSED.
-# Tests named in the failing-tests section of doc/known_issues.rst are run and
+# Tests listed in doc/known_issues.rst as "- ``name``: reason" are run and
 # reported, but do not fail the run.
 set -u
 cd "$(dirname "$0")/.."
@@ -10,8 +10,7 @@ cd "$(dirname "$0")/.."
 filter="${1:-}"
 build="${BUILD_DIR:-build}/tests"
 mkdir -p "$build"
-known=$(sed -n '/^Failing tests/,/^[A-Z][a-z].*$/p' doc/known_issues.rst 2>/dev/null |
-        grep -o '^- ``[A-Za-z0-9_]*``' | tr -d '`- ' || true)
+known=$(sed -n 's/^- ``\([A-Za-z0-9_]*\)``: .*/\1/p' doc/known_issues.rst 2>/dev/null || true)
 passed=0; failed=0; known_failed=0; fixed=()
 while read -r name flist top seed args; do
   [ -z "$name" ] && continue

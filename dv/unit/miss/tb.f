@@ -1,0 +1,6 @@
+-f rtl/gdt_common.f
+rtl/core/gdt_miss_oldest.sv
+rtl/core/gdt_miss_insert.sv
+rtl/core/gdt_miss_refill.sv
+rtl/core/gdt_miss_handler.sv
+dv/unit/miss/tb_miss_handler.sv

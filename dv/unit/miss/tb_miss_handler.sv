@@ -1,0 +1,1146 @@
+// Unit testbench of gdt_miss_handler with core, slice and walk models
+module tb_miss_handler
+  import gdt_pkg::*;
+#(
+  parameter bit Formal = 1'b0
+);
+
+  localparam gdt_cfg_t    Cfg      = Formal ? FormalCfg : ReleaseCfg;
+  localparam int unsigned CoreId   = 1;
+  localparam int unsigned NumPages = 12;
+  localparam int unsigned SliceLatency = 5;
+
+  // ---------------------------------------------------------------------------
+  // Knobs, set from +TEST
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int    num_cycles      = 4000;
+  int    p_request       = 50;   // percent per cycle
+  int    p_refuse        = 20;
+  int    p_squash        = 3;
+  int    p_squash_all    = 20;   // of the squashes
+  int    p_retire        = 70;
+  int    p_stale_slice   = 0;
+  int    p_stale_walk    = 0;
+  int    p_drop          = 0;
+  int    p_axi_error     = 0;
+  int    p_walk_ready    = 70;
+  int    p_merge_result  = 50;
+  int    p_abandon       = 0;
+  int    p_fence_ack     = 2;
+  int    p_inv           = 0;
+  int    p_in_l2         = 50;
+  int    p_store         = 30;
+  int    walk_min        = 4;
+  int    walk_max        = 40;
+  int    num_active_pages = NumPages;
+  bit    latency_mode    = 0;   // every page usable in L2, schedule checked exactly
+  bit    reserve_mode    = 0;   // the head request arrives after every entry is busy
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic         clk;
+  logic         rst_n;
+  ctrl_t        ctrl;
+  csr_t         csr;
+  logic         miss_valid;
+  core_req_t    miss_req;
+  tlb_ctx_t     miss_ctx;
+  logic         miss_sum;
+  logic         miss_mxr;
+  logic [1:0]   inflight;
+  logic         room;
+  logic         room_head;
+  logic         hold;
+  rob_idx_t     retire_ptr;
+  logic         squash_valid;
+  rob_idx_t     squash_idx;
+  logic         refill_valid;
+  core_rsp_t    refill;
+  logic         fence_ack_valid;
+  rob_idx_t     fence_ack_rob;
+  logic         fence_ack_taken;
+  logic         shadow_ins_valid;
+  shadow_ins_t  shadow_ins;
+  logic         slc_req_valid;
+  logic         slc_req_ready;
+  slice_req_t   slc_req;
+  logic         slc_rsp_valid;
+  slice_rsp_t   slc_rsp;
+  logic         walk_req_valid;
+  logic         walk_req_ready;
+  walk_req_t    walk_req;
+  logic         walk_rsp_valid;
+  walk_rsp_t    walk_rsp;
+  logic [MaxMissEntries-1:0] miss_live;
+  logic [MaxMissEntries-1:0] miss_nonspec;
+  epoch_t       epoch;
+  logic         inv_apply;
+  scope_t       inv_scope;
+  logic         l2_hit_event;
+  logic         conflict_event;
+  logic         walk_event;
+
+  gdt_miss_handler #(
+    .Cfg    (Cfg),
+    .CoreId (CoreId),
+    .rsp_t  (core_rsp_t)
+  ) dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .ctrl_i             (ctrl),
+    .csr_i              (csr),
+    .miss_valid_i       (miss_valid),
+    .miss_req_i         (miss_req),
+    .miss_ctx_i         (miss_ctx),
+    .miss_sum_i         (miss_sum),
+    .miss_mxr_i         (miss_mxr),
+    .inflight_i         (inflight),
+    .room_o             (room),
+    .room_head_o        (room_head),
+    .hold_o             (hold),
+    .retire_ptr_i       (retire_ptr),
+    .squash_valid_i     (squash_valid),
+    .squash_idx_i       (squash_idx),
+    .refill_valid_o     (refill_valid),
+    .refill_o           (refill),
+    .fence_ack_valid_i  (fence_ack_valid),
+    .fence_ack_rob_i    (fence_ack_rob),
+    .fence_ack_taken_o  (fence_ack_taken),
+    .shadow_ins_valid_o (shadow_ins_valid),
+    .shadow_ins_o       (shadow_ins),
+    .slc_req_valid_o    (slc_req_valid),
+    .slc_req_ready_i    (slc_req_ready),
+    .slc_req_o          (slc_req),
+    .slc_rsp_valid_i    (slc_rsp_valid),
+    .slc_rsp_i          (slc_rsp),
+    .walk_req_valid_o   (walk_req_valid),
+    .walk_req_ready_i   (walk_req_ready),
+    .walk_req_o         (walk_req),
+    .walk_rsp_valid_i   (walk_rsp_valid),
+    .walk_rsp_i         (walk_rsp),
+    .miss_live_o        (miss_live),
+    .miss_nonspec_o     (miss_nonspec),
+    .epoch_i            (epoch),
+    .inv_apply_i        (inv_apply),
+    .inv_scope_i        (inv_scope),
+    .l2_hit_event_o     (l2_hit_event),
+    .conflict_event_o   (conflict_event),
+    .walk_event_o       (walk_event)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Reference page table, with its history across fences
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit     valid;
+    vpn_t   base;
+    level_e level;
+    asid_t  asid;
+    ppn_t   ppn;
+    perm_t  perm;
+    bit     in_l2;
+  } page_t;
+
+  page_t page_hist  [NumPages][$];
+  int    page_start [NumPages][$];
+
+  function automatic page_t page_at(int page, int cycle);
+    page_t result;
+    result = page_hist[page][0];
+    for (int i = 0; i < page_hist[page].size(); i++) begin
+      if (page_start[page][i] <= cycle) result = page_hist[page][i];
+    end
+    return result;
+  endfunction
+
+  function automatic vpn_t tb_level_mask(level_e level);
+    return (level == Level2M) ? {{(VpnWidth-9){1'b1}}, 9'b0} : {VpnWidth{1'b1}};
+  endfunction
+
+  // page holding a VPN in an address space, -1 when none
+  function automatic int find_page(vpn_t vpn, asid_t asid, int cycle);
+    for (int p = 0; p < NumPages; p++) begin
+      page_t pg;
+      pg = page_at(p, cycle);
+      if (pg.asid == asid && ((pg.base ^ vpn) & tb_level_mask(pg.level)) == '0) return p;
+    end
+    return -1;
+  endfunction
+
+  function automatic tlb_entry_t page_entry(page_t pg);
+    tlb_entry_t entry;
+    entry       = '0;
+    entry.vpn   = pg.base;
+    entry.level = pg.level;
+    entry.asid  = pg.asid;
+    entry.core  = core_id_t'(CoreId);
+    entry.ppn   = pg.ppn;
+    entry.perm  = pg.perm;
+    return entry;
+  endfunction
+
+  function automatic perm_t random_perm(bit want_d);
+    perm_t perm;
+    int    kind;
+    kind   = $urandom_range(0, 5);
+    perm   = '0;
+    perm.r = (kind != 0);
+    perm.x = (kind == 0) || (kind == 3) || (kind == 5);
+    perm.w = (kind >= 2) && perm.r;
+    perm.u = $urandom_range(0, 1);
+    perm.a = 1'b1;
+    perm.d = want_d ? 1'b1 : $urandom_range(0, 1);
+    return perm;
+  endfunction
+
+  function automatic page_t random_page(int p);
+    page_t pg;
+    pg.valid = latency_mode ? 1'b1 : ($urandom_range(0, 9) != 0);
+    pg.level = ($urandom_range(0, 3) == 0) ? Level2M : Level4K;
+    pg.base  = vpn_t'({$urandom(), $urandom()}) & tb_level_mask(pg.level);
+    pg.asid  = asid_t'(1 + (p % 2));
+    pg.ppn   = ppn_t'({$urandom(), $urandom()});
+    if (pg.level == Level2M) pg.ppn[8:0] = '0;
+    pg.perm  = random_perm(latency_mode);
+    if (!latency_mode && $urandom_range(0, 9) == 0) pg.perm.a = 1'b0;
+    pg.in_l2 = latency_mode || ($urandom_range(0, 99) < p_in_l2);
+    return pg;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference answer
+  // ---------------------------------------------------------------------------
+  function automatic bit ref_is_write(access_e access);
+    return access == AccStore || access == AccAmo;
+  endfunction
+
+  function automatic bit ref_allowed(page_t pg, access_e access, priv_e priv, bit sum, bit mxr);
+    if (priv == PrivU && !pg.perm.u) return 1'b0;
+    if (priv == PrivS && pg.perm.u && (access == AccFetch || !sum)) return 1'b0;
+    if (access == AccFetch) return pg.perm.x;
+    if (ref_is_write(access)) return pg.perm.w;
+    return pg.perm.r || (mxr && pg.perm.x);
+  endfunction
+
+  function automatic cause_e ref_page_fault(access_e access);
+    if (access == AccFetch) return CauseFetchPage;
+    if (ref_is_write(access)) return CauseStorePage;
+    return CauseLoadPage;
+  endfunction
+
+  function automatic cause_e ref_access_fault(access_e access);
+    if (access == AccFetch) return CauseFetchAccess;
+    if (ref_is_write(access)) return CauseStoreAccess;
+    return CauseLoadAccess;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Requests and the ROB
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int        page;
+    core_req_t req;
+    bit        sum;
+    bit        mxr;
+    int        accept;
+    int        arrive;
+    bit        squashed;
+    bit        answered;
+    int        expect_cycle;   // fixed L2-hit answer cycle, -1 when none
+    int        squash_cycle;
+  } request_t;
+
+  request_t requests [$];
+  int       rob_id [256];        // live request of a ROB index, -1 when none
+  int       rob_last [256];      // latest request that used a ROB index
+  rob_idx_t retire_q;
+  rob_idx_t tail_q;
+  int       cycle;
+  int       errors;
+  int       stage1;
+  int       stage2;
+  int       answers;
+  int       l2_answers;
+  int       walk_answers;
+  int       squashed_count;
+  int       latency_hist [int];
+  int       reserve_used;
+  int       fence_wait;
+  rob_idx_t retire_prev;
+  int       cov_merge;
+  int       cov_walk_repeat;
+  int       cov_slice_repeat;
+  int       cov_scope_repeat;
+  int       cov_poison_drop;
+  int       cov_spare;
+  int       cov_hold;
+  int       cov_pending_answer;
+  int       cov_walk_multi;
+  int       cov_late_merge;
+  int       cov_squash_all_inflight;
+  bit       head_withheld;       // reserve test: ROB index 0 issues last
+  int       head_offered;
+  bit       stop_requests;
+
+  function automatic int live_count();
+    int n;
+    n = 0;
+    foreach (requests[i]) if (!requests[i].squashed && !requests[i].answered) n++;
+    return n;
+  endfunction
+
+  function automatic bit ref_squashed(rob_idx_t idx, rob_idx_t s, rob_idx_t ptr);
+    int age_x;
+    int age_s;
+    age_x = int'(rob_idx_t'(idx - ptr));
+    age_s = int'(rob_idx_t'(s - ptr));
+    if (age_x >= 128) return 1'b0;
+    if (age_s == 255) return 1'b1;
+    return age_x > age_s;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slice model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int         due;
+    miss_id_t   miss;
+    int         id;        // request chosen by the reference scheduler
+    bit         hit;
+    tlb_entry_t entry;
+    epoch_t     epoch;
+  } slice_job_t;
+
+  slice_job_t slice_jobs [$];
+  int         pending_lookup [$];   // latency mode: requests waiting to present, oldest first
+  int         readd_id [$];
+  int         readd_cycle [$];
+  epoch_t     epoch_q;
+
+  function automatic void insert_pending(int id);
+    int pos;
+    pos = pending_lookup.size();
+    foreach (pending_lookup[i]) begin
+      if (requests[pending_lookup[i]].arrive > requests[id].arrive) begin
+        pos = i;
+        break;
+      end
+    end
+    pending_lookup.insert(pos, id);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Walk model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    miss_id_t miss;
+    vpn_t     vpn;
+    asid_t    asid;
+    bit       needs_d;
+    int       due;
+    bit       abandoned;
+    page_t    page;
+    bit       page_found;
+    epoch_t   epoch;
+  } walk_job_t;
+
+  walk_job_t walk_jobs [$];
+  int        access_error_cycle [string];
+  int        fence_ack_expect;
+  rob_idx_t  fence_ack_rob_q;
+  int        fence_acks;
+  bit        fence_pending;
+
+  function automatic string key_name(vpn_t vpn, asid_t asid, bit needs_d);
+    return $sformatf("%h_%h_%0d", vpn, asid, needs_d);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks of one cycle's outputs
+  // ---------------------------------------------------------------------------
+  task automatic check_refill();
+    int       id;
+    request_t r;
+    page_t    pg;
+    cause_e   exp_cause;
+    pa_t      exp_pa;
+    logic [XLEN-1:0] va;
+    string    key;
+    if (fence_ack_expect == cycle && !(refill_valid && refill.fence_ack)) begin
+      if (!(squash_valid && ref_squashed(fence_ack_rob_q, squash_idx, retire_ptr))) begin
+        $error("cycle %0d: fence acknowledgment missing", cycle);
+        errors++;
+      end
+      fence_ack_expect = -1;
+    end
+    if (!refill_valid) return;
+    if (refill.fence_ack) begin
+      if (fence_ack_expect != cycle || refill.rob != fence_ack_rob_q) begin
+        $error("cycle %0d: unexpected fence acknowledgment rob %0d", cycle, refill.rob);
+        errors++;
+      end
+      fence_ack_expect = -1;
+      fence_acks++;
+      return;
+    end
+    id = rob_id[refill.rob];
+    if (id < 0) begin
+      $error("cycle %0d: answer for rob %0d with no live request (last %0d)", cycle,
+             refill.rob, rob_last[refill.rob]);
+      errors++;
+      return;
+    end
+    r = requests[id];
+    if (r.answered) begin
+      $error("cycle %0d: second answer for request %0d", cycle, id);
+      errors++;
+    end
+    requests[id].answered = 1'b1;
+    answers++;
+    va        = r.req.va;
+    pg        = page_at(r.page, cycle - 1);
+    exp_pa    = '0;
+    exp_cause = CauseNone;
+    if (!pg.valid || !pg.perm.a || (ref_is_write(r.req.access) && !pg.perm.d) ||
+        !ref_allowed(pg, r.req.access, r.req.priv, r.sum, r.mxr)) begin
+      exp_cause = ref_page_fault(r.req.access);
+    end else if (pg.level == Level2M) begin
+      exp_pa = {pg.ppn[PpnWidth-1:9], va[20:0]};
+    end else begin
+      exp_pa = {pg.ppn, va[11:0]};
+    end
+    key = key_name(va[47:12], pg.asid, ref_is_write(r.req.access));
+    if (refill.cause == ref_access_fault(r.req.access) && access_error_cycle.exists(key) &&
+        access_error_cycle[key] >= r.accept && access_error_cycle[key] < cycle) begin
+      // an access fault from the walk this request waited on
+    end else if (refill.cause != exp_cause || (exp_cause == CauseNone && refill.pa != exp_pa)) begin
+      $error("cycle %0d: request %0d rob %0d access %s answered cause %0d pa %h, expected %0d %h",
+             cycle, id, r.req.rob, r.req.access.name(), refill.cause, refill.pa, exp_cause,
+             exp_pa);
+      for (int i = 0; i < page_hist[r.page].size(); i++) begin
+        $display("  page %0d from cycle %0d: valid %0d perm %b ppn %h", r.page,
+                 page_start[r.page][i], page_hist[r.page][i].valid, page_hist[r.page][i].perm,
+                 page_hist[r.page][i].ppn);
+      end
+      $display("  accepted at %0d", r.accept);
+      errors++;
+    end
+    if (latency_mode) begin
+      if (r.expect_cycle != cycle) begin
+        $error("cycle %0d: request %0d answered, expected at cycle %0d", cycle, id,
+               r.expect_cycle);
+        errors++;
+      end
+      latency_hist[cycle - r.accept]++;
+      if ((cycle - r.accept) < 8 || ((cycle - r.accept) % 2) != 0) begin
+        $error("cycle %0d: L2-hit latency %0d is not 8 + 2k", cycle, cycle - r.accept);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic check_shadow();
+    rob_idx_t owner [2];
+    logic     owner_valid [2];
+    int       pg_index;
+    page_t    pg;
+    if (!shadow_ins_valid) return;
+    pg_index = find_page(shadow_ins.entry.vpn, shadow_ins.entry.asid, cycle - 1);
+    if (pg_index < 0) begin
+      $error("cycle %0d: shadow insert of an unknown page %h", cycle, shadow_ins.entry.vpn);
+      errors++;
+      return;
+    end
+    pg = page_at(pg_index, cycle - 1);
+    if (shadow_ins.entry != page_entry(pg)) begin
+      $error("cycle %0d: shadow insert carries a stale or wrong translation", cycle);
+      errors++;
+    end
+    owner[0]       = shadow_ins.itlb_owner;
+    owner[1]       = shadow_ins.dtlb_owner;
+    owner_valid[0] = shadow_ins.itlb_owner_valid;
+    owner_valid[1] = shadow_ins.dtlb_owner_valid;
+    for (int l = 0; l < 2; l++) begin
+      int id;
+      if (!owner_valid[l]) continue;
+      id = rob_last[owner[l]];
+      if (id < 0 || requests[id].squashed || requests[id].page != pg_index ||
+          ((requests[id].req.access == AccFetch) != (l == 0))) begin
+        $error("cycle %0d: shadow owner rob %0d (L1 %0d) is not a live waiter of the page",
+               cycle, owner[l], l);
+        errors++;
+      end
+    end
+  endtask
+
+  // A new walk request names its oldest waiter by age. That request was live
+  // in the cycle the walk request was loaded and waits for the same key.
+  bit walk_req_seen;
+
+  task automatic check_walk_request();
+    int       id;
+    rob_idx_t oldest;
+    if (walk_req_valid && !walk_req_seen) begin
+      oldest = retire_prev + walk_req.age;
+      id     = rob_last[oldest];
+      if (id < 0 || requests[id].answered ||
+          (requests[id].squashed && requests[id].squash_cycle < cycle) ||
+          requests[id].req.va[47:12] != walk_req.vpn ||
+          page_at(requests[id].page, 0).asid != walk_req.ctx.asid ||
+          ref_is_write(requests[id].req.access) != walk_req.needs_d) begin
+        $error("cycle %0d: walk request age names rob %0d, not a live waiter of its key",
+               cycle, oldest);
+        errors++;
+      end
+      if (walk_req.core != core_id_t'(CoreId) || walk_req.mode != SatpSv48 ||
+          walk_req.root_ppn != csr.satp_ppn) begin
+        $error("cycle %0d: walk request carries the wrong core or root", cycle);
+        errors++;
+      end
+    end
+    walk_req_seen = walk_req_valid && !walk_req_ready;
+    retire_prev   = retire_ptr;
+  endtask
+
+  task automatic sample_coverage();
+    if (dut.new_merge && !dut.new_squashed) cov_merge++;
+    for (int e = 0; e < Cfg.MissEntries; e++) begin
+      if (dut.walk_target[e] && dut.walk_drop[e] && (|dut.wt_live_of[e])) cov_walk_repeat++;
+      if (dut.walk_target[e] && dut.ent_poison_q[e]) cov_poison_drop++;
+      if (dut.ent_state_q[e] == 3'd5 && inv_apply && dut.ent_in_scope[e] && (|dut.wt_live_of[e])) begin
+        cov_scope_repeat++;
+      end
+    end
+    if (slc_rsp_valid && dut.slice_drop && (|dut.wt_live_of[slc_rsp.miss])) cov_slice_repeat++;
+    if (slc_rsp_valid && dut.ent_poison_q[slc_rsp.miss]) cov_poison_drop++;
+    if (dut.u_insert.spare_load) cov_spare++;
+    if (dut.new_merge && !dut.new_squashed && !miss_live[dut.merge_pick.index]) cov_late_merge++;
+    if (squash_valid && squash_idx == retire_ptr - 1'b1) begin
+      for (int e = 0; e < Cfg.MissEntries; e++) begin
+        if (dut.ent_state_q[e] inside {3'd2, 3'd4} && (|dut.wt_live_of[e]) == 1'b0 &&
+            (|dut.wt_member[e])) begin
+          cov_squash_all_inflight++;
+        end
+      end
+    end
+    if (hold) cov_hold++;
+    if (dut.pending_take) cov_pending_answer++;
+    if (walk_rsp_valid && $countones(walk_rsp.targets[CoreId]) > 1) cov_walk_multi++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle loop
+  // ---------------------------------------------------------------------------
+  logic      offer_valid;
+  core_req_t offer_req;
+  int        offer_page;
+  bit        offer_sum;
+  bit        offer_mxr;
+  bit        retire_now;
+
+  task automatic drive_inputs();
+    int        head;
+    rob_idx_t  new_retire;
+    slice_job_t sj;
+
+    // retire
+    new_retire = retire_q;
+    head       = rob_id[retire_q];
+    retire_now = 1'b0;
+    if (head >= 0 && requests[head].answered && $urandom_range(0, 99) < p_retire) begin
+      retire_now = 1'b1;
+      new_retire = retire_q + 1'b1;
+    end
+    retire_ptr = new_retire;
+
+    // squash, judged after the retire
+    squash_valid = 1'b0;
+    squash_idx   = '0;
+    if (!stop_requests && !reserve_mode && $urandom_range(0, 99) < p_squash) begin
+      int window;
+      window       = int'(rob_idx_t'(tail_q - new_retire));
+      squash_valid = 1'b1;
+      if (window == 0 || $urandom_range(0, 99) < p_squash_all) begin
+        squash_idx = new_retire - 1'b1;
+      end else begin
+        squash_idx = new_retire + rob_idx_t'($urandom_range(0, window - 1));
+      end
+    end
+
+    // miss from T+2
+    miss_valid = 1'b0;
+    miss_req   = '0;
+    miss_ctx   = '0;
+    miss_sum   = 1'b0;
+    miss_mxr   = 1'b0;
+    if (stage2 >= 0) begin
+      request_t r;
+      r          = requests[stage2];
+      miss_valid = 1'b1;
+      miss_req   = r.req;
+      miss_ctx.asid = page_at(r.page, 0).asid;
+      miss_ctx.core = core_id_t'(CoreId);
+      miss_sum   = r.sum;
+      miss_mxr   = r.mxr;
+    end
+    inflight = 2'(stage1 >= 0) + 2'(stage2 >= 0);
+
+    // slice answer
+    slc_rsp_valid = 1'b0;
+    slc_rsp       = '0;
+    if (slice_jobs.size() > 0 && slice_jobs[0].due == cycle) begin
+      sj                  = slice_jobs[0];
+      slc_rsp_valid       = 1'b1;
+      slc_rsp.core        = core_id_t'(CoreId);
+      slc_rsp.miss        = sj.miss;
+      slc_rsp.hit         = sj.hit;
+      slc_rsp.entry       = sj.entry;
+      slc_rsp.set         = set_idx_t'($urandom());
+      slc_rsp.way         = way_t'($urandom());
+      slc_rsp.epoch       = sj.epoch;
+    end
+
+    // walk answer
+    walk_rsp_valid = 1'b0;
+    walk_rsp       = '0;
+    for (int i = 0; i < walk_jobs.size(); i++) begin
+      walk_job_t wj;
+      bit hold_back;
+      wj = walk_jobs[i];
+      hold_back = reserve_mode && head_withheld && !wj.abandoned;
+      if (wj.due > cycle || hold_back) continue;
+      walk_rsp_valid = 1'b1;
+      walk_rsp.targets[CoreId][wj.miss] = 1'b1;
+      walk_rsp.targets[CoreId ^ 1] = MaxMissEntries'($urandom());
+      walk_rsp.epoch = ($urandom_range(0, 99) < p_stale_walk) ? wj.epoch - 1'b1 : wj.epoch;
+      walk_rsp.dropped = wj.abandoned || ($urandom_range(0, 99) < p_drop);
+      if (!wj.page_found || !wj.page.valid || !wj.page.perm.a ||
+          (wj.needs_d && !wj.page.perm.d)) begin
+        walk_rsp.fault = 1'b1;
+        walk_rsp.cause = CauseLoadPage;
+      end else if ($urandom_range(0, 99) < p_axi_error) begin
+        walk_rsp.fault = 1'b1;
+        walk_rsp.cause = CauseLoadAccess;
+        if (!walk_rsp.dropped) access_error_cycle[key_name(wj.vpn, wj.asid, wj.needs_d)] = cycle;
+      end else begin
+        walk_rsp.entry = page_entry(wj.page);
+      end
+      if (walk_rsp.dropped || walk_rsp.epoch != wj.epoch) begin
+        walk_rsp.fault     = 1'b0;
+        walk_rsp.entry     = page_entry(wj.page);
+        walk_rsp.entry.ppn = walk_rsp.entry.ppn ^ ppn_t'(44'h5a5000);
+      end
+      walk_jobs.delete(i);
+      // the scheduler merges identical walks of this core into one result
+      for (int j = walk_jobs.size() - 1; j >= 0; j--) begin
+        if (walk_jobs[j].vpn == wj.vpn && walk_jobs[j].asid == wj.asid &&
+            walk_jobs[j].needs_d == wj.needs_d && !walk_jobs[j].abandoned &&
+            walk_jobs[j].epoch == wj.epoch && $urandom_range(0, 99) < p_merge_result) begin
+          walk_rsp.targets[CoreId][walk_jobs[j].miss] = 1'b1;
+          walk_jobs.delete(j);
+        end
+      end
+      break;
+    end
+    if (!walk_rsp_valid && $urandom_range(0, 99) < 5) begin
+      // a result for another core only
+      walk_rsp_valid = 1'b1;
+      walk_rsp.targets[CoreId ^ 1] = MaxMissEntries'($urandom()) | 1'b1;
+    end
+    walk_req_ready = $urandom_range(0, 99) < p_walk_ready;
+
+    // fence acknowledgment
+    if (!fence_pending && fence_ack_expect < 0 && !stop_requests &&
+        $urandom_range(0, 99) < p_fence_ack) begin
+      fence_pending   = 1'b1;
+      fence_ack_rob   = rob_idx_t'($urandom());
+    end
+    fence_ack_valid = fence_pending;
+
+    // leaf: remap a page and apply its scope
+    inv_apply = 1'b0;
+    inv_scope = '0;
+    if (!stop_requests && $urandom_range(0, 999) < p_inv) begin
+      int    p;
+      page_t pg;
+      p  = $urandom_range(0, num_active_pages - 1);
+      if (num_active_pages * 2 <= NumPages) p = p * 2;
+      pg = page_at(p, cycle);
+      pg.ppn  = ppn_t'({$urandom(), $urandom()});
+      if (pg.level == Level2M) pg.ppn[8:0] = '0;
+      pg.perm = random_perm(1'b0);
+      page_hist[p].push_back(pg);
+      page_start[p].push_back(cycle);
+      inv_apply = 1'b1;
+      if ($urandom_range(0, 1) == 0) begin
+        epoch_q = epoch_q + 1'b1;
+      end else begin
+        // a later scope of the same group: the walker restarts the walks it
+        // covers, so they read the new mapping under the same epoch
+        foreach (walk_jobs[i]) begin
+          int q;
+          q = find_page(walk_jobs[i].vpn, walk_jobs[i].asid, cycle);
+          walk_jobs[i].page_found = q >= 0;
+          if (q >= 0) walk_jobs[i].page = page_at(q, cycle);
+        end
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        inv_scope.kind = ScopeAll;
+      end else begin
+        inv_scope.kind = ScopeAddr;
+        inv_scope.vpn  = pg.base;
+      end
+    end
+    epoch = epoch_q;
+
+    // new request offered at T
+    offer_valid = 1'b0;
+    if (!stop_requests && $urandom_range(0, 99) < p_request &&
+        int'(rob_idx_t'(tail_q - retire_q)) < 100) begin
+      access_e acc;
+      int      k;
+      page_t   pg;
+      k   = $urandom_range(0, 99);
+      acc = (k < p_store) ? (($urandom_range(0, 3) == 0) ? AccAmo : AccStore) :
+            (k < p_store + 25) ? AccFetch : AccLoad;
+      // with few pages in play, only one address space is used
+      offer_page = $urandom_range(0, num_active_pages - 1);
+      if (num_active_pages * 2 <= NumPages) offer_page = offer_page * 2;
+      pg         = page_at(offer_page, cycle);
+      offer_req  = '0;
+      offer_req.access = acc;
+      offer_req.priv   = ($urandom_range(0, 1) == 0) ? PrivU : PrivS;
+      offer_req.va[47:12] = pg.base;
+      if (pg.level == Level2M) offer_req.va[20:12] = 9'($urandom());
+      offer_req.va[11:0]  = 12'($urandom());
+      offer_req.va[63:48] = {16{offer_req.va[47]}};
+      offer_req.spec   = $urandom_range(0, 1);
+      offer_sum  = $urandom_range(0, 1);
+      offer_mxr  = $urandom_range(0, 1);
+      offer_valid = 1'b1;
+    end
+
+    // the slice refuses some presentations
+    slc_req_ready = $urandom_range(0, 99) >= p_refuse;
+  endtask
+
+  task automatic update_model();
+    rob_idx_t new_tail;
+
+    // retire first, then the squash
+    if (retire_now) begin
+      rob_id[retire_q] = -1;
+      retire_q = retire_q + 1'b1;
+    end
+    if (squash_valid) begin
+      new_tail = squash_idx + 1'b1;
+      for (rob_idx_t x = retire_q; x != tail_q; x++) begin
+        if (ref_squashed(x, squash_idx, retire_q) && rob_id[x] >= 0) begin
+          requests[rob_id[x]].squashed = 1'b1;
+          requests[rob_id[x]].squash_cycle = cycle;
+          squashed_count++;
+          rob_id[x] = -1;
+        end
+      end
+      tail_q = new_tail;
+    end
+
+    if ($test$plusargs("TRACE")) begin
+      $display("%0d: miss %0d rob %0d va %h | slc %0d/%0d e%0d vpn %h | rsp %0d e%0d hit %0d ep %0d d%0d | walk %0d/%0d e%0d | wrsp %0d t%b f%0d c%0d dr%0d ep %0d | refill %0d rob %0d c%0d | inv %0d k%0d vpn %h ep %0d | st %p",
+        cycle, miss_valid, miss_req.rob, miss_req.va[47:0], slc_req_valid, slc_req_ready,
+        slc_req.miss, slc_req.vpn, slc_rsp_valid, slc_rsp.miss, slc_rsp.hit, slc_rsp.epoch,
+        slc_rsp.entry.perm.d, walk_req_valid, walk_req_ready, walk_req.miss, walk_rsp_valid,
+        walk_rsp.targets[CoreId], walk_rsp.fault, walk_rsp.cause, walk_rsp.dropped,
+        walk_rsp.epoch, refill_valid, refill.rob, refill.cause, inv_apply, inv_scope.kind,
+        inv_scope.vpn, epoch, dut.ent_state_q);
+    end
+    check_refill();
+    check_shadow();
+    check_walk_request();
+    sample_coverage();
+
+    if (fence_pending) fence_wait++;
+    else fence_wait = 0;
+    if (fence_wait > 40) begin
+      $error("cycle %0d: fence acknowledgment waits for the refill lane", cycle);
+      errors++;
+    end
+
+    // latency mode: the presentation must follow the reference schedule
+    if (latency_mode) begin
+      int exp_id;
+      exp_id = -1;
+      foreach (pending_lookup[i]) begin
+        if ((requests[pending_lookup[i]].arrive % 2) == (cycle % 2)) begin
+          exp_id = pending_lookup[i];
+          break;
+        end
+      end
+      if (slc_req_valid != (exp_id >= 0)) begin
+        $error("cycle %0d: lookup presented %0d, expected %0d", cycle, slc_req_valid,
+               exp_id >= 0);
+        errors++;
+      end else if (exp_id >= 0 && slc_req.vpn != requests[exp_id].req.va[47:12]) begin
+        $error("cycle %0d: presented VPN %h, expected request %0d", cycle, slc_req.vpn,
+               exp_id);
+        errors++;
+      end
+      if (slc_req_valid && slc_req_ready && exp_id >= 0) begin
+        foreach (pending_lookup[i]) begin
+          if (pending_lookup[i] == exp_id) begin
+            pending_lookup.delete(i);
+            break;
+          end
+        end
+      end
+    end
+
+    // slice admission
+    if (slc_req_valid && slc_req_ready) begin
+      slice_job_t sj;
+      int p;
+      if (slc_req.slice != slice_hash(slc_req.vpn) || slc_req.core != core_id_t'(CoreId)) begin
+        $error("cycle %0d: lookup sent to the wrong slice", cycle);
+        errors++;
+      end
+      p        = find_page(slc_req.vpn, slc_req.ctx.asid, cycle);
+      sj.due   = cycle + SliceLatency;
+      sj.miss  = slc_req.miss;
+      sj.id    = -1;
+      sj.epoch = epoch_q;
+      sj.hit   = 1'b0;
+      sj.entry = '0;
+      if (p >= 0) begin
+        page_t pg;
+        pg = page_at(p, cycle);
+        sj.hit   = pg.valid && pg.in_l2 && pg.perm.a;
+        sj.entry = page_entry(pg);
+      end
+      if ($urandom_range(0, 99) < p_stale_slice) begin
+        sj.epoch     = epoch_q - 1'b1;
+        sj.hit       = 1'b1;
+        sj.entry.ppn = sj.entry.ppn ^ ppn_t'(44'h3c3000);
+      end
+      slice_jobs.push_back(sj);
+    end
+
+    // slice answer bookkeeping
+    if (slc_rsp_valid) begin
+      slice_job_t sj;
+      sj = slice_jobs.pop_front();
+      if (latency_mode && sj.id >= 0) begin
+        request_t r;
+        r = requests[sj.id];
+        if (epoch_stale(sj.epoch, epoch_q)) begin
+          if (!r.squashed) begin
+            readd_id.push_back(sj.id);
+            readd_cycle.push_back(cycle + 1);
+          end
+        end else if (!r.squashed) begin
+          requests[sj.id].expect_cycle = cycle + 1;
+        end
+      end
+    end
+
+    // walk requests
+    if (walk_req_valid && walk_req_ready) begin
+      walk_job_t wj;
+      int p;
+      wj.miss      = walk_req.miss;
+      wj.vpn       = walk_req.vpn;
+      wj.asid      = walk_req.ctx.asid;
+      wj.needs_d   = walk_req.needs_d;
+      wj.due       = cycle + $urandom_range(walk_min, walk_max);
+      wj.abandoned = 1'b0;
+      p            = find_page(walk_req.vpn, walk_req.ctx.asid, cycle);
+      wj.page_found = p >= 0;
+      if (p >= 0) wj.page = page_at(p, cycle);
+      wj.epoch     = epoch_q;
+      walk_jobs.push_back(wj);
+    end
+    foreach (walk_jobs[i]) begin
+      if (!walk_jobs[i].abandoned && !miss_live[walk_jobs[i].miss] &&
+          $urandom_range(0, 99) < p_abandon) begin
+        walk_jobs[i].abandoned = 1'b1;
+        walk_jobs[i].due = cycle + $urandom_range(1, 3);
+      end
+    end
+
+    // fence acknowledgment
+    if (fence_ack_taken) begin
+      if (!fence_ack_valid) begin
+        $error("cycle %0d: fence acknowledgment taken while none waits", cycle);
+        errors++;
+      end
+      fence_ack_expect = cycle + 1;
+      fence_ack_rob_q  = fence_ack_rob;
+      fence_pending    = 1'b0;
+    end
+
+    // acceptance at T and the T+1, T+2 stages
+    stage2 = -1;
+    if (stage1 >= 0 && !requests[stage1].squashed) stage2 = stage1;
+    stage1 = -1;
+    if (reserve_mode && head_withheld && !offer_valid && live_count() >= Cfg.MissEntries - 1 && !room) begin
+      offer_valid = 1'b1;   // the withheld head request
+    end
+    if (offer_valid && !hold) begin
+      request_t r;
+      rob_idx_t rob;
+      bit       is_head;
+      bit       use_head;
+      use_head = reserve_mode && head_withheld && live_count() >= Cfg.MissEntries - 1 && !room;
+      rob      = use_head ? rob_idx_t'(0) : tail_q;
+      is_head  = (rob == retire_q);
+      if (is_head ? room_head : room) begin
+        r.page     = offer_page;
+        r.req      = offer_req;
+        r.req.rob  = rob;
+        r.sum      = offer_sum;
+        r.mxr      = offer_mxr;
+        r.accept   = cycle;
+        r.arrive   = cycle + 2;
+        r.squashed = 1'b0;
+        r.answered = 1'b0;
+        r.expect_cycle = -1;
+        r.squash_cycle = -1;
+        if (use_head) begin
+          if (room || !room_head) begin
+            $error("cycle %0d: head request accepted without needing the reserve", cycle);
+            errors++;
+          end
+          reserve_used++;
+        end
+        requests.push_back(r);
+        rob_id[rob]   = requests.size() - 1;
+        rob_last[rob] = requests.size() - 1;
+        stage1        = requests.size() - 1;
+        if (use_head) begin
+          head_withheld = 1'b0;
+          head_offered  = cycle;
+        end else begin
+          tail_q = tail_q + 1'b1;
+        end
+      end
+    end
+
+    // re-presented lookups after a stale answer
+    for (int i = readd_id.size() - 1; i >= 0; i--) begin
+      if (readd_cycle[i] == cycle + 1) begin
+        if (!requests[readd_id[i]].squashed) insert_pending(readd_id[i]);
+        readd_id.delete(i);
+        readd_cycle.delete(i);
+      end
+    end
+  endtask
+
+  // the request arriving next cycle joins the reference schedule
+  task automatic arrive_next();
+    if (latency_mode && stage2 >= 0) insert_pending(stage2);
+  endtask
+
+  // remove squashed requests from the reference schedule at the end of the cycle
+  task automatic prune_pending();
+    for (int i = pending_lookup.size() - 1; i >= 0; i--) begin
+      if (requests[pending_lookup[i]].squashed) pending_lookup.delete(i);
+    end
+  endtask
+
+  // latency mode: tie a slice job to the request the schedule chose
+  int chosen_id;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    case (test_name)
+      "latency": begin
+        latency_mode = 1; p_refuse = 30; p_squash = 2; p_stale_slice = 5; p_store = 30;
+      end
+      "latency_clean": begin
+        latency_mode = 1; p_refuse = 0; p_squash = 0; p_stale_slice = 0;
+      end
+      "random": begin
+        p_stale_slice = 3; p_stale_walk = 3; p_drop = 3; p_axi_error = 3; p_abandon = 30;
+      end
+      "dclear": begin
+        // few pages, many stores and loads to the same D-clear pages
+        num_active_pages = 3; p_store = 45; p_in_l2 = 70; p_squash = 1;
+      end
+      "fence": begin
+        p_inv = 40; p_stale_slice = 2; p_stale_walk = 2; p_abandon = 30; num_active_pages = 3;
+        p_fence_ack = 20; p_squash = 1; p_in_l2 = 30;
+      end
+      "abandon": begin
+        num_active_pages = 2; p_squash = 4; p_squash_all = 20; p_abandon = 60;
+        walk_min = 10; walk_max = 60; p_in_l2 = 20; p_drop = 5;
+      end
+      "squash_head": begin
+        p_squash = 8; p_squash_all = 80; num_active_pages = 4; p_in_l2 = 30;
+      end
+      "reserve": begin
+        reserve_mode = 1; p_squash = 0; p_in_l2 = 0; p_request = 80; num_cycles = 800;
+        walk_min = 2; walk_max = 10;
+      end
+      "stale": begin
+        p_stale_slice = 25; p_stale_walk = 25; p_refuse = 30;
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    for (int i = 0; i < 256; i++) begin
+      rob_id[i]   = -1;
+      rob_last[i] = -1;
+    end
+    for (int p = 0; p < NumPages; p++) begin
+      page_t pg;
+      pg = random_page(p);
+      // odd pages reuse the VPN of the page before them in the other address space
+      if (p % 2 == 1) begin
+        pg.base  = page_hist[p-1][0].base;
+        pg.level = page_hist[p-1][0].level;
+        if (pg.level == Level2M) pg.ppn[8:0] = '0;
+      end
+      page_hist[p].push_back(pg);
+      page_start[p].push_back(0);
+    end
+    if (test_name == "abandon") begin
+      for (int p = 0; p < 4; p += 2) begin
+        page_hist[p][0].valid  = 1'b1;
+        page_hist[p][0].perm.a = 1'b1;
+        page_hist[p][0].in_l2  = 1'b0;
+        page_hist[p][0].level  = Level4K;
+      end
+    end
+    if (test_name == "dclear") begin
+      for (int p = 0; p < 6; p += 2) begin
+        page_hist[p][0].valid  = 1'b1;
+        page_hist[p][0].perm   = '{r: 1, w: 1, x: 0, u: 1, a: 1, d: 0};
+        page_hist[p][0].in_l2  = (p != 0);
+      end
+    end
+
+    ctrl = '0;
+    csr  = '0;
+    csr.satp_mode = SatpSv48;
+    csr.satp_ppn  = ppn_t'(44'h123);
+    rst_n = 1'b0;
+    miss_valid = 1'b0; miss_req = '0; miss_ctx = '0; miss_sum = 0; miss_mxr = 0;
+    inflight = '0; retire_ptr = '0; squash_valid = 0; squash_idx = '0;
+    fence_ack_valid = 0; fence_ack_rob = '0; slc_req_ready = 0; slc_rsp_valid = 0;
+    slc_rsp = '0; walk_req_ready = 0; walk_rsp_valid = 0; walk_rsp = '0; epoch = '0;
+    inv_apply = 0; inv_scope = '0;
+    retire_q = '0; tail_q = '0; epoch_q = '0; stage1 = -1; stage2 = -1;
+    fence_ack_expect = -1; errors = 0; cycle = 0;
+    head_withheld = reserve_mode;
+    if (reserve_mode) tail_q = 1;   // ROB index 0 is the head, issued last
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (cycle = 0; cycle < num_cycles + 3000; cycle++) begin
+      @(negedge clk);
+      if (cycle == num_cycles) stop_requests = 1'b1;
+      if (stop_requests && live_count() == 0 && stage1 < 0 && stage2 < 0 &&
+          slice_jobs.size() == 0 && !fence_pending && fence_ack_expect < 0 &&
+          walk_jobs.size() == 0 && !walk_req_valid && !(reserve_mode && head_withheld)) begin
+        break;
+      end
+      drive_inputs();
+      #1;
+      if (latency_mode) begin
+        // find the request the reference schedule presents, for the answer check
+        chosen_id = -1;
+        foreach (pending_lookup[i]) begin
+          if ((requests[pending_lookup[i]].arrive % 2) == (cycle % 2)) begin
+            chosen_id = pending_lookup[i];
+            break;
+          end
+        end
+      end
+      update_model();
+      if (latency_mode && slc_req_valid && slc_req_ready) begin
+        slice_jobs[slice_jobs.size() - 1].id = chosen_id;
+      end
+      if (latency_mode) begin
+        // every live request with a due answer got it
+        foreach (requests[i]) begin
+          if (requests[i].expect_cycle == cycle && !requests[i].answered &&
+              !requests[i].squashed) begin
+            $error("cycle %0d: request %0d missed its L2-hit answer", cycle, i);
+            errors++;
+          end
+        end
+      end
+      prune_pending();
+      arrive_next();
+      if (errors > 10) $fatal(1, "too many errors");
+    end
+
+    if (live_count() != 0 || (reserve_mode && head_withheld)) begin
+      $error("watchdog: %0d requests never answered", live_count());
+      foreach (requests[i]) begin
+        if (!requests[i].squashed && !requests[i].answered) begin
+          $display("  request %0d rob %0d page %0d accepted %0d", i, requests[i].req.rob,
+                   requests[i].page, requests[i].accept);
+        end
+      end
+      errors++;
+    end
+    if (fence_acks == 0 && p_fence_ack > 0) begin
+      $error("no fence acknowledgment went through");
+      errors++;
+    end
+    if (answers < 20) begin
+      $error("only %0d answers checked", answers);
+      errors++;
+    end
+
+    $display("%s: %0d requests, %0d answers, %0d squashed, %0d fence acks, %0d cycles",
+             test_name, requests.size(), answers, squashed_count, fence_acks, cycle);
+    $display("merges %0d, walk repeats %0d, slice repeats %0d, scope repeats %0d, poisoned drops %0d",
+             cov_merge, cov_walk_repeat, cov_slice_repeat, cov_scope_repeat, cov_poison_drop);
+    $display("spare inserts %0d, hold cycles %0d, waiting answers %0d, multi-target results %0d",
+             cov_spare, cov_hold, cov_pending_answer, cov_walk_multi);
+    $display("late merges %0d, head squashes with a lookup or walk in flight %0d",
+             cov_late_merge, cov_squash_all_inflight);
+    if (test_name == "abandon" && cov_late_merge == 0) begin
+      $error("no merge into an abandoned walk was exercised");
+      errors++;
+    end
+    if (test_name == "squash_head" && cov_squash_all_inflight == 0) begin
+      $error("no squash of the head with a miss in flight was exercised");
+      errors++;
+    end
+    if (reserve_mode && reserve_used != 1) begin
+      $error("the head request never needed the reserve");
+      errors++;
+    end
+    if (!latency_mode && (cov_merge == 0 || cov_pending_answer == 0)) begin
+      $error("no merge or no waiting answer was exercised");
+      errors++;
+    end
+    if ((p_drop > 0 || p_abandon > 0 || p_stale_walk > 0) && cov_walk_repeat == 0) begin
+      $error("no repeated lookup after a walk result was exercised");
+      errors++;
+    end
+    if (p_stale_slice > 0 && cov_slice_repeat == 0) begin
+      $error("no repeated lookup after a stale slice answer was exercised");
+      errors++;
+    end
+    if (p_inv > 0 && (cov_scope_repeat == 0 || cov_poison_drop == 0)) begin
+      $error("no scope repeat or poisoned drop was exercised");
+      errors++;
+    end
+    if (latency_mode) begin
+      $display("L2-hit latency histogram:");
+      foreach (latency_hist[l]) $display("  %0d cycles: %0d", l, latency_hist[l]);
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
