@@ -153,8 +153,8 @@ presentation cycles the request lost: a slice refused it because of a bank
 conflict, the slice was busy with another core, or an older retry of the
 same core took the cycle. A lookup whose slice answer is dropped because a
 fence overtook it is presented again and counts as three conflicts. With no
-conflict, k is zero. While a slice sweeps, k for a lookup to that slice is at
-most the sweep bound given under Shootdown. A request whose page is being
+conflict, k is zero. While a slice sweeps, k for a lookup to that slice is
+bounded as given under Fences. A request whose page is being
 looked up in L2 by an earlier request of the same core makes its own lookup,
 so it too answers at its own T+8+2k.
 
@@ -283,8 +283,11 @@ full:
      - 48 cycles
 
 Slices acknowledge a wide fence when its scope is in their filter and sweep
-afterwards. During a sweep a lookup to that slice loses at most 8
-presentation cycles in a row to the sweep (k grows by at most 8).
+afterwards. A sweep takes the banks for sixteen cycles out of every twenty,
+so a sweeping slice admits one lookup per twenty cycles, shared fairly
+among the cores. A lookup to a sweeping slice is answered by T+108 at the
+latest (k at most 50): one window lost to the sweep it arrived in, one to its
+own core's previous lookup and one to each of the three other cores.
 
 AXI5 master
 -----------
