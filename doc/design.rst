@@ -247,7 +247,10 @@ every leaf follows:
   sticky mark, because a later scope that misses it would otherwise relabel
   pre-fence data with the new epoch.
 - A slice fill between its read and its write counts as held, so it is
-  checked against the filter slots at its write.
+  checked against the filter slots and against the slice epoch at its write.
+  The epoch check matters because an address probe frees its filter slot
+  about seven cycles after the scope arrives, before a fill that was queued
+  ahead of the fence may write.
 
 Epochs are eight bits and compared modulo 256, so nothing may be in transit
 across more than 127 scopes. Queues between leaves are a few entries deep and
