@@ -1,0 +1,9 @@
+rtl/core/gdt_order_matrix.sv
+rtl/core/gdt_l1_tlb.sv
+rtl/core/gdt_shadow_buffer.sv
+rtl/core/gdt_fence_slot.sv
+rtl/core/gdt_miss_oldest.sv
+rtl/core/gdt_miss_insert.sv
+rtl/core/gdt_miss_refill.sv
+rtl/core/gdt_miss_handler.sv
+rtl/core/gdt_core_tlb.sv

@@ -1,0 +1,845 @@
+// Core-level testbench of gdt_core_tlb with slice, walk and shootdown models
+module tb_core_tlb;
+  import gdt_pkg::*;
+
+  localparam gdt_cfg_t    Cfg          = ReleaseCfg;
+  localparam int unsigned CoreId       = 2;
+  localparam int unsigned NumPages     = 96;
+  localparam int unsigned SliceLatency = 5;
+  localparam logic [3:0]  Asid         = 4'd7;
+
+  // ---------------------------------------------------------------------------
+  // Knobs, set from +TEST
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int    num_cycles     = 5000;
+  int    p_request      = 60;
+  int    p_refuse       = 20;
+  int    p_squash       = 2;
+  int    p_squash_all   = 25;
+  int    p_retire       = 80;
+  int    p_drop         = 2;
+  int    p_axi_error    = 2;
+  int    p_walk_ready   = 70;
+  int    p_prm_ready    = 70;
+  int    p_abandon      = 30;
+  int    p_fence        = 0;    // per mille, per idle cycle
+  int    p_in_l2        = 50;
+  int    p_store        = 25;
+  int    p_special      = 4;    // M-mode and non-canonical requests
+  int    walk_min       = 6;
+  int    walk_max       = 40;
+  int    p_remote       = 0;    // per mille
+  int    num_active_pages = 10;
+  bit    fence_wanted;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic         clk;
+  logic         rst_n;
+  ctrl_t        ctrl;
+  logic         req_valid;
+  logic         req_ready;
+  core_req_t    req;
+  logic         hit_valid;
+  core_rsp_t    hit;
+  logic         refill_valid;
+  core_rsp_t    refill;
+  rob_idx_t     retire_ptr;
+  logic         squash_valid;
+  rob_idx_t     squash_idx;
+  csr_t         csr;
+  logic         slc_req_valid;
+  logic         slc_req_ready;
+  slice_req_t   slc_req;
+  logic         slc_rsp_valid;
+  slice_rsp_t   slc_rsp;
+  logic         prm_valid;
+  logic         prm_ready;
+  promo_t       prm;
+  logic         walk_req_valid;
+  logic         walk_req_ready;
+  walk_req_t    walk_req;
+  logic         walk_rsp_valid;
+  walk_rsp_t    walk_rsp;
+  logic [MaxMissEntries-1:0] miss_live;
+  logic [MaxMissEntries-1:0] miss_nonspec;
+  logic         fence_valid;
+  logic         fence_ready;
+  fence_req_t   fence;
+  logic         fence_done;
+  logic         inv_valid;
+  inv_flit_t    inv_flit;
+  logic         ack_valid;
+  logic         ack_ready;
+  inv_flit_t    ack_flit;
+  core_events_t events;
+
+  gdt_core_tlb #(
+    .Cfg    (Cfg),
+    .CoreId (CoreId),
+    .req_t  (core_req_t),
+    .rsp_t  (core_rsp_t)
+  ) dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .ctrl_i           (ctrl),
+    .req_valid_i      (req_valid),
+    .req_ready_o      (req_ready),
+    .req_i            (req),
+    .hit_valid_o      (hit_valid),
+    .hit_o            (hit),
+    .refill_valid_o   (refill_valid),
+    .refill_o         (refill),
+    .retire_ptr_i     (retire_ptr),
+    .squash_valid_i   (squash_valid),
+    .squash_idx_i     (squash_idx),
+    .csr_i            (csr),
+    .slc_req_valid_o  (slc_req_valid),
+    .slc_req_ready_i  (slc_req_ready),
+    .slc_req_o        (slc_req),
+    .slc_rsp_valid_i  (slc_rsp_valid),
+    .slc_rsp_i        (slc_rsp),
+    .prm_valid_o      (prm_valid),
+    .prm_ready_i      (prm_ready),
+    .prm_o            (prm),
+    .walk_req_valid_o (walk_req_valid),
+    .walk_req_ready_i (walk_req_ready),
+    .walk_req_o       (walk_req),
+    .walk_rsp_valid_i (walk_rsp_valid),
+    .walk_rsp_i       (walk_rsp),
+    .miss_live_o      (miss_live),
+    .miss_nonspec_o   (miss_nonspec),
+    .fence_valid_o    (fence_valid),
+    .fence_ready_i    (fence_ready),
+    .fence_o          (fence),
+    .fence_done_i     (fence_done),
+    .inv_valid_i      (inv_valid),
+    .inv_flit_i       (inv_flit),
+    .ack_valid_o      (ack_valid),
+    .ack_ready_i      (ack_ready),
+    .ack_flit_o       (ack_flit),
+    .events_o         (events)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Reference page table. A page changes when its scope reaches the leaves,
+  // so an answer in cycle c is judged against the page as it was in c - 1.
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit     valid;
+    vpn_t   base;
+    level_e level;
+    ppn_t   ppn;
+    perm_t  perm;
+  } page_t;
+
+  page_t pages [NumPages];
+  page_t page_hist  [NumPages][$];
+  int    page_start [NumPages][$];
+
+  // a page as it was at the end of a cycle
+  function automatic page_t page_at(int p, int at);
+    page_t result;
+    result = page_hist[p][0];
+    for (int i = 0; i < page_hist[p].size(); i++) begin
+      if (page_start[p][i] <= at) result = page_hist[p][i];
+    end
+    return result;
+  endfunction
+
+  function automatic void record_page(int p, int at);
+    page_hist[p].push_back(pages[p]);
+    page_start[p].push_back(at);
+  endfunction
+
+  function automatic vpn_t tb_level_mask(level_e level);
+    return (level == Level2M) ? {{(VpnWidth-9){1'b1}}, 9'b0} : {VpnWidth{1'b1}};
+  endfunction
+
+  function automatic int find_page(vpn_t vpn);
+    for (int p = 0; p < NumPages; p++) begin
+      if (((pages[p].base ^ vpn) & tb_level_mask(pages[p].level)) == '0) return p;
+    end
+    return -1;
+  endfunction
+
+  function automatic tlb_entry_t page_entry(int p);
+    tlb_entry_t entry;
+    entry       = '0;
+    entry.vpn   = pages[p].base;
+    entry.level = pages[p].level;
+    entry.asid  = asid_t'(Asid);
+    entry.core  = core_id_t'(CoreId);
+    entry.ppn   = pages[p].ppn;
+    entry.perm  = pages[p].perm;
+    return entry;
+  endfunction
+
+  function automatic void random_mapping(int p);
+    int kind;
+    kind                = $urandom_range(0, 5);
+    pages[p].valid      = $urandom_range(0, 11) != 0;
+    pages[p].ppn        = ppn_t'({$urandom(), $urandom()});
+    if (pages[p].level == Level2M) pages[p].ppn[8:0] = '0;
+    pages[p].perm       = '0;
+    pages[p].perm.r     = (kind != 0);
+    pages[p].perm.x     = (kind == 0) || (kind == 3) || (kind == 5);
+    pages[p].perm.w     = (kind >= 2);
+    pages[p].perm.u     = $urandom_range(0, 1);
+    pages[p].perm.a     = $urandom_range(0, 9) != 0;
+    pages[p].perm.d     = $urandom_range(0, 1);
+  endfunction
+
+  function automatic bit ref_is_write(access_e access);
+    return access == AccStore || access == AccAmo;
+  endfunction
+
+  function automatic cause_e ref_page_fault(access_e access);
+    if (access == AccFetch) return CauseFetchPage;
+    if (ref_is_write(access)) return CauseStorePage;
+    return CauseLoadPage;
+  endfunction
+
+  function automatic cause_e ref_access_fault(access_e access);
+    if (access == AccFetch) return CauseFetchAccess;
+    if (ref_is_write(access)) return CauseStoreAccess;
+    return CauseLoadAccess;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Requests and the ROB
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    core_req_t req;
+    bit        sum;
+    bit        mxr;
+    bit        fence;
+    int        accept;
+    bit        squashed;
+    bit        answered;
+    bit        on_hit_lane;
+  } request_t;
+
+  request_t requests [$];
+  int       rob_id [256];
+  rob_idx_t retire_q;
+  rob_idx_t tail_q;
+  int       cycle;
+  int       errors;
+  int       answers_hit;
+  int       answers_refill;
+  int       fences_done;
+  int       l2_hist [int];
+  int       access_error_cycle [int];   // by 4 KiB VPN
+  bit       fence_phase;                // a fence is in flight, no other request issues
+  bit       stop_requests;
+
+  function automatic int live_count();
+    int n;
+    n = 0;
+    foreach (requests[i]) if (!requests[i].squashed && !requests[i].answered) n++;
+    return n;
+  endfunction
+
+  function automatic bit ref_squashed(rob_idx_t idx, rob_idx_t s, rob_idx_t ptr);
+    int age_x;
+    int age_s;
+    age_x = int'(rob_idx_t'(idx - ptr));
+    age_s = int'(rob_idx_t'(s - ptr));
+    if (age_x >= 128) return 1'b0;
+    if (age_s == 255) return 1'b1;
+    return age_x > age_s;
+  endfunction
+
+  // expected answer of a translated request
+  task automatic check_answer(int id, core_rsp_t rsp, string lane);
+    request_t r;
+    int       p;
+    cause_e   exp_cause;
+    pa_t      exp_pa;
+    logic [XLEN-1:0] va;
+    r         = requests[id];
+    va        = r.req.va;
+    exp_cause = CauseNone;
+    exp_pa    = '0;
+    if (r.req.priv == PrivM) begin
+      if (va[XLEN-1:PaWidth] != '0) exp_cause = ref_access_fault(r.req.access);
+      else                          exp_pa    = va[PaWidth-1:0];
+    end else if (va[63:47] != '0 && va[63:47] != '1) begin
+      exp_cause = ref_page_fault(r.req.access);
+    end else begin
+      bit    ok;
+      page_t pg;
+      p  = find_page(va[47:12]);
+      if (p >= 0) pg = page_at(p, cycle - 1);
+      ok = (p >= 0) && pg.valid && pg.perm.a && (!ref_is_write(r.req.access) || pg.perm.d);
+      if (ok && r.req.priv == PrivU && !pg.perm.u) ok = 0;
+      if (ok && r.req.priv == PrivS && pg.perm.u && (r.req.access == AccFetch || !r.sum)) ok = 0;
+      if (ok) begin
+        if (r.req.access == AccFetch)       ok = pg.perm.x;
+        else if (ref_is_write(r.req.access)) ok = pg.perm.w && pg.perm.r;
+        else                                 ok = pg.perm.r || (r.mxr && pg.perm.x);
+      end
+      if (!ok) begin
+        exp_cause = ref_page_fault(r.req.access);
+      end else if (pg.level == Level2M) begin
+        exp_pa = {pg.ppn[PpnWidth-1:9], va[20:0]};
+      end else begin
+        exp_pa = {pg.ppn, va[11:0]};
+      end
+    end
+    if (lane == "refill" && rsp.cause == ref_access_fault(r.req.access) &&
+        access_error_cycle.exists(int'(va[47:12])) &&
+        access_error_cycle[int'(va[47:12])] >= r.accept) begin
+      return;
+    end
+    if (rsp.cause != exp_cause || (exp_cause == CauseNone && rsp.pa != exp_pa)) begin
+      $error("cycle %0d: %s answer to request %0d (rob %0d %s priv %0d va %h): cause %0d pa %h, expected %0d %h",
+             cycle, lane, id, r.req.rob, r.req.access.name(), r.req.priv, va, rsp.cause, rsp.pa,
+             exp_cause, exp_pa);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Slice model: an L2 of promoted and preloaded translations
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int         due;
+    miss_id_t   miss;
+    core_id_t   core;
+    bit         hit;
+    tlb_entry_t entry;
+    epoch_t     epoch;
+  } slice_job_t;
+
+  slice_job_t slice_jobs [$];
+  bit         in_l2 [NumPages];
+  epoch_t     epoch_q;
+  int         l2_answer_due;
+
+  // ---------------------------------------------------------------------------
+  // Walk model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    miss_id_t   miss;
+    vpn_t       vpn;
+    bit         needs_d;
+    int         due;
+    bit         abandoned;
+    tlb_entry_t entry;
+    bit         fault;
+    epoch_t     epoch;
+  } walk_job_t;
+
+  walk_job_t walk_jobs [$];
+  int        walk_cycle [string];   // last cycle a walk of a 4 KiB page and needs-D was outstanding
+
+  function automatic string walk_key(core_req_t r);
+    return $sformatf("%h_%0d", r.va[47:12], ref_is_write(r.access));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Shootdown model
+  // ---------------------------------------------------------------------------
+  int       fence_state;      // 0 idle, 1 accepted, 2 flit sent, 3 acknowledged
+  int       fence_timer;
+  scope_t   fence_scope;
+  rob_idx_t fence_rob;
+  int       fence_page;
+  int       fence_issue_cycle;
+  int       fence_id;
+  bit       fence_remote;
+  int       remote_fences;
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+  bit        offer;
+  core_req_t offer_req;
+  bit        retire_now;
+
+  task automatic drive_inputs();
+    int       head;
+    rob_idx_t new_retire;
+
+    // retire
+    new_retire = retire_q;
+    head       = rob_id[retire_q];
+    retire_now = 1'b0;
+    if (head >= 0 && requests[head].answered && $urandom_range(0, 99) < p_retire) begin
+      retire_now = 1'b1;
+      new_retire = retire_q + 1'b1;
+    end
+    retire_ptr = new_retire;
+
+    // squash, judged after the retire; never while a fence runs
+    squash_valid = 1'b0;
+    squash_idx   = '0;
+    if (!stop_requests && !fence_phase && $urandom_range(0, 99) < p_squash) begin
+      int window;
+      window       = int'(rob_idx_t'(tail_q - new_retire));
+      squash_valid = 1'b1;
+      if (window == 0 || $urandom_range(0, 99) < p_squash_all) begin
+        squash_idx = new_retire - 1'b1;
+      end else begin
+        squash_idx = new_retire + rob_idx_t'($urandom_range(0, window - 1));
+      end
+    end
+
+    // sideband
+    if ($urandom_range(0, 199) == 0) begin
+      csr.mstatus_sum = $urandom_range(0, 1);
+      csr.mstatus_mxr = $urandom_range(0, 1);
+    end
+
+    // request
+    offer     = 1'b0;
+    offer_req = '0;
+    if (!stop_requests && !fence_phase && int'(rob_idx_t'(tail_q - retire_q)) < 100) begin
+      if (p_fence > 0 && !fence_wanted && $urandom_range(0, 999) < p_fence) begin
+        fence_wanted = 1'b1;
+      end
+      if (fence_wanted && live_count() == 0 && tail_q == retire_q) begin
+        fence_wanted        = 1'b0;
+        // SFENCE.VMA on one page or on everything
+        fence_page          = $urandom_range(0, num_active_pages - 1);
+        offer_req.access    = AccSfenceVma;
+        offer_req.priv      = PrivS;
+        offer_req.rs1_zero  = ($urandom_range(0, 3) == 0);
+        offer_req.rs2_zero  = 1'b1;
+        offer_req.va[47:12] = pages[fence_page].base;
+        if (pages[fence_page].level == Level2M) offer_req.va[20:12] = 9'($urandom());
+        offer_req.va[63:48] = {16{offer_req.va[47]}};
+        offer = 1'b1;
+      end else if (!fence_wanted && $urandom_range(0, 99) < p_request) begin
+        int k;
+        int p;
+        k = $urandom_range(0, 99);
+        offer_req.access = (k < p_store) ? (($urandom_range(0, 3) == 0) ? AccAmo : AccStore) :
+                           (k < p_store + 25) ? AccFetch : AccLoad;
+        k = $urandom_range(0, 99);
+        offer_req.priv = (k < p_special) ? PrivM : (k < 55) ? PrivU : PrivS;
+        p = $urandom_range(0, num_active_pages - 1);
+        offer_req.va[47:12] = pages[p].base;
+        if (pages[p].level == Level2M) offer_req.va[20:12] = 9'($urandom());
+        offer_req.va[11:0]  = 12'($urandom());
+        offer_req.va[63:48] = {16{offer_req.va[47]}};
+        if ($urandom_range(0, 99) < p_special) offer_req.va[63:48] = 16'h5a5a;
+        offer_req.spec = $urandom_range(0, 1);
+        offer = 1'b1;
+      end
+    end
+    // A squash covers every index from the squash index on, so nothing
+    // issues in a squash cycle.
+    offer_req.rob = tail_q;
+    if (squash_valid) offer = 1'b0;
+    req_valid = offer;
+    req       = offer_req;
+
+    // slice answer
+    slc_rsp_valid = 1'b0;
+    slc_rsp       = '0;
+    if (slice_jobs.size() > 0 && slice_jobs[0].due == cycle) begin
+      slc_rsp_valid = 1'b1;
+      slc_rsp.core  = slice_jobs[0].core;
+      slc_rsp.miss  = slice_jobs[0].miss;
+      slc_rsp.hit   = slice_jobs[0].hit;
+      slc_rsp.entry = slice_jobs[0].entry;
+      slc_rsp.set   = set_idx_t'($urandom());
+      slc_rsp.way   = way_t'($urandom());
+      slc_rsp.epoch = slice_jobs[0].epoch;
+    end
+    slc_req_ready = $urandom_range(0, 99) >= p_refuse;
+
+    // walk answer
+    walk_rsp_valid = 1'b0;
+    walk_rsp       = '0;
+    foreach (walk_jobs[i]) begin
+      if (walk_jobs[i].due > cycle) continue;
+      walk_rsp_valid = 1'b1;
+      walk_rsp.targets[CoreId][walk_jobs[i].miss] = 1'b1;
+      walk_rsp.targets[CoreId ^ 1] = MaxMissEntries'($urandom());
+      walk_rsp.epoch   = walk_jobs[i].epoch;
+      walk_rsp.dropped = walk_jobs[i].abandoned || ($urandom_range(0, 99) < p_drop);
+      walk_rsp.entry   = walk_jobs[i].entry;
+      if (walk_jobs[i].fault) begin
+        walk_rsp.fault = 1'b1;
+        walk_rsp.cause = CauseLoadPage;
+      end else if ($urandom_range(0, 99) < p_axi_error) begin
+        walk_rsp.fault = 1'b1;
+        walk_rsp.cause = CauseLoadAccess;
+        if (!walk_rsp.dropped) access_error_cycle[int'(walk_jobs[i].vpn)] = cycle;
+      end
+      if (walk_rsp.dropped) begin
+        walk_rsp.fault     = 1'b0;
+        walk_rsp.entry.ppn = walk_rsp.entry.ppn ^ ppn_t'(44'h777000);
+      end
+      walk_jobs.delete(i);
+      break;
+    end
+    walk_req_ready = $urandom_range(0, 99) < p_walk_ready;
+    prm_ready      = $urandom_range(0, 99) < p_prm_ready;
+
+    // shootdown engine
+    fence_ready = (fence_state == 0) && ($urandom_range(0, 1) == 0);
+    fence_done  = 1'b0;
+    inv_valid   = 1'b0;
+    inv_flit    = '0;
+    if (fence_state == 0 && !fence_phase && !stop_requests &&
+        $urandom_range(0, 999) < p_remote) begin
+      // a fence of another core: the page changes as the scope reaches the leaves
+      int p;
+      p = $urandom_range(0, num_active_pages - 1);
+      fence_scope      = '0;
+      fence_scope.kind = ($urandom_range(0, 3) == 0) ? ScopeAll : ScopeAddr;
+      fence_scope.vpn  = pages[p].base;
+      random_mapping(p);
+      record_page(p, cycle);
+      fence_remote = 1'b1;
+      fence_state  = 1;
+      fence_timer  = cycle;
+      remote_fences++;
+    end
+    if (fence_state == 1 && fence_timer <= cycle) begin
+      // broadcast: the slices and the walker apply the scope in this cycle too
+      epoch_q        = epoch_q + 1'b1;
+      inv_valid      = 1'b1;
+      inv_flit.kind  = FlitScope;
+      inv_flit.last  = 1'b1;
+      inv_flit.epoch = epoch_q;
+      inv_flit.scope = fence_scope;
+      // Pages change as the scope reaches the leaves. No request is in
+      // flight around a local fence, so the answers cannot tell the two apart.
+      if (!fence_remote) begin
+        if (fence_scope.kind == ScopeAll) begin
+          for (int p = 0; p < num_active_pages; p++) begin
+            if ($urandom_range(0, 2) == 0) begin
+              random_mapping(p);
+              record_page(p, cycle);
+            end
+          end
+        end else begin
+          random_mapping(fence_page);
+          record_page(fence_page, cycle);
+        end
+      end
+      for (int p = 0; p < NumPages; p++) begin
+        if (fence_scope.kind == ScopeAll ||
+            ((pages[p].base ^ fence_scope.vpn) & tb_level_mask(pages[p].level)) == '0) begin
+          in_l2[p] = 1'b0;
+        end
+      end
+      fence_state = 2;
+    end else if (fence_state == 3 && fence_timer <= cycle) begin
+      fence_done  = 1'b1;
+      fence_state = 0;
+    end
+    ack_ready = $urandom_range(0, 2) != 0;
+  endtask
+
+  task automatic update_model();
+    // retire, then squash
+    if (retire_now) begin
+      rob_id[retire_q] = -1;
+      retire_q = retire_q + 1'b1;
+    end
+    if (squash_valid) begin
+      for (rob_idx_t x = retire_q; x != tail_q; x++) begin
+        if (ref_squashed(x, squash_idx, retire_q) && rob_id[x] >= 0) begin
+          requests[rob_id[x]].squashed = 1'b1;
+          rob_id[x] = -1;
+        end
+      end
+      tail_q = squash_idx + 1'b1;
+    end
+
+    // hit lane: exactly two cycles after acceptance
+    if (hit_valid) begin
+      int id;
+      id = rob_id[hit.rob];
+      if (id < 0 || requests[id].accept != cycle - 2 || requests[id].answered ||
+          requests[id].fence) begin
+        $error("cycle %0d: hit-lane answer for rob %0d that no request expects", cycle, hit.rob);
+        errors++;
+      end else begin
+        requests[id].answered    = 1'b1;
+        requests[id].on_hit_lane = 1'b1;
+        answers_hit++;
+        check_answer(id, hit, "hit");
+      end
+    end
+
+    // refill lane
+    if (refill_valid) begin
+      int id;
+      id = rob_id[refill.rob];
+      if (id < 0 || requests[id].answered || requests[id].accept > cycle - 3 ||
+          refill.fence_ack != requests[id].fence) begin
+        $error("cycle %0d: refill answer for rob %0d (fence %0d) that no request expects",
+               cycle, refill.rob, refill.fence_ack);
+        errors++;
+      end else begin
+        requests[id].answered = 1'b1;
+        answers_refill++;
+        if (refill.fence_ack) begin
+          fences_done++;
+          fence_phase = 1'b0;
+        end else begin
+          check_answer(id, refill, "refill");
+          // A request that merged into a walk and then repeated its lookup
+          // is not an L2 hit in the latency sense, so requests whose page
+          // walked during their lifetime are left out.
+          if (l2_answer_due == cycle &&
+              !(walk_cycle.exists(walk_key(requests[id].req)) &&
+                walk_cycle[walk_key(requests[id].req)] >= requests[id].accept)) begin
+            int latency;
+            latency = cycle - requests[id].accept;
+            l2_hist[latency]++;
+            if (latency < 8 || (latency % 2) != 0) begin
+              $error("cycle %0d: L2-hit latency %0d is not 8 + 2k", cycle, latency);
+              errors++;
+            end
+          end
+        end
+      end
+    end
+
+    // slice lookups
+    if (slc_req_valid && slc_req_ready) begin
+      slice_job_t sj;
+      int p;
+      if (slc_req.core != core_id_t'(CoreId) || slc_req.slice != slice_hash(slc_req.vpn) ||
+          slc_req.ctx.asid != asid_t'(Asid)) begin
+        $error("cycle %0d: malformed slice lookup", cycle);
+        errors++;
+      end
+      p        = find_page(slc_req.vpn);
+      sj.due   = cycle + SliceLatency;
+      sj.miss  = slc_req.miss;
+      sj.core  = slc_req.core;
+      sj.hit   = (p >= 0) && in_l2[p] && pages[p].valid && pages[p].perm.a;
+      sj.entry = (p >= 0) ? page_entry(p) : '0;
+      sj.epoch = epoch_q;
+      slice_jobs.push_back(sj);
+    end
+    if (slc_rsp_valid) begin
+      slice_job_t sj;
+      sj = slice_jobs.pop_front();
+    end
+    if (events.l2_hit && !(slc_rsp_valid && slc_rsp.hit)) begin
+      $error("cycle %0d: L2-hit event without a slice hit", cycle);
+      errors++;
+    end
+    l2_answer_due = events.l2_hit ? cycle + 1 : -1;
+
+    // promotions: fills enter the L2 only with a current epoch and a current translation
+    if (prm_valid && prm_ready) begin
+      if (prm.kind == PromoFill && !epoch_stale(prm.epoch, epoch_q)) begin
+        int p;
+        p = find_page(prm.entry.vpn);
+        if (p < 0 || prm.entry != page_entry(p)) begin
+          $error("cycle %0d: promotion of a stale or wrong translation %h", cycle,
+                 prm.entry.vpn);
+          errors++;
+        end else begin
+          in_l2[p] = 1'b1;
+        end
+      end
+    end
+
+    // walks
+    if (walk_req_valid && walk_req_ready) begin
+      walk_job_t wj;
+      int p;
+      p            = find_page(walk_req.vpn);
+      wj.miss      = walk_req.miss;
+      wj.vpn       = walk_req.vpn;
+      wj.needs_d   = walk_req.needs_d;
+      wj.due       = cycle + $urandom_range(walk_min, walk_max);
+      wj.abandoned = 1'b0;
+      wj.epoch     = epoch_q;
+      wj.entry     = (p >= 0) ? page_entry(p) : '0;
+      wj.fault     = (p < 0) || !pages[p].valid || !pages[p].perm.a ||
+                     (wj.needs_d && !pages[p].perm.d);
+      if (walk_req.core != core_id_t'(CoreId) || walk_req.ctx.asid != asid_t'(Asid)) begin
+        $error("cycle %0d: malformed walk request", cycle);
+        errors++;
+      end
+      walk_jobs.push_back(wj);
+    end
+    if (walk_req_valid) walk_cycle[$sformatf("%h_%0d", walk_req.vpn, walk_req.needs_d)] = cycle;
+    foreach (walk_jobs[i]) walk_cycle[$sformatf("%h_%0d", walk_jobs[i].vpn, walk_jobs[i].needs_d)] = cycle;
+    foreach (walk_jobs[i]) begin
+      if (!walk_jobs[i].abandoned && !miss_live[walk_jobs[i].miss] &&
+          $urandom_range(0, 99) < p_abandon) begin
+        walk_jobs[i].abandoned = 1'b1;
+        walk_jobs[i].due       = cycle + $urandom_range(1, 3);
+      end
+    end
+
+    // shootdown engine
+    if (fence_valid && fence_ready) begin
+      if (fence_state != 0 || fence.rob != retire_q || fence.core != core_id_t'(CoreId)) begin
+        $error("cycle %0d: fence sent out of turn", cycle);
+        errors++;
+      end
+      fence_scope = fence.scope;
+      if (fence.scope.kind != (requests[fence_id].req.rs1_zero ? ScopeAll : ScopeAddr) ||
+          (!requests[fence_id].req.rs1_zero &&
+           fence.scope.vpn != requests[fence_id].req.va[47:12])) begin
+        $error("cycle %0d: fence scope does not match the request", cycle);
+        errors++;
+      end
+      fence_state = 1;
+      fence_timer = cycle + $urandom_range(1, 6);
+    end
+    if (fence_state == 2 && ack_valid && ack_ready) begin
+      if (ack_flit.kind != FlitAck || ack_flit.epoch != epoch_q ||
+          ack_flit.leaf != leaf_id_t'(CoreId)) begin
+        $error("cycle %0d: malformed acknowledgment from the core leaf", cycle);
+        errors++;
+      end
+      fence_state = fence_remote ? 0 : 3;
+      fence_remote = 1'b0;
+      fence_timer = cycle + $urandom_range(1, 4);
+    end
+
+    // acceptance
+    if (req_valid && req_ready) begin
+      request_t r;
+      r.req         = req;
+      r.sum         = csr.mstatus_sum;
+      r.mxr         = csr.mstatus_mxr;
+      r.fence       = is_fence(req.access);
+      r.accept      = cycle;
+      r.squashed    = 1'b0;
+      r.answered    = 1'b0;
+      r.on_hit_lane = 1'b0;
+      requests.push_back(r);
+      rob_id[req.rob] = requests.size() - 1;
+      tail_q          = req.rob + 1'b1;
+      if (r.fence) begin
+        fence_phase = 1'b1;
+        fence_id    = requests.size() - 1;
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    case (test_name)
+      "random": ;
+      "l2": begin
+        num_active_pages = NumPages; p_in_l2 = 100; p_squash = 0; p_drop = 0; p_axi_error = 0; p_refuse = 30;
+        p_special = 0;
+      end
+      "fence": begin
+        p_fence = 15; num_cycles = 6000;
+      end
+      "remote": begin
+        p_remote = 20; p_squash = 1;
+      end
+      "squash": begin
+        p_squash = 8; p_squash_all = 60; p_abandon = 60;
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    for (int i = 0; i < 256; i++) rob_id[i] = -1;
+    for (int p = 0; p < NumPages; p++) begin
+      pages[p].level = ($urandom_range(0, 3) == 0) ? Level2M : Level4K;
+      pages[p].base  = vpn_t'({$urandom(), $urandom()}) & tb_level_mask(pages[p].level);
+      random_mapping(p);
+      if (test_name == "l2") begin
+        pages[p].valid  = 1'b1;
+        pages[p].perm.a = 1'b1;
+        pages[p].perm.d = 1'b1;
+      end
+      in_l2[p] = $urandom_range(0, 99) < p_in_l2;
+      record_page(p, 0);
+    end
+
+    ctrl = '0;
+    csr  = '0;
+    csr.satp_mode = SatpSv48;
+    csr.satp_asid = asid_t'(Asid);
+    csr.satp_ppn  = ppn_t'(44'h321);
+    rst_n = 1'b0;
+    req_valid = 0; req = '0; retire_ptr = '0; squash_valid = 0; squash_idx = '0;
+    slc_req_ready = 0; slc_rsp_valid = 0; slc_rsp = '0; prm_ready = 0;
+    walk_req_ready = 0; walk_rsp_valid = 0; walk_rsp = '0; fence_ready = 0; fence_done = 0;
+    inv_valid = 0; inv_flit = '0; ack_ready = 0;
+    retire_q = '0; tail_q = '0; epoch_q = '0; errors = 0; fence_state = 0;
+    l2_answer_due = -1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (cycle = 0; cycle < num_cycles + 3000; cycle++) begin
+      @(negedge clk);
+      if (cycle == num_cycles) stop_requests = 1'b1;
+      if (stop_requests && live_count() == 0 && fence_state == 0 && slice_jobs.size() == 0 &&
+          walk_jobs.size() == 0 && !walk_req_valid) begin
+        break;
+      end
+      drive_inputs();
+      #1;
+      if ($test$plusargs("TRACE")) begin
+        $display("%0d: req %0d/%0d rob %0d va %h | hit %0d rob %0d c%0d | refill %0d rob %0d f%0d | retire %0d squash %0d/%0d | fence %0d/%0d done %0d inv %0d ack %0d/%0d | room %0d/%0d hold %0d",
+          cycle, req_valid, req_ready, req.rob, req.va, hit_valid, hit.rob, hit.cause,
+          refill_valid, refill.rob, refill.fence_ack, retire_ptr, squash_valid, squash_idx,
+          fence_valid, fence_ready, fence_done, inv_valid, ack_valid, ack_ready,
+          dut.room, dut.room_head, dut.hold);
+      end
+      update_model();
+
+      // a request that found no hit at T+2 must be answered later
+      foreach (requests[i]) begin
+        if (requests[i].accept == cycle - 2 && requests[i].fence == 0 &&
+            !requests[i].squashed && !requests[i].answered &&
+            (requests[i].req.priv == PrivM ||
+             requests[i].req.va[63:48] != {16{requests[i].req.va[47]}})) begin
+          $error("cycle %0d: request %0d (rob %0d priv %0d va %h access %s) with a fixed answer missed the hit lane",
+                 cycle, i, requests[i].req.rob, requests[i].req.priv, requests[i].req.va,
+                 requests[i].req.access.name());
+          errors++;
+        end
+      end
+      if (errors > 10) $fatal(1, "too many errors");
+    end
+
+    if (live_count() != 0) begin
+      $error("watchdog: %0d requests never answered", live_count());
+      errors++;
+    end
+    if (answers_hit < 20 || answers_refill < 20) begin
+      $error("too few answers checked (%0d hit, %0d refill)", answers_hit, answers_refill);
+      errors++;
+    end
+    if (p_remote > 0 && remote_fences < 20) begin
+      $error("only %0d remote fences", remote_fences);
+      errors++;
+    end
+    if (p_fence > 0 && fences_done < 5) begin
+      $error("only %0d fences completed", fences_done);
+      errors++;
+    end
+    $display("%s: %0d requests, %0d hit-lane and %0d refill answers, %0d fences, %0d cycles",
+             test_name, requests.size(), answers_hit, answers_refill, fences_done, cycle);
+    $display("L2-hit latency histogram:");
+    foreach (l2_hist[l]) $display("  %0d cycles: %0d", l, l2_hist[l]);
+    if (l2_hist.size() == 0) begin
+      $error("no L2-hit answer was seen");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

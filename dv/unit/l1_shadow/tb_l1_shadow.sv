@@ -1,0 +1,818 @@
+// Unit testbench of the L1 TLB and the shadow buffer, wired as in a core
+module tb_l1_shadow;
+  import gdt_pkg::*;
+
+  parameter int unsigned ItlbEntries   = 48;
+  parameter int unsigned DtlbEntries   = 64;
+  parameter int unsigned ShadowEntries = 16;
+  parameter int unsigned Cycles        = 20000;
+
+  localparam int unsigned CoreId   = 1;
+  localparam int unsigned MaxL1    = (ItlbEntries > DtlbEntries) ? ItlbEntries : DtlbEntries;
+  localparam int unsigned Watchdog = Cycles + 5000;
+
+  localparam int OwnerNone    = 0;
+  localparam int OwnerSpec    = 1;
+  localparam int OwnerRetired = 2;
+  localparam int OwnerDone    = 3;
+
+  localparam int UnitItlb   = 0;
+  localparam int UnitDtlb   = 1;
+  localparam int UnitShadow = 2;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, stimulus signals
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic        lk_valid;
+  vpn_t        lk_vpn;
+  tlb_ctx_t    lk_ctx;
+  logic        lk_shared;
+  access_e     lk_access;
+  priv_e       lk_priv;
+  logic        lk_sum;
+  logic        lk_mxr;
+  rob_idx_t    lk_rob;
+  rob_idx_t    retire_ptr;
+  logic        squash_valid;
+  rob_idx_t    squash_idx;
+  logic        ins_valid;
+  shadow_ins_t ins;
+  epoch_t      epoch;
+  logic        inv_valid;
+  scope_t      inv_scope;
+  epoch_t      inv_epoch;
+  logic        prm_ready;
+
+  logic        itlb_hit;
+  logic        itlb_perm_ok;
+  tlb_entry_t  itlb_entry;
+  logic        dtlb_hit;
+  logic        dtlb_perm_ok;
+  tlb_entry_t  dtlb_entry;
+  logic        shadow_hit;
+  logic        shadow_perm_ok;
+  tlb_entry_t  shadow_entry;
+  logic        itlb_ins_valid;
+  tlb_entry_t  itlb_ins_entry;
+  logic        dtlb_ins_valid;
+  tlb_entry_t  dtlb_ins_entry;
+  logic        prm_valid;
+  promo_t      prm;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  gdt_l1_tlb #(
+    .Entries(ItlbEntries)
+  ) u_itlb (
+    .clk_i          (clk),
+    .rst_ni         (rst_ni),
+    .lookup_valid_i (lk_valid && is_fetch(lk_access)),
+    .lookup_vpn_i   (lk_vpn),
+    .lookup_ctx_i   (lk_ctx),
+    .lookup_shared_i(lk_shared),
+    .lookup_access_i(lk_access),
+    .lookup_priv_i  (lk_priv),
+    .lookup_sum_i   (lk_sum),
+    .lookup_mxr_i   (lk_mxr),
+    .hit_o          (itlb_hit),
+    .hit_perm_ok_o  (itlb_perm_ok),
+    .hit_entry_o    (itlb_entry),
+    .inv_valid_i    (inv_valid),
+    .inv_scope_i    (inv_scope),
+    .insert_valid_i (itlb_ins_valid),
+    .insert_entry_i (itlb_ins_entry)
+  );
+
+  gdt_l1_tlb #(
+    .Entries(DtlbEntries)
+  ) u_dtlb (
+    .clk_i          (clk),
+    .rst_ni         (rst_ni),
+    .lookup_valid_i (lk_valid && !is_fetch(lk_access)),
+    .lookup_vpn_i   (lk_vpn),
+    .lookup_ctx_i   (lk_ctx),
+    .lookup_shared_i(lk_shared),
+    .lookup_access_i(lk_access),
+    .lookup_priv_i  (lk_priv),
+    .lookup_sum_i   (lk_sum),
+    .lookup_mxr_i   (lk_mxr),
+    .hit_o          (dtlb_hit),
+    .hit_perm_ok_o  (dtlb_perm_ok),
+    .hit_entry_o    (dtlb_entry),
+    .inv_valid_i    (inv_valid),
+    .inv_scope_i    (inv_scope),
+    .insert_valid_i (dtlb_ins_valid),
+    .insert_entry_i (dtlb_ins_entry)
+  );
+
+  gdt_shadow_buffer #(
+    .Entries(ShadowEntries),
+    .CoreId (CoreId)
+  ) u_shadow (
+    .clk_i           (clk),
+    .rst_ni          (rst_ni),
+    .lookup_valid_i  (lk_valid),
+    .lookup_vpn_i    (lk_vpn),
+    .lookup_ctx_i    (lk_ctx),
+    .lookup_shared_i (lk_shared),
+    .lookup_access_i (lk_access),
+    .lookup_priv_i   (lk_priv),
+    .lookup_sum_i    (lk_sum),
+    .lookup_mxr_i    (lk_mxr),
+    .lookup_rob_i    (lk_rob),
+    .hit_o           (shadow_hit),
+    .hit_perm_ok_o   (shadow_perm_ok),
+    .hit_entry_o     (shadow_entry),
+    .retire_ptr_i    (retire_ptr),
+    .squash_valid_i  (squash_valid),
+    .squash_idx_i    (squash_idx),
+    .ins_valid_i     (ins_valid),
+    .ins_i           (ins),
+    .epoch_i         (epoch),
+    .inv_valid_i     (inv_valid),
+    .inv_scope_i     (inv_scope),
+    .inv_epoch_i     (inv_epoch),
+    .itlb_ins_valid_o(itlb_ins_valid),
+    .itlb_ins_entry_o(itlb_ins_entry),
+    .dtlb_ins_valid_o(dtlb_ins_valid),
+    .dtlb_ins_entry_o(dtlb_ins_entry),
+    .prm_valid_o     (prm_valid),
+    .prm_ready_i     (prm_ready),
+    .prm_o           (prm)
+  );
+
+  // the epoch a core keeps
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni)        epoch <= '0;
+    else if (inv_valid) epoch <= inv_epoch;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  bit         m_l1_valid [2][MaxL1];
+  tlb_entry_t m_l1_entry [2][MaxL1];
+  int         m_l1_rr    [2];
+  int         m_l1_size  [2];
+
+  bit         m_exp_hit   [3];
+  bit         m_exp_perm  [3];
+  tlb_entry_t m_exp_entry [3];
+
+  bit         m_sv      [ShadowEntries];
+  tlb_entry_t m_se      [ShadowEntries];
+  epoch_t     m_sep     [ShadowEntries];
+  int         m_own     [2][ShadowEntries];
+  rob_idx_t   m_own_rob [2][ShadowEntries];
+  bit         m_sdone   [ShadowEntries];
+  bit         m_swalk   [ShadowEntries];
+  slice_id_t  m_sslice  [ShadowEntries];
+  set_idx_t   m_sset    [ShadowEntries];
+  way_t       m_sway    [ShadowEntries];
+  int         m_q_l1    [2][$];
+  int         m_q_slice [$];
+  bit         m_prm_valid;
+  promo_t     m_prm;
+  rob_idx_t   m_prev_ptr;
+
+  // what the last model step decided, for directed checks
+  bit         m_ins_done;
+  int         m_ins_slot;
+  bit         m_l1_ins_done [2];
+  int         m_l1_ins_slot [2];
+
+  int errors;
+  int cycle;
+
+  // event counts of the random test
+  int n_victim;
+  int n_refused;
+  int n_rr;
+  int n_same_slot;
+
+  function automatic bit owner_retired(int state);
+    return (state == OwnerRetired) || (state == OwnerDone);
+  endfunction
+
+  function automatic bit owner_live(int state);
+    return (state == OwnerSpec) || (state == OwnerRetired);
+  endfunction
+
+  function automatic void model_reset();
+    m_l1_size = '{ItlbEntries, DtlbEntries};
+    for (int l = 0; l < 2; l++) begin
+      m_l1_rr[l] = 0;
+      for (int i = 0; i < MaxL1; i++) m_l1_valid[l][i] = 1'b0;
+      m_q_l1[l].delete();
+    end
+    for (int u = 0; u < 3; u++) m_exp_hit[u] = 1'b0;
+    for (int i = 0; i < ShadowEntries; i++) begin
+      m_sv[i]     = 1'b0;
+      m_own[0][i] = OwnerNone;
+      m_own[1][i] = OwnerNone;
+      m_sdone[i]  = 1'b0;
+    end
+    m_q_slice.delete();
+    m_prm_valid = 1'b0;
+    m_prev_ptr  = retire_ptr;
+  endfunction
+
+  typedef struct {
+    int slot;
+    int age;
+  } push_t;
+
+  // One clock of the L1s and the shadow buffer, from the inputs of this cycle
+  function automatic void model_step();
+    rob_idx_t   ptr;
+    bit         fetch;
+    bit         next_hit   [3];
+    bit         next_perm  [3];
+    tlb_entry_t next_entry [3];
+    bit         smatch     [ShadowEntries];
+    bit         sinv       [ShadowEntries];
+    int         own_old    [2][ShadowEntries];
+    bit         sv_old     [ShadowEntries];
+    bit         sdone_old  [ShadowEntries];
+    int         head_l1    [2];
+    int         head_slice;
+    bit         l1_ins_valid [2];
+    tlb_entry_t l1_ins_entry [2];
+    bit         prm_load;
+    promo_t     prm_next;
+    int         hit_slot [3];
+    // insert decision
+    int         ins_own    [2];
+    bit         ins_ok;
+    int         ins_slot;
+    int         ins_age;
+    int         victim;
+    int         victim_age;
+    push_t      pushes     [3][$];
+
+    ptr   = retire_ptr;
+    fetch = is_fetch(lk_access);
+
+    // T+1 compare on the state of this cycle
+    for (int u = 0; u < 3; u++) begin
+      hit_slot[u]   = -1;
+      next_hit[u]   = 1'b0;
+      next_perm[u]  = 1'b0;
+      next_entry[u] = '0;
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (lk_valid && (fetch == (l == UnitItlb))) begin
+        for (int i = 0; i < m_l1_size[l]; i++) begin
+          if (!next_hit[l] && m_l1_valid[l][i] &&
+              !(inv_valid && scope_match(inv_scope, m_l1_entry[l][i])) &&
+              entry_match(m_l1_entry[l][i], lk_vpn, lk_ctx, lk_shared) &&
+              ad_ok(m_l1_entry[l][i].perm, lk_access)) begin
+            next_hit[l]   = 1'b1;
+            hit_slot[l]   = i;
+            next_entry[l] = m_l1_entry[l][i];
+            next_perm[l]  = perm_ok(m_l1_entry[l][i].perm, lk_access, lk_priv, lk_sum, lk_mxr);
+          end
+        end
+      end
+    end
+    for (int i = 0; i < ShadowEntries; i++) begin
+      sinv[i]   = m_sv[i] && inv_valid && scope_match(inv_scope, m_se[i]);
+      smatch[i] = lk_valid && m_sv[i] && entry_match(m_se[i], lk_vpn, lk_ctx, lk_shared) &&
+                  ad_ok(m_se[i].perm, lk_access);
+      if (smatch[i] && !sinv[i] && !next_hit[UnitShadow]) begin
+        next_hit[UnitShadow]   = 1'b1;
+        hit_slot[UnitShadow]   = i;
+        next_entry[UnitShadow] = m_se[i];
+        next_perm[UnitShadow]  = perm_ok(m_se[i].perm, lk_access, lk_priv, lk_sum, lk_mxr);
+      end
+      sv_old[i]     = m_sv[i];
+      sdone_old[i]  = m_sdone[i];
+      own_old[0][i] = m_own[0][i];
+      own_old[1][i] = m_own[1][i];
+    end
+
+    // insert decision, on owners after this cycle's retirement
+    ins_own[0] = ins.itlb_owner_valid ? OwnerSpec : OwnerNone;
+    ins_own[1] = ins.dtlb_owner_valid ? OwnerSpec : OwnerNone;
+    for (int o = 0; o < 2; o++) begin
+      rob_idx_t rob;
+      rob = (o == 0) ? ins.itlb_owner : ins.dtlb_owner;
+      if (ins_own[o] == OwnerSpec && rob_retired(rob, ptr)) ins_own[o] = OwnerRetired;
+      else if (ins_own[o] == OwnerSpec && squash_valid && rob_squashed(rob, squash_idx, ptr))
+        ins_own[o] = OwnerNone;
+    end
+    ins_age = 1000;
+    if (owner_retired(ins_own[0]) || owner_retired(ins_own[1])) ins_age = -1;
+    else begin
+      if (ins_own[0] == OwnerSpec) ins_age = rob_age(ins.itlb_owner, ptr);
+      if (ins_own[1] == OwnerSpec && rob_age(ins.dtlb_owner, ptr) < ins_age)
+        ins_age = rob_age(ins.dtlb_owner, ptr);
+    end
+    victim     = -1;
+    victim_age = -1;
+    ins_slot   = -1;
+    for (int i = 0; i < ShadowEntries; i++) begin
+      if (!m_sv[i] && ins_slot < 0) ins_slot = i;
+    end
+    for (int i = 0; i < ShadowEntries; i++) begin
+      int  state [2];
+      int  age;
+      bit  any_spec;
+      bit  any_ret;
+      age      = 1000;
+      any_spec = 1'b0;
+      any_ret  = 1'b0;
+      for (int o = 0; o < 2; o++) begin
+        state[o] = m_own[o][i];
+        if (state[o] == OwnerSpec && rob_retired(m_own_rob[o][i], ptr)) state[o] = OwnerRetired;
+        if (state[o] == OwnerSpec) begin
+          any_spec = 1'b1;
+          if (rob_age(m_own_rob[o][i], ptr) < age) age = rob_age(m_own_rob[o][i], ptr);
+        end
+        if (owner_retired(state[o])) any_ret = 1'b1;
+      end
+      if (m_sv[i] && any_spec && !any_ret && age > victim_age) begin
+        victim     = i;
+        victim_age = age;
+      end
+    end
+    ins_ok = ins_valid && (owner_live(ins_own[0]) || owner_live(ins_own[1])) &&
+             !epoch_stale(ins.epoch, epoch) && !(inv_valid && scope_match(inv_scope, ins.entry));
+    if (ins_slot < 0) begin
+      ins_slot = victim;
+      n_refused += ins_ok && !((victim >= 0) && (victim_age > ins_age));
+      ins_ok   = ins_ok && (victim >= 0) && (victim_age > ins_age);
+      n_victim += ins_ok;
+    end
+    n_same_slot += ins_ok && (ins_slot == hit_slot[UnitShadow]);
+
+    // promotion heads of this cycle
+    head_l1[0] = (m_q_l1[0].size() != 0) ? m_q_l1[0][0] : -1;
+    head_l1[1] = (m_q_l1[1].size() != 0) ? m_q_l1[1][0] : -1;
+    head_slice = (m_q_slice.size() != 0) ? m_q_slice[0] : -1;
+    for (int l = 0; l < 2; l++) begin
+      l1_ins_valid[l] = head_l1[l] >= 0;
+      l1_ins_entry[l] = l1_ins_valid[l] ? m_se[head_l1[l]] : '0;
+    end
+    prm_load = (head_slice >= 0) && !sinv[head_slice] && (!m_prm_valid || prm_ready);
+    prm_next = '0;
+    if (head_slice >= 0) begin
+      prm_next.slice = m_sslice[head_slice];
+      prm_next.core  = core_id_t'(CoreId);
+      prm_next.kind  = m_swalk[head_slice] ? PromoFill : PromoTouch;
+      prm_next.entry = m_se[head_slice];
+      prm_next.set   = m_sset[head_slice];
+      prm_next.way   = m_sway[head_slice];
+      prm_next.epoch = inv_valid ? inv_epoch : m_sep[head_slice];
+    end
+
+    // shadow entries: retire, claim, squash, promote, clean, free
+    for (int i = 0; i < ShadowEntries; i++) begin
+      if (m_sv[i]) begin
+        for (int o = 0; o < 2; o++) begin
+          if (m_own[o][i] == OwnerSpec && rob_retired(m_own_rob[o][i], ptr))
+            m_own[o][i] = OwnerRetired;
+          if (smatch[i] && (fetch == (o == 0)) &&
+              (m_own[o][i] == OwnerNone ||
+               (m_own[o][i] == OwnerSpec && rob_older(lk_rob, m_own_rob[o][i], ptr)))) begin
+            m_own[o][i]     = OwnerSpec;
+            m_own_rob[o][i] = lk_rob;
+          end
+          if (squash_valid && m_own[o][i] == OwnerSpec &&
+              rob_squashed(m_own_rob[o][i], squash_idx, ptr))
+            m_own[o][i] = OwnerNone;
+          if (head_l1[o] == i) m_own[o][i] = OwnerDone;
+        end
+        if (head_slice == i && prm_load) m_sdone[i] = 1'b1;
+        if (sinv[i]) m_sv[i] = 1'b0;
+        if (!(owner_live(m_own[0][i]) || owner_live(m_own[1][i]) ||
+              (!m_sdone[i] && (owner_retired(m_own[0][i]) || owner_retired(m_own[1][i])))))
+          m_sv[i] = 1'b0;
+        if (inv_valid) m_sep[i] = inv_epoch;
+      end
+    end
+
+    m_ins_done = ins_ok;
+    m_ins_slot = ins_slot;
+    if (ins_ok) begin
+      m_sv[ins_slot]         = 1'b1;
+      m_se[ins_slot]         = ins.entry;
+      m_sep[ins_slot]        = inv_valid ? inv_epoch : epoch;
+      m_own[0][ins_slot]     = ins_own[0];
+      m_own[1][ins_slot]     = ins_own[1];
+      m_own_rob[0][ins_slot] = ins.itlb_owner;
+      m_own_rob[1][ins_slot] = ins.dtlb_owner;
+      m_sdone[ins_slot]      = 1'b0;
+      m_swalk[ins_slot]      = ins.from_walk;
+      m_sslice[ins_slot]     = ins.slice;
+      m_sset[ins_slot]       = ins.set;
+      m_sway[ins_slot]       = ins.way;
+      sv_old[ins_slot]       = 1'b0;
+    end
+
+    // promotion queues in retire order; same-cycle pushes by ROB age
+    for (int l = 0; l < 2; l++) begin
+      int keep [$];
+      for (int k = 0; k < m_q_l1[l].size(); k++) begin
+        if (m_sv[m_q_l1[l][k]] && m_own[l][m_q_l1[l][k]] == OwnerRetired)
+          keep.push_back(m_q_l1[l][k]);
+      end
+      m_q_l1[l] = keep;
+    end
+    begin
+      int keep [$];
+      foreach (m_q_slice[k]) begin
+        if (m_sv[m_q_slice[k]] && !m_sdone[m_q_slice[k]]) keep.push_back(m_q_slice[k]);
+      end
+      m_q_slice = keep;
+    end
+    for (int i = 0; i < ShadowEntries; i++) begin
+      if (m_sv[i]) begin
+        bit was_slice;
+        for (int o = 0; o < 2; o++) begin
+          if (m_own[o][i] == OwnerRetired && !(sv_old[i] && own_old[o][i] == OwnerRetired))
+            pushes[o].push_back('{slot: i, age: rob_age(m_own_rob[o][i], m_prev_ptr)});
+        end
+        was_slice = sv_old[i] && !sdone_old[i] &&
+                    (owner_retired(own_old[0][i]) || owner_retired(own_old[1][i]));
+        if (!m_sdone[i] && !was_slice &&
+            (owner_retired(m_own[0][i]) || owner_retired(m_own[1][i]))) begin
+          int age;
+          age = 1000;
+          for (int o = 0; o < 2; o++) begin
+            if (owner_retired(m_own[o][i]) && rob_age(m_own_rob[o][i], m_prev_ptr) < age)
+              age = rob_age(m_own_rob[o][i], m_prev_ptr);
+          end
+          pushes[2].push_back('{slot: i, age: age});
+        end
+      end
+    end
+    for (int s = 0; s < 3; s++) begin
+      pushes[s].sort with (item.age * 64 + item.slot);
+      for (int k = 0; k < pushes[s].size(); k++) begin
+        if (s < 2) m_q_l1[s].push_back(pushes[s][k].slot);
+        else       m_q_slice.push_back(pushes[s][k].slot);
+      end
+    end
+
+    // slice record register
+    if (prm_load) begin
+      m_prm_valid = 1'b1;
+      m_prm       = prm_next;
+    end else if (prm_ready) begin
+      m_prm_valid = 1'b0;
+    end
+
+    // L1s: fence, then promotion with duplicate replacement
+    for (int l = 0; l < 2; l++) begin
+      bit clear [MaxL1];
+      int target;
+      int first_overlap;
+      int first_free;
+      first_overlap       = -1;
+      first_free          = -1;
+      m_l1_ins_done[l]    = 1'b0;
+      for (int i = 0; i < m_l1_size[l]; i++) begin
+        clear[i] = m_l1_valid[l][i] && inv_valid && scope_match(inv_scope, m_l1_entry[l][i]);
+        if (m_l1_valid[l][i] && entry_overlap(m_l1_entry[l][i], l1_ins_entry[l]) &&
+            first_overlap < 0)
+          first_overlap = i;
+        if (!m_l1_valid[l][i] && first_free < 0) first_free = i;
+      end
+      if (l1_ins_valid[l] && !(inv_valid && scope_match(inv_scope, l1_ins_entry[l]))) begin
+        for (int i = 0; i < m_l1_size[l]; i++) begin
+          if (m_l1_valid[l][i] && entry_overlap(m_l1_entry[l][i], l1_ins_entry[l])) clear[i] = 1;
+        end
+        if (first_overlap >= 0)   target = first_overlap;
+        else if (first_free >= 0) target = first_free;
+        else begin
+          n_rr++;
+          target     = m_l1_rr[l];
+          m_l1_rr[l] = (m_l1_rr[l] + 1) % m_l1_size[l];
+        end
+        for (int i = 0; i < m_l1_size[l]; i++) if (clear[i]) m_l1_valid[l][i] = 1'b0;
+        m_l1_valid[l][target] = 1'b1;
+        m_l1_entry[l][target] = l1_ins_entry[l];
+        m_l1_ins_done[l]      = 1'b1;
+        n_same_slot          += (target == hit_slot[l]);
+        m_l1_ins_slot[l]      = target;
+      end else begin
+        for (int i = 0; i < m_l1_size[l]; i++) if (clear[i]) m_l1_valid[l][i] = 1'b0;
+      end
+    end
+
+    m_exp_hit   = next_hit;
+    m_exp_perm  = next_perm;
+    m_exp_entry = next_entry;
+    m_prev_ptr  = ptr;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Comparison
+  // ---------------------------------------------------------------------------
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic void check_hit(int unit, logic hit, logic perm, tlb_entry_t entry);
+    string name;
+    name = (unit == UnitItlb) ? "ITLB" : (unit == UnitDtlb) ? "DTLB" : "shadow";
+    if (hit !== m_exp_hit[unit]) begin
+      fail($sformatf("%s hit %b, model %b", name, hit, m_exp_hit[unit]));
+    end else if (hit) begin
+      if (entry !== m_exp_entry[unit])
+        fail($sformatf("%s entry %h, model %h", name, entry, m_exp_entry[unit]));
+      if (perm !== m_exp_perm[unit])
+        fail($sformatf("%s permission %b, model %b", name, perm, m_exp_perm[unit]));
+    end
+  endfunction
+
+  function automatic void check_outputs();
+    check_hit(UnitItlb, itlb_hit, itlb_perm_ok, itlb_entry);
+    check_hit(UnitDtlb, dtlb_hit, dtlb_perm_ok, dtlb_entry);
+    check_hit(UnitShadow, shadow_hit, shadow_perm_ok, shadow_entry);
+    if (itlb_ins_valid !== (m_q_l1[0].size() != 0))
+      fail($sformatf("ITLB promotion %b, model %0d queued", itlb_ins_valid, m_q_l1[0].size()));
+    else if (itlb_ins_valid && itlb_ins_entry !== m_se[m_q_l1[0][0]])
+      fail("ITLB promotion entry differs");
+    if (dtlb_ins_valid !== (m_q_l1[1].size() != 0))
+      fail($sformatf("DTLB promotion %b, model %0d queued", dtlb_ins_valid, m_q_l1[1].size()));
+    else if (dtlb_ins_valid && dtlb_ins_entry !== m_se[m_q_l1[1][0]])
+      fail("DTLB promotion entry differs");
+    if (prm_valid !== m_prm_valid)
+      fail($sformatf("prm_valid %b, model %b", prm_valid, m_prm_valid));
+    else if (prm_valid && prm !== m_prm) fail($sformatf("prm %h, model %h", prm, m_prm));
+  endfunction
+
+  function automatic void check_state();
+    for (int i = 0; i < ItlbEntries; i++) begin
+      if (u_itlb.valid_q[i] !== m_l1_valid[0][i]) fail($sformatf("ITLB valid[%0d]", i));
+      else if (m_l1_valid[0][i] && u_itlb.entry_q[i] !== m_l1_entry[0][i])
+        fail($sformatf("ITLB entry[%0d]", i));
+    end
+    for (int i = 0; i < DtlbEntries; i++) begin
+      if (u_dtlb.valid_q[i] !== m_l1_valid[1][i]) fail($sformatf("DTLB valid[%0d]", i));
+      else if (m_l1_valid[1][i] && u_dtlb.entry_q[i] !== m_l1_entry[1][i])
+        fail($sformatf("DTLB entry[%0d]", i));
+    end
+    if (u_itlb.rr_ptr_q !== m_l1_rr[0]) fail("ITLB replacement pointer");
+    if (u_dtlb.rr_ptr_q !== m_l1_rr[1]) fail("DTLB replacement pointer");
+    for (int i = 0; i < ShadowEntries; i++) begin
+      if (u_shadow.valid_q[i] !== m_sv[i]) begin
+        fail($sformatf("shadow valid[%0d] %b, model %b", i, u_shadow.valid_q[i], m_sv[i]));
+      end else if (m_sv[i]) begin
+        if (u_shadow.entry_q[i] !== m_se[i]) fail($sformatf("shadow entry[%0d]", i));
+        if (u_shadow.epoch_q[i] !== m_sep[i]) fail($sformatf("shadow epoch[%0d]", i));
+        if (int'(u_shadow.itlb_owner_q[i].state) != m_own[0][i] ||
+            (m_own[0][i] != OwnerNone && u_shadow.itlb_owner_q[i].rob !== m_own_rob[0][i]))
+          fail($sformatf("shadow ITLB owner[%0d] %0d/%0d, model %0d/%0d", i,
+                         u_shadow.itlb_owner_q[i].state, u_shadow.itlb_owner_q[i].rob,
+                         m_own[0][i], m_own_rob[0][i]));
+        if (int'(u_shadow.dtlb_owner_q[i].state) != m_own[1][i] ||
+            (m_own[1][i] != OwnerNone && u_shadow.dtlb_owner_q[i].rob !== m_own_rob[1][i]))
+          fail($sformatf("shadow DTLB owner[%0d] %0d/%0d, model %0d/%0d", i,
+                         u_shadow.dtlb_owner_q[i].state, u_shadow.dtlb_owner_q[i].rob,
+                         m_own[1][i], m_own_rob[1][i]));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle driver
+  // ---------------------------------------------------------------------------
+  function automatic void idle_inputs();
+    lk_valid     = 1'b0;
+    lk_vpn       = '0;
+    lk_ctx       = '0;
+    lk_ctx.core  = core_id_t'(CoreId);
+    lk_shared    = 1'b0;
+    lk_access    = AccLoad;
+    lk_priv      = PrivS;
+    lk_sum       = 1'b0;
+    lk_mxr       = 1'b0;
+    lk_rob       = '0;
+    squash_valid = 1'b0;
+    squash_idx   = '0;
+    ins_valid    = 1'b0;
+    ins          = '0;
+    inv_valid    = 1'b0;
+    inv_scope    = '0;
+    inv_epoch    = epoch + 1'b1;
+    prm_ready    = 1'b1;
+  endfunction
+
+  // At each rising edge the outputs of the ending cycle are compared and the
+  // model takes the same inputs as the design. The state is compared at the
+  // falling edge.
+  bit running = 1'b0;
+
+  always @(posedge clk) begin
+    if (running) begin
+      check_outputs();
+      model_step();
+    end
+  end
+
+  always @(negedge clk) begin
+    if (running) check_state();
+  end
+
+  // Tests set the inputs of a cycle and call step, which ends the cycle.
+  task automatic step();
+    @(posedge clk);
+    #1;
+    idle_inputs();
+    cycle++;
+    if (cycle > Watchdog) $fatal(1, "watchdog: test did not finish");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+  vpn_t     pool [8];
+  rob_idx_t head;     // next ROB index to hand out
+  bit       wide;     // many pages, so the release sizes fill up
+
+  function automatic void make_pool();
+    vpn_t region;
+    region  = vpn_t'({$urandom, $urandom}) & level_mask(Level1G);
+    for (int k = 0; k < 4; k++) pool[k] = region | vpn_t'(k * 3 + 1);
+    pool[4] = region | vpn_t'(9'h1ff) | vpn_t'(1 << 9);
+    pool[5] = region | vpn_t'(5) | vpn_t'(1 << 9);
+    pool[6] = (region ^ vpn_t'(1 << 18)) | vpn_t'(7);
+    pool[7] = (region ^ vpn_t'(1 << 18)) | vpn_t'(8) | vpn_t'(3 << 9);
+  endfunction
+
+  function automatic tlb_entry_t make_entry(vpn_t vpn, level_e level, asid_t asid, logic g,
+                                            logic virt, vmid_t vmid);
+    tlb_entry_t entry;
+    entry        = '0;
+    entry.vpn    = vpn & level_mask(level);
+    entry.level  = level;
+    entry.virt   = virt;
+    entry.asid   = asid;
+    entry.vmid   = virt ? vmid : '0;
+    entry.g      = g;
+    entry.core   = core_id_t'(CoreId);
+    entry.ppn    = ppn_t'({$urandom, $urandom});
+    entry.perm   = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b0, a: 1'b1, d: 1'b1};
+    entry.gperm  = 3'b111;
+    return entry;
+  endfunction
+
+  function automatic vpn_t random_vpn();
+    if (wide && $urandom_range(0, 1)) return fill_vpn($urandom_range(0, 150));
+    return pool[$urandom_range(0, 7)];
+  endfunction
+
+  function automatic tlb_entry_t random_entry();
+    tlb_entry_t entry;
+    int         pick;
+    level_e     level;
+    pick  = $urandom_range(0, 9);
+    level = (pick < 7) ? Level4K : (pick < 9) ? Level2M : Level1G;
+    entry = make_entry(random_vpn(), level, asid_t'($urandom_range(1, 2)),
+                       $urandom_range(0, 4) == 0, $urandom_range(0, 7) == 0,
+                       vmid_t'($urandom_range(4, 5)));
+    if ($urandom_range(0, 15) == 0) entry.core = core_id_t'(CoreId + 1);
+    entry.perm = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 1), x: $urandom_range(0, 1),
+                   u: $urandom_range(0, 1), a: $urandom_range(0, 9) != 0, d: $urandom_range(0, 1)};
+    return entry;
+  endfunction
+
+  function automatic access_e random_access();
+    case ($urandom_range(0, 4))
+      0:       return AccFetch;
+      1:       return AccStore;
+      2:       return AccAmo;
+      default: return AccLoad;
+    endcase
+  endfunction
+
+  // a live ROB index, handing out a new one now and then
+  function automatic rob_idx_t live_rob();
+    int live;
+    live = int'(rob_age(head, retire_ptr));
+    if (live == 0 || (live < 100 && $urandom_range(0, 2) == 0)) begin
+      head = head + 1'b1;
+      live++;
+    end
+    return retire_ptr + rob_idx_t'($urandom_range(0, live - 1));
+  endfunction
+
+  function automatic void drive_lookup(vpn_t vpn, tlb_ctx_t ctx, access_e access, rob_idx_t rob);
+    lk_valid  = 1'b1;
+    lk_vpn    = vpn;
+    lk_ctx    = ctx;
+    lk_access = access;
+    lk_rob    = rob;
+  endfunction
+
+  function automatic tlb_ctx_t make_ctx(asid_t asid, logic virt, vmid_t vmid);
+    tlb_ctx_t ctx;
+    ctx.virt = virt;
+    ctx.asid = asid;
+    ctx.vmid = virt ? vmid : '0;
+    ctx.core = core_id_t'(CoreId);
+    return ctx;
+  endfunction
+
+  function automatic void drive_insert(tlb_entry_t entry, logic itlb_valid, rob_idx_t itlb_rob,
+                                       logic dtlb_valid, rob_idx_t dtlb_rob);
+    ins_valid            = 1'b1;
+    ins                  = '0;
+    ins.entry            = entry;
+    ins.itlb_owner_valid = itlb_valid;
+    ins.itlb_owner       = itlb_rob;
+    ins.dtlb_owner_valid = dtlb_valid;
+    ins.dtlb_owner       = dtlb_rob;
+    ins.from_walk        = $urandom_range(0, 1);
+    ins.slice            = slice_hash(entry.vpn);
+    ins.set              = set_idx_t'($urandom);
+    ins.way              = way_t'($urandom);
+    ins.epoch            = epoch;
+  endfunction
+
+  function automatic void drive_inv(scope_kind_e kind, logic virt, vpn_t vpn, asid_t asid,
+                                    vmid_t vmid);
+    inv_valid       = 1'b1;
+    inv_scope.kind  = kind;
+    inv_scope.virt  = virt;
+    inv_scope.vpn   = vpn;
+    inv_scope.asid  = asid;
+    inv_scope.vmid  = vmid;
+    inv_epoch       = epoch + 1'b1;
+  endfunction
+
+  function automatic void retire_to(rob_idx_t ptr);
+    retire_ptr = ptr;
+    if (rob_retired(head, ptr)) head = ptr;
+  endfunction
+
+  // Promotes an entry into one L1: inserted with an owner that has already
+  // retired, so it is promoted in the next cycle.
+  task automatic promote(int l1, tlb_entry_t entry);
+    drive_insert(entry, l1 == UnitItlb, retire_ptr - 1'b1, l1 == UnitDtlb, retire_ptr - 1'b1);
+    step();
+    step();
+  endtask
+
+  function automatic void expect_true(bit condition, string what);
+    if (!condition) fail(what);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+`include "tb_l1_shadow_tests.svh"
+
+  initial begin
+    string test;
+    errors      = 0;
+    cycle       = 0;
+    n_victim    = 0;
+    n_refused   = 0;
+    n_rr        = 0;
+    n_same_slot = 0;
+    retire_ptr = rob_idx_t'($urandom);
+    head       = retire_ptr;
+    idle_inputs();
+    make_pool();
+    if (!$value$plusargs("TEST=%s", test)) test = "random";
+    wide = $test$plusargs("WIDE");
+    repeat (3) @(posedge clk);
+    #1;
+    rst_ni = 1'b1;
+    model_reset();
+    running = 1'b1;
+    case (test)
+      "pages":     test_pages();
+      "contexts":  test_contexts();
+      "inv_port":  test_inv_port();
+      "dr01_l1":   test_dr01_l1();
+      "dr01_shadow": test_dr01_shadow();
+      "duplicate": test_duplicate();
+      "dr02":      test_dr02();
+      "full":      test_full_replace();
+      "dr06":      test_dr06();
+      "dr08":      test_dr08();
+      "order":     test_order();
+      "random":    test_random();
+      "reset":     test_reset();
+      default:     $fatal(1, "unknown test %s", test);
+    endcase
+    repeat (4) step();
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

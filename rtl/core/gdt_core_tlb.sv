@@ -1,0 +1,495 @@
+// Translation front end of one core. A request accepted in T compares the
+// ITLB or DTLB and the shadow buffer in T+1, and in T+2 the hit is selected
+// and checked and the answer leaves on the hit lane, or the request goes to
+// the miss handler. Fences wait in the fence slot, and the leaf applies the
+// scopes of the invalidation tree to every structure of the core.
+module gdt_core_tlb
+  import gdt_pkg::*;
+#(
+  parameter gdt_cfg_t    Cfg    = ReleaseCfg,
+  parameter int unsigned CoreId = 0,
+  parameter type         req_t  = core_req_t,
+  parameter type         rsp_t  = core_rsp_t
+) (
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  ctrl_t        ctrl_i,
+
+  // core port
+  input  logic         req_valid_i,
+  output logic         req_ready_o,
+  input  req_t         req_i,
+  output logic         hit_valid_o,      // exactly T+2
+  output rsp_t         hit_o,
+  output logic         refill_valid_o,
+  output rsp_t         refill_o,
+  input  rob_idx_t     retire_ptr_i,
+  input  logic         squash_valid_i,
+  input  rob_idx_t     squash_idx_i,
+  input  csr_t         csr_i,
+
+  // slice lookups: present/admit, presented only in T+2+2j. The answer
+  // arrives on slc_rsp_* exactly 5 cycles after the admit cycle, and the
+  // refill lane carries it one cycle later (T+8+2k).
+  output logic         slc_req_valid_o,
+  input  logic         slc_req_ready_i,
+  output slice_req_t   slc_req_o,
+  input  logic         slc_rsp_valid_i,
+  input  slice_rsp_t   slc_rsp_i,
+
+  // promotion records to the slices (valid/ready)
+  output logic         prm_valid_o,
+  input  logic         prm_ready_i,
+  output promo_t       prm_o,
+
+  // walks (valid/ready); results are broadcast to every core and always sunk
+  output logic         walk_req_valid_o,
+  input  logic         walk_req_ready_i,
+  output walk_req_t    walk_req_o,
+  input  logic         walk_rsp_valid_i,
+  input  walk_rsp_t    walk_rsp_i,
+  output logic [MaxMissEntries-1:0] miss_live_o,     // entry still has a live waiter
+  output logic [MaxMissEntries-1:0] miss_nonspec_o,  // oldest live waiter is at the head or not speculative
+
+  // fences to the shootdown engine (valid/ready), sent only when the fence's
+  // ROB index equals the retire pointer; fence_done_i pulses once per fence
+  output logic         fence_valid_o,
+  input  logic         fence_ready_i,
+  output fence_req_t   fence_o,
+  input  logic         fence_done_i,
+
+  // tree leaf
+  input  logic         inv_valid_i,
+  input  inv_flit_t    inv_flit_i,
+  output logic         ack_valid_o,
+  input  logic         ack_ready_i,
+  output inv_flit_t    ack_flit_o,
+
+  output core_events_t events_o
+);
+
+  typedef enum logic [1:0] {
+    KindLookup = 2'd0,   // Sv48 translation through the TLBs
+    KindBare   = 2'd1,   // M-mode or satp Bare, PA = VA
+    KindFault  = 2'd2    // non-canonical VA or a mode this release lacks
+  } kind_e;
+
+  typedef struct packed {
+    kind_e    kind;
+    tlb_ctx_t ctx;
+    logic     sum;
+    logic     mxr;
+  } decode_t;
+
+  // epoch of the last scope applied
+  epoch_t epoch_q;
+
+  // squash of a request, judged against the retire pointer of this cycle
+  function automatic logic squashed_now(rob_idx_t rob, logic squash_valid, rob_idx_t squash_idx,
+                                        rob_idx_t retire_ptr);
+    return squash_valid && rob_squashed(rob, squash_idx, retire_ptr);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // T: accept and decode
+  // ---------------------------------------------------------------------------
+  logic    room;
+  logic    room_head;
+  logic    hold;
+  logic    fence_busy;
+  logic    accept;
+  logic    accept_fence;
+  logic    accept_lookup;
+  decode_t decode;
+
+  // The miss handler shows room during reset, so ready is gated with the
+  // reset itself. A request is accepted in the first cycle after reset.
+  assign req_ready_o = rst_ni && !fence_busy && !hold &&
+                       (is_fence(req_i.access) || room ||
+                        (room_head && (req_i.rob == retire_ptr_i)));
+
+  assign accept        = req_valid_i && req_ready_o &&
+                         !squashed_now(req_i.rob, squash_valid_i, squash_idx_i, retire_ptr_i);
+  assign accept_fence  = accept && is_fence(req_i.access);
+  assign accept_lookup = accept && !is_fence(req_i.access);
+
+  // Only V=0 translates in this release. Guest requests, the hypervisor
+  // loads and stores, and satp modes other than Bare and Sv48 are answered
+  // with a page fault.
+  always_comb begin
+    logic bare;
+    logic guest;
+    bare             = !req_i.virt && ((req_i.priv == PrivM) || (csr_i.satp_mode == SatpBare));
+    guest            = req_i.virt || (req_i.access inside {AccHlv, AccHlvx, AccHsv});
+    decode.ctx.virt  = req_i.virt;
+    decode.ctx.asid  = req_i.virt ? csr_i.vsatp_asid : csr_i.satp_asid;
+    decode.ctx.vmid  = req_i.virt ? csr_i.hgatp_vmid : '0;
+    decode.ctx.core  = core_id_t'(CoreId);
+    decode.sum       = req_i.virt ? csr_i.vsstatus_sum : csr_i.mstatus_sum;
+    decode.mxr       = req_i.virt ? csr_i.vsstatus_mxr : csr_i.mstatus_mxr;
+    if (bare) begin
+      decode.kind = KindBare;
+    end else if (guest || (csr_i.satp_mode != SatpSv48) || !va_canonical_sv48(req_i.va)) begin
+      decode.kind = KindFault;
+    end else begin
+      decode.kind = KindLookup;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // T+1: compare
+  // ---------------------------------------------------------------------------
+  logic    s1_valid_q;
+  req_t    s1_req_q;
+  decode_t s1_decode_q;
+  logic    s1_lookup;
+  logic    s1_fetch;
+  vpn_t    s1_vpn;
+  logic    s1_squashed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= accept_lookup;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_lookup) begin
+      s1_req_q    <= req_i;
+      s1_decode_q <= decode;
+    end
+  end
+
+  assign s1_lookup   = s1_valid_q && (s1_decode_q.kind == KindLookup);
+  assign s1_fetch    = is_fetch(s1_req_q.access);
+  assign s1_vpn      = s1_req_q.va[PageOffWidth+:VpnWidth];
+  assign s1_squashed = squashed_now(s1_req_q.rob, squash_valid_i, squash_idx_i, retire_ptr_i);
+
+  // leaf scope of this cycle
+  logic inv_apply;
+
+  assign inv_apply = inv_valid_i && (inv_flit_i.kind == FlitScope);
+
+  // promotion into the L1s
+  logic       itlb_ins_valid;
+  tlb_entry_t itlb_ins_entry;
+  logic       dtlb_ins_valid;
+  tlb_entry_t dtlb_ins_entry;
+
+  // selected hits in T+2
+  logic       itlb_hit;
+  logic       itlb_perm_ok;
+  tlb_entry_t itlb_entry;
+  logic       dtlb_hit;
+  logic       dtlb_perm_ok;
+  tlb_entry_t dtlb_entry;
+  logic       shadow_hit;
+  logic       shadow_perm_ok;
+  tlb_entry_t shadow_entry;
+
+  gdt_l1_tlb #(
+    .Entries(Cfg.ItlbEntries)
+  ) u_itlb (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lookup_valid_i (s1_lookup && s1_fetch),
+    .lookup_vpn_i   (s1_vpn),
+    .lookup_ctx_i   (s1_decode_q.ctx),
+    .lookup_shared_i(ctrl_i.shared_ids),
+    .lookup_access_i(s1_req_q.access),
+    .lookup_priv_i  (s1_req_q.priv),
+    .lookup_sum_i   (s1_decode_q.sum),
+    .lookup_mxr_i   (s1_decode_q.mxr),
+    .hit_o          (itlb_hit),
+    .hit_perm_ok_o  (itlb_perm_ok),
+    .hit_entry_o    (itlb_entry),
+    .inv_valid_i    (inv_apply),
+    .inv_scope_i    (inv_flit_i.scope),
+    .insert_valid_i (itlb_ins_valid),
+    .insert_entry_i (itlb_ins_entry)
+  );
+
+  gdt_l1_tlb #(
+    .Entries(Cfg.DtlbEntries)
+  ) u_dtlb (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lookup_valid_i (s1_lookup && !s1_fetch),
+    .lookup_vpn_i   (s1_vpn),
+    .lookup_ctx_i   (s1_decode_q.ctx),
+    .lookup_shared_i(ctrl_i.shared_ids),
+    .lookup_access_i(s1_req_q.access),
+    .lookup_priv_i  (s1_req_q.priv),
+    .lookup_sum_i   (s1_decode_q.sum),
+    .lookup_mxr_i   (s1_decode_q.mxr),
+    .hit_o          (dtlb_hit),
+    .hit_perm_ok_o  (dtlb_perm_ok),
+    .hit_entry_o    (dtlb_entry),
+    .inv_valid_i    (inv_apply),
+    .inv_scope_i    (inv_flit_i.scope),
+    .insert_valid_i (dtlb_ins_valid),
+    .insert_entry_i (dtlb_ins_entry)
+  );
+
+  logic        shadow_ins_valid;
+  shadow_ins_t shadow_ins;
+
+  gdt_shadow_buffer #(
+    .Entries(Cfg.ShadowEntries),
+    .CoreId (CoreId)
+  ) u_shadow (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .lookup_valid_i  (s1_lookup),
+    .lookup_vpn_i    (s1_vpn),
+    .lookup_ctx_i    (s1_decode_q.ctx),
+    .lookup_shared_i (ctrl_i.shared_ids),
+    .lookup_access_i (s1_req_q.access),
+    .lookup_priv_i   (s1_req_q.priv),
+    .lookup_sum_i    (s1_decode_q.sum),
+    .lookup_mxr_i    (s1_decode_q.mxr),
+    .lookup_rob_i    (s1_req_q.rob),
+    .hit_o           (shadow_hit),
+    .hit_perm_ok_o   (shadow_perm_ok),
+    .hit_entry_o     (shadow_entry),
+    .retire_ptr_i    (retire_ptr_i),
+    .squash_valid_i  (squash_valid_i),
+    .squash_idx_i    (squash_idx_i),
+    .ins_valid_i     (shadow_ins_valid),
+    .ins_i           (shadow_ins),
+    .epoch_i         (epoch_q),
+    .inv_valid_i     (inv_apply),
+    .inv_scope_i     (inv_flit_i.scope),
+    .inv_epoch_i     (inv_flit_i.epoch),
+    .itlb_ins_valid_o(itlb_ins_valid),
+    .itlb_ins_entry_o(itlb_ins_entry),
+    .dtlb_ins_valid_o(dtlb_ins_valid),
+    .dtlb_ins_entry_o(dtlb_ins_entry),
+    .prm_valid_o     (prm_valid_o),
+    .prm_ready_i     (prm_ready_i),
+    .prm_o           (prm_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // T+2: select, check, answer
+  // ---------------------------------------------------------------------------
+  logic    s2_valid_q;
+  req_t    s2_req_q;
+  decode_t s2_decode_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q && !s1_squashed;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_req_q    <= s1_req_q;
+      s2_decode_q <= s1_decode_q;
+    end
+  end
+
+  logic       s2_live;
+  logic       l1_hit;
+  logic       l1_perm_ok;
+  tlb_entry_t l1_entry;
+  logic       any_hit;
+  logic       hit_perm_ok;
+  tlb_entry_t hit_entry;
+  logic       miss_valid;
+  rsp_t       answer;
+
+  // A squash presented in the T+2 cycle removes both the answer and the miss.
+  assign s2_live     = s2_valid_q &&
+                       !squashed_now(s2_req_q.rob, squash_valid_i, squash_idx_i, retire_ptr_i);
+
+  // The L1 answers first. Each unit only offers hits that the access can
+  // use (A set, and D set for a store), so a store prefers a dirty entry.
+  assign l1_hit      = itlb_hit || dtlb_hit;
+  assign l1_perm_ok  = itlb_hit ? itlb_perm_ok : dtlb_perm_ok;
+  assign l1_entry    = itlb_hit ? itlb_entry : dtlb_entry;
+  assign any_hit     = l1_hit || shadow_hit;
+  assign hit_perm_ok = l1_hit ? l1_perm_ok : shadow_perm_ok;
+  assign hit_entry   = l1_hit ? l1_entry : shadow_entry;
+
+  always_comb begin
+    answer           = '0;
+    answer.rob       = s2_req_q.rob;
+    answer.fence_ack = 1'b0;
+    answer.cause     = CauseNone;
+    case (s2_decode_q.kind)
+      KindBare: begin
+        if (s2_req_q.va[XLEN-1:PaWidth] != '0) answer.cause = access_fault_cause(s2_req_q.access);
+        else                                   answer.pa    = s2_req_q.va[PaWidth-1:0];
+      end
+      KindLookup: begin
+        if (!hit_perm_ok) answer.cause = page_fault_cause(s2_req_q.access);
+        else              answer.pa    = make_pa(hit_entry, s2_req_q.va);
+      end
+      default: answer.cause = page_fault_cause(s2_req_q.access);
+    endcase
+  end
+
+  assign hit_valid_o = s2_live && ((s2_decode_q.kind != KindLookup) || any_hit);
+  assign hit_o       = answer;
+  assign miss_valid  = s2_live && (s2_decode_q.kind == KindLookup) && !any_hit;
+
+  // requests in T+1 and T+2 that may still reach the miss handler
+  logic [1:0] inflight;
+
+  assign inflight = 2'(s1_lookup) + 2'(s2_valid_q && (s2_decode_q.kind == KindLookup));
+
+  // ---------------------------------------------------------------------------
+  // Miss handler
+  // ---------------------------------------------------------------------------
+  logic     fence_ack_valid;
+  rob_idx_t fence_ack_rob;
+  logic     fence_ack_taken;
+  logic     l2_hit_event;
+  logic     conflict_event;
+  logic     walk_event;
+
+  gdt_miss_handler #(
+    .Cfg   (Cfg),
+    .CoreId(CoreId),
+    .rsp_t (rsp_t)
+  ) u_miss (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .ctrl_i            (ctrl_i),
+    .csr_i             (csr_i),
+    .miss_valid_i      (miss_valid),
+    .miss_req_i        (s2_req_q),
+    .miss_ctx_i        (s2_decode_q.ctx),
+    .miss_sum_i        (s2_decode_q.sum),
+    .miss_mxr_i        (s2_decode_q.mxr),
+    .inflight_i        (inflight),
+    .room_o            (room),
+    .room_head_o       (room_head),
+    .hold_o            (hold),
+    .retire_ptr_i      (retire_ptr_i),
+    .squash_valid_i    (squash_valid_i),
+    .squash_idx_i      (squash_idx_i),
+    .refill_valid_o    (refill_valid_o),
+    .refill_o          (refill_o),
+    .fence_ack_valid_i (fence_ack_valid),
+    .fence_ack_rob_i   (fence_ack_rob),
+    .fence_ack_taken_o (fence_ack_taken),
+    .shadow_ins_valid_o(shadow_ins_valid),
+    .shadow_ins_o      (shadow_ins),
+    .slc_req_valid_o   (slc_req_valid_o),
+    .slc_req_ready_i   (slc_req_ready_i),
+    .slc_req_o         (slc_req_o),
+    .slc_rsp_valid_i   (slc_rsp_valid_i),
+    .slc_rsp_i         (slc_rsp_i),
+    .walk_req_valid_o  (walk_req_valid_o),
+    .walk_req_ready_i  (walk_req_ready_i),
+    .walk_req_o        (walk_req_o),
+    .walk_rsp_valid_i  (walk_rsp_valid_i),
+    .walk_rsp_i        (walk_rsp_i),
+    .miss_live_o       (miss_live_o),
+    .miss_nonspec_o    (miss_nonspec_o),
+    .epoch_i           (epoch_q),
+    .inv_apply_i       (inv_apply),
+    .inv_scope_i       (inv_flit_i.scope),
+    .l2_hit_event_o    (l2_hit_event),
+    .conflict_event_o  (conflict_event),
+    .walk_event_o      (walk_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fences
+  // ---------------------------------------------------------------------------
+  gdt_fence_slot #(
+    .CoreId(CoreId)
+  ) u_fence (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .accept_i      (accept_fence),
+    .rs1_i         (req_i.va[PageOffWidth+VpnWidth-1:PageOffWidth-2]),
+    .rs2_i         (req_i.operand),
+    .rs1_zero_i    (req_i.rs1_zero),
+    .rs2_zero_i    (req_i.rs2_zero),
+    .access_i      (req_i.access),
+    .virt_i        (req_i.virt),
+    .rob_i         (req_i.rob),
+    .vmid_i        (csr_i.hgatp_vmid),
+    .busy_o        (fence_busy),
+    .retire_ptr_i  (retire_ptr_i),
+    .squash_valid_i(squash_valid_i),
+    .squash_idx_i  (squash_idx_i),
+    .fence_valid_o (fence_valid_o),
+    .fence_ready_i (fence_ready_i),
+    .fence_o       (fence_o),
+    .fence_done_i  (fence_done_i),
+    .ack_valid_o   (fence_ack_valid),
+    .ack_rob_o     (fence_ack_rob),
+    .ack_taken_i   (fence_ack_taken)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tree leaf
+  // ---------------------------------------------------------------------------
+  logic   ack_pending_q;
+  epoch_t ack_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q       <= '0;
+      ack_pending_q <= 1'b0;
+      ack_epoch_q   <= '0;
+    end else begin
+      if (inv_apply) epoch_q <= inv_flit_i.epoch;
+      if (inv_apply && inv_flit_i.last) begin
+        ack_pending_q <= 1'b1;
+        ack_epoch_q   <= inv_flit_i.epoch;
+      end else if (ack_ready_i) begin
+        ack_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    ack_flit_o       = '0;
+    ack_flit_o.kind  = FlitAck;
+    ack_flit_o.leaf  = leaf_id_t'(CoreId);
+    ack_flit_o.last  = 1'b1;
+    ack_flit_o.epoch = ack_epoch_q;
+  end
+
+  assign ack_valid_o = ack_pending_q;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    events_o               = '0;
+    events_o.l1_hit        = hit_valid_o && (s2_decode_q.kind == KindLookup) && l1_hit;
+    events_o.shadow_hit    = hit_valid_o && (s2_decode_q.kind == KindLookup) && !l1_hit;
+    events_o.l2_hit        = l2_hit_event;
+    events_o.bank_conflict = conflict_event;
+    events_o.walk          = walk_event;
+    events_o.fence         = fence_valid_o && fence_ready_i;
+  end
+
+`ifndef SYNTHESIS
+  a_ready_low_in_fence : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_busy |-> !req_ready_o);
+  a_hit_or_miss : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hit_valid_o |-> !miss_valid);
+  a_scopes_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inv_valid_i |-> inv_flit_i.kind == FlitScope || inv_flit_i.leaf != leaf_id_t'(CoreId));
+  a_one_group_acked : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inv_apply && inv_flit_i.last |-> !ack_pending_q || ack_ready_i);
+  a_ack_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(ack_flit_o));
+  a_inflight_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inflight <= 2'd2);
+`endif
+
+endmodule

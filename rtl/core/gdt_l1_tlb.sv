@@ -1,0 +1,203 @@
+// First-level TLB, a fully associative array of flops with 4 KiB, 2 MiB and
+// 1 GiB entries. A lookup compares every entry in T+1, registers the usable
+// hits and selects the lowest one in T+2. Fences clear entries through their
+// own compare port, and only promotion writes entries, replacing every entry
+// that overlaps the new page.
+module gdt_l1_tlb
+  import gdt_pkg::*;
+#(
+  parameter int unsigned Entries = 64
+) (
+  input  logic       clk_i,
+  input  logic       rst_ni,
+
+  // lookup, compared in T+1
+  input  logic       lookup_valid_i,
+  input  vpn_t       lookup_vpn_i,
+  input  tlb_ctx_t   lookup_ctx_i,
+  input  logic       lookup_shared_i,
+  input  access_e    lookup_access_i,
+  input  priv_e      lookup_priv_i,
+  input  logic       lookup_sum_i,
+  input  logic       lookup_mxr_i,
+
+  // selected hit in T+2
+  output logic       hit_o,
+  output logic       hit_perm_ok_o,
+  output tlb_entry_t hit_entry_o,
+
+  // invalidation compare
+  input  logic       inv_valid_i,
+  input  scope_t     inv_scope_i,
+
+  // promotion
+  input  logic       insert_valid_i,
+  input  tlb_entry_t insert_entry_i
+);
+
+  localparam int unsigned IdxWidth = (Entries > 1) ? $clog2(Entries) : 1;
+  typedef logic [IdxWidth-1:0] idx_t;
+
+  logic [Entries-1:0] valid_q;
+  tlb_entry_t         entry_q [Entries];
+  idx_t               rr_ptr_q;
+
+  // T+1 compare
+  logic [Entries-1:0] inv_hit;
+  logic [Entries-1:0] usable;
+  logic [Entries-1:0] perm_good;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      inv_hit[i]   = inv_valid_i && scope_match(inv_scope_i, entry_q[i]);
+      usable[i]    = lookup_valid_i && valid_q[i] && !inv_hit[i] &&
+                     entry_match(entry_q[i], lookup_vpn_i, lookup_ctx_i, lookup_shared_i) &&
+                     ad_ok(entry_q[i].perm, lookup_access_i);
+      perm_good[i] = perm_ok(entry_q[i].perm, lookup_access_i, lookup_priv_i,
+                             lookup_sum_i, lookup_mxr_i);
+    end
+  end
+
+  // insert target
+  logic [Entries-1:0] overlap;
+  logic               any_overlap;
+  logic               any_free;
+  idx_t               overlap_idx;
+  idx_t               free_idx;
+  idx_t               target_idx;
+  logic               insert_ok;
+  logic               use_rr;
+
+  always_comb begin
+    overlap     = '0;
+    any_overlap = 1'b0;
+    any_free    = 1'b0;
+    overlap_idx = '0;
+    free_idx    = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      overlap[i] = valid_q[i] && entry_overlap(entry_q[i], insert_entry_i);
+      if (overlap[i]) begin
+        any_overlap = 1'b1;
+        overlap_idx = idx_t'(i);
+      end
+      if (!valid_q[i]) begin
+        any_free = 1'b1;
+        free_idx = idx_t'(i);
+      end
+    end
+  end
+
+  // An insert that a same-cycle fence covers is dropped, so the fence is
+  // applied after the promotion.
+  assign insert_ok  = insert_valid_i &&
+                      !(inv_valid_i && scope_match(inv_scope_i, insert_entry_i));
+  assign use_rr     = !any_overlap && !any_free;
+  assign target_idx = any_overlap ? overlap_idx : (any_free ? free_idx : rr_ptr_q);
+
+  // entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      rr_ptr_q <= '0;
+    end else begin
+      if (insert_ok) begin
+        valid_q             <= valid_q & ~inv_hit & ~overlap;
+        valid_q[target_idx] <= 1'b1;
+      end else begin
+        valid_q <= valid_q & ~inv_hit;
+      end
+      if (insert_ok && use_rr) begin
+        rr_ptr_q <= (rr_ptr_q == idx_t'(Entries - 1)) ? '0 : rr_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_ok) entry_q[target_idx] <= insert_entry_i;
+  end
+
+  // Old contents of the slot written in T+1. The victim is chosen without
+  // looking at the hit vector, so a lookup that matched the old entry in
+  // that cycle still answers with it in T+2. A fence in T+1 has already
+  // removed the slot from the registered hit vector.
+  logic       saved_q;
+  idx_t       saved_idx_q;
+  tlb_entry_t saved_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saved_q <= 1'b0;
+    end else begin
+      saved_q <= insert_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_ok) begin
+      saved_idx_q   <= target_idx;
+      saved_entry_q <= entry_q[target_idx];
+    end
+  end
+
+  // registered hit vector
+  logic [Entries-1:0] usable_q;
+  logic [Entries-1:0] perm_good_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usable_q <= '0;
+    end else begin
+      usable_q <= usable;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    perm_good_q <= perm_good;
+  end
+
+  // T+2 select
+  logic [Entries-1:0] select;
+  tlb_entry_t         select_entry;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      select[i] = usable_q[i] && !found;
+      found     = found || usable_q[i];
+    end
+  end
+
+  always_comb begin
+    select_entry = '0;
+    for (int i = 0; i < Entries; i++) begin
+      select_entry = select_entry | (select[i] ? entry_q[i] : '0);
+    end
+    if (saved_q && select[saved_idx_q]) select_entry = saved_entry_q;
+  end
+
+  assign hit_o         = |usable_q;
+  assign hit_perm_ok_o = |(select & perm_good_q);
+  assign hit_entry_o   = select_entry;
+
+`ifndef SYNTHESIS
+  // no entry overlaps the one promoted in the previous cycle
+  logic [Entries-1:0] duplicate;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      duplicate[i] = saved_q && valid_q[saved_idx_q] && valid_q[i] &&
+                     (idx_t'(i) != saved_idx_q) &&
+                     entry_overlap(entry_q[i], entry_q[saved_idx_q]);
+    end
+  end
+
+  a_select_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(select));
+  a_no_duplicate : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    duplicate == '0);
+  a_rr_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(rr_ptr_q) < Entries);
+`endif
+
+endmodule

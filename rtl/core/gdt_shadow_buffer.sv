@@ -1,0 +1,545 @@
+// Shadow fill buffer. Every translation that the miss handler obtains waits
+// here, owned per L1 by the oldest instruction that used it, until an owner
+// retires. Lookups compare it beside the L1 in T+1 and select in T+2.
+// Promotion then writes the L1 of each retired owner and sends one slice
+// fill or LRU touch per entry, each of the three streams in retire order.
+module gdt_shadow_buffer
+  import gdt_pkg::*;
+#(
+  parameter int unsigned Entries = 16,
+  parameter int unsigned CoreId  = 0
+) (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+
+  // lookup, compared in T+1
+  input  logic        lookup_valid_i,
+  input  vpn_t        lookup_vpn_i,
+  input  tlb_ctx_t    lookup_ctx_i,
+  input  logic        lookup_shared_i,
+  input  access_e     lookup_access_i,
+  input  priv_e       lookup_priv_i,
+  input  logic        lookup_sum_i,
+  input  logic        lookup_mxr_i,
+  input  rob_idx_t    lookup_rob_i,
+
+  // selected hit in T+2
+  output logic        hit_o,
+  output logic        hit_perm_ok_o,
+  output tlb_entry_t  hit_entry_o,
+
+  input  rob_idx_t    retire_ptr_i,
+  input  logic        squash_valid_i,
+  input  rob_idx_t    squash_idx_i,
+
+  // new translations from the miss handler
+  input  logic        ins_valid_i,
+  input  shadow_ins_t ins_i,
+
+  // leaf
+  input  epoch_t      epoch_i,
+  input  logic        inv_valid_i,
+  input  scope_t      inv_scope_i,
+  input  epoch_t      inv_epoch_i,
+
+  // promotion
+  output logic        itlb_ins_valid_o,
+  output tlb_entry_t  itlb_ins_entry_o,
+  output logic        dtlb_ins_valid_o,
+  output tlb_entry_t  dtlb_ins_entry_o,
+  output logic        prm_valid_o,
+  input  logic        prm_ready_i,
+  output promo_t      prm_o
+);
+
+  localparam int unsigned IdxWidth = (Entries > 1) ? $clog2(Entries) : 1;
+  typedef logic [IdxWidth-1:0] idx_t;
+
+  typedef enum logic [1:0] {
+    OwnerNone    = 2'd0,
+    OwnerSpec    = 2'd1,
+    OwnerRetired = 2'd2,
+    OwnerDone    = 2'd3
+  } owner_state_e;
+
+  typedef struct packed {
+    owner_state_e state;
+    rob_idx_t     rob;
+  } owner_t;
+
+  // Spec and Retired owners still need the entry
+  function automatic logic owner_live(owner_state_e state);
+    return (state == OwnerSpec) || (state == OwnerRetired);
+  endfunction
+
+  function automatic logic owner_retired(owner_state_e state);
+    return (state == OwnerRetired) || (state == OwnerDone);
+  endfunction
+
+  function automatic logic entry_needed(owner_state_e itlb, owner_state_e dtlb,
+                                        logic slice_done);
+    return owner_live(itlb) || owner_live(dtlb) ||
+           (!slice_done && (owner_retired(itlb) || owner_retired(dtlb)));
+  endfunction
+
+  // Two owners retiring in one cycle were both within the ROB window a cycle
+  // earlier, so the sign of their difference orders them.
+  function automatic logic rob_before(rob_idx_t a, rob_idx_t b);
+    rob_idx_t diff;
+    diff = a - b;
+    return diff[RobIdxWidth-1];
+  endfunction
+
+  // state
+  logic [Entries-1:0] valid_q;
+  tlb_entry_t         entry_q      [Entries];
+  epoch_t             epoch_q      [Entries];
+  owner_t             itlb_owner_q [Entries];
+  owner_t             dtlb_owner_q [Entries];
+  logic [Entries-1:0] slice_done_q;
+  logic [Entries-1:0] from_walk_q;
+  slice_id_t          slice_q      [Entries];
+  set_idx_t           set_q        [Entries];
+  way_t               way_q        [Entries];
+
+  logic               lookup_fetch;
+  assign lookup_fetch = is_fetch(lookup_access_i);
+
+  // T+1 compare
+  logic [Entries-1:0] inv_hit;
+  logic [Entries-1:0] match;
+  logic [Entries-1:0] perm_good;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      inv_hit[i]   = valid_q[i] && inv_valid_i && scope_match(inv_scope_i, entry_q[i]);
+      match[i]     = lookup_valid_i && valid_q[i] &&
+                     entry_match(entry_q[i], lookup_vpn_i, lookup_ctx_i, lookup_shared_i) &&
+                     ad_ok(entry_q[i].perm, lookup_access_i);
+      perm_good[i] = perm_ok(entry_q[i].perm, lookup_access_i, lookup_priv_i,
+                             lookup_sum_i, lookup_mxr_i);
+    end
+  end
+
+  // owners of a new translation
+  owner_t   ins_itlb;
+  owner_t   ins_dtlb;
+  logic     ins_live;
+  logic     ins_any_retired;
+  rob_idx_t ins_age;
+
+  always_comb begin
+    ins_itlb       = '{state: ins_i.itlb_owner_valid ? OwnerSpec : OwnerNone,
+                       rob:   ins_i.itlb_owner};
+    ins_dtlb       = '{state: ins_i.dtlb_owner_valid ? OwnerSpec : OwnerNone,
+                       rob:   ins_i.dtlb_owner};
+    if (ins_itlb.state == OwnerSpec && rob_retired(ins_itlb.rob, retire_ptr_i)) begin
+      ins_itlb.state = OwnerRetired;
+    end else if (ins_itlb.state == OwnerSpec && squash_valid_i &&
+                 rob_squashed(ins_itlb.rob, squash_idx_i, retire_ptr_i)) begin
+      ins_itlb.state = OwnerNone;
+    end
+    if (ins_dtlb.state == OwnerSpec && rob_retired(ins_dtlb.rob, retire_ptr_i)) begin
+      ins_dtlb.state = OwnerRetired;
+    end else if (ins_dtlb.state == OwnerSpec && squash_valid_i &&
+                 rob_squashed(ins_dtlb.rob, squash_idx_i, retire_ptr_i)) begin
+      ins_dtlb.state = OwnerNone;
+    end
+    ins_live        = owner_live(ins_itlb.state) || owner_live(ins_dtlb.state);
+    ins_any_retired = owner_retired(ins_itlb.state) || owner_retired(ins_dtlb.state);
+    ins_age         = '1;
+    if (ins_itlb.state == OwnerSpec) ins_age = rob_age(ins_itlb.rob, retire_ptr_i);
+    if (ins_dtlb.state == OwnerSpec && rob_age(ins_dtlb.rob, retire_ptr_i) < ins_age) begin
+      ins_age = rob_age(ins_dtlb.rob, retire_ptr_i);
+    end
+  end
+
+  // Insert slot: the first free entry, else the entry whose oldest owner is
+  // youngest, among entries that are still wholly speculative. That entry
+  // is replaced only when the new one has an older owner (or a retired one).
+  // The hit vector of this cycle plays no part.
+  logic [Entries-1:0] replaceable;
+  rob_idx_t           entry_age [Entries];
+  logic [Entries-1:0] youngest;
+  logic               any_free;
+  idx_t               free_idx;
+  logic               any_victim;
+  idx_t               victim_idx;
+  rob_idx_t           victim_age;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic itlb_spec;
+      logic dtlb_spec;
+      itlb_spec = (itlb_owner_q[i].state == OwnerSpec) &&
+                  !rob_retired(itlb_owner_q[i].rob, retire_ptr_i);
+      dtlb_spec = (dtlb_owner_q[i].state == OwnerSpec) &&
+                  !rob_retired(dtlb_owner_q[i].rob, retire_ptr_i);
+      replaceable[i] = valid_q[i] && (itlb_spec || dtlb_spec) &&
+                       (itlb_spec || itlb_owner_q[i].state == OwnerNone) &&
+                       (dtlb_spec || dtlb_owner_q[i].state == OwnerNone);
+      entry_age[i] = '1;
+      if (itlb_spec) entry_age[i] = rob_age(itlb_owner_q[i].rob, retire_ptr_i);
+      if (dtlb_spec && rob_age(dtlb_owner_q[i].rob, retire_ptr_i) < entry_age[i]) begin
+        entry_age[i] = rob_age(dtlb_owner_q[i].rob, retire_ptr_i);
+      end
+    end
+    for (int i = 0; i < Entries; i++) begin
+      youngest[i] = replaceable[i];
+      for (int j = 0; j < Entries; j++) begin
+        if (replaceable[j] && (j != i) &&
+            ((entry_age[j] > entry_age[i]) || ((entry_age[j] == entry_age[i]) && (j < i)))) begin
+          youngest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    any_free   = 1'b0;
+    free_idx   = '0;
+    any_victim = 1'b0;
+    victim_idx = '0;
+    victim_age = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        any_free = 1'b1;
+        free_idx = idx_t'(i);
+      end
+      if (youngest[i]) begin
+        any_victim = 1'b1;
+        victim_idx = idx_t'(i);
+        victim_age = entry_age[i];
+      end
+    end
+  end
+
+  logic ins_ok;
+  idx_t ins_idx;
+
+  assign ins_ok  = ins_valid_i && ins_live && !epoch_stale(ins_i.epoch, epoch_i) &&
+                   !(inv_valid_i && scope_match(inv_scope_i, ins_i.entry)) &&
+                   (any_free || (any_victim && (ins_any_retired || (victim_age > ins_age))));
+  assign ins_idx = any_free ? free_idx : victim_idx;
+
+  // promotion streams
+  logic [Entries-1:0]                  itlb_pending;
+  logic [Entries-1:0]                  dtlb_pending;
+  logic [Entries-1:0]                  slice_pending;
+  logic [Entries-1:0]                  itlb_push;
+  logic [Entries-1:0]                  dtlb_push;
+  logic [Entries-1:0]                  slice_push;
+  logic [Entries-1:0][RobIdxWidth-1:0] itlb_key;
+  logic [Entries-1:0][RobIdxWidth-1:0] dtlb_key;
+  logic [Entries-1:0][RobIdxWidth-1:0] slice_key;
+  logic [Entries-1:0]                  itlb_head;
+  logic [Entries-1:0]                  dtlb_head;
+  logic [Entries-1:0]                  slice_head;
+  logic                                prm_load;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      itlb_pending[i]  = valid_q[i] && (itlb_owner_q[i].state == OwnerRetired);
+      dtlb_pending[i]  = valid_q[i] && (dtlb_owner_q[i].state == OwnerRetired);
+      slice_pending[i] = valid_q[i] && !slice_done_q[i] &&
+                         (owner_retired(itlb_owner_q[i].state) ||
+                          owner_retired(dtlb_owner_q[i].state));
+    end
+  end
+
+  // next entry state: retire, claim, squash, promote, clean, free, insert
+  logic [Entries-1:0] valid_d;
+  owner_t             itlb_owner_d [Entries];
+  owner_t             dtlb_owner_d [Entries];
+  logic [Entries-1:0] slice_done_d;
+  epoch_t             epoch_d      [Entries];
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      owner_t itlb;
+      owner_t dtlb;
+      itlb = itlb_owner_q[i];
+      dtlb = dtlb_owner_q[i];
+
+      if (itlb.state == OwnerSpec && rob_retired(itlb.rob, retire_ptr_i)) begin
+        itlb.state = OwnerRetired;
+      end
+      if (dtlb.state == OwnerSpec && rob_retired(dtlb.rob, retire_ptr_i)) begin
+        dtlb.state = OwnerRetired;
+      end
+
+      // The claim lands before a squash of the same cycle, so the squash
+      // judges the older owner.
+      if (match[i] && lookup_fetch &&
+          ((itlb.state == OwnerNone) ||
+           ((itlb.state == OwnerSpec) && rob_older(lookup_rob_i, itlb.rob, retire_ptr_i)))) begin
+        itlb = '{state: OwnerSpec, rob: lookup_rob_i};
+      end
+      if (match[i] && !lookup_fetch &&
+          ((dtlb.state == OwnerNone) ||
+           ((dtlb.state == OwnerSpec) && rob_older(lookup_rob_i, dtlb.rob, retire_ptr_i)))) begin
+        dtlb = '{state: OwnerSpec, rob: lookup_rob_i};
+      end
+
+      if (squash_valid_i && itlb.state == OwnerSpec &&
+          rob_squashed(itlb.rob, squash_idx_i, retire_ptr_i)) begin
+        itlb.state = OwnerNone;
+      end
+      if (squash_valid_i && dtlb.state == OwnerSpec &&
+          rob_squashed(dtlb.rob, squash_idx_i, retire_ptr_i)) begin
+        dtlb.state = OwnerNone;
+      end
+
+      if (itlb_head[i]) itlb.state = OwnerDone;
+      if (dtlb_head[i]) dtlb.state = OwnerDone;
+      slice_done_d[i] = slice_done_q[i] || (slice_head[i] && prm_load);
+
+      valid_d[i]      = valid_q[i] && !inv_hit[i] &&
+                        entry_needed(itlb.state, dtlb.state, slice_done_d[i]);
+      epoch_d[i]      = inv_valid_i ? inv_epoch_i : epoch_q[i];
+      itlb_owner_d[i] = itlb;
+      dtlb_owner_d[i] = dtlb;
+    end
+
+    if (ins_ok) begin
+      valid_d[ins_idx]      = 1'b1;
+      itlb_owner_d[ins_idx] = ins_itlb;
+      dtlb_owner_d[ins_idx] = ins_dtlb;
+      slice_done_d[ins_idx] = 1'b0;
+      epoch_d[ins_idx]      = inv_valid_i ? inv_epoch_i : epoch_i;
+    end
+  end
+
+  // stream triggers and their order keys
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic itlb_first;
+      itlb_push[i]  = valid_d[i] && (itlb_owner_d[i].state == OwnerRetired) && !itlb_pending[i];
+      dtlb_push[i]  = valid_d[i] && (dtlb_owner_d[i].state == OwnerRetired) && !dtlb_pending[i];
+      slice_push[i] = valid_d[i] && !slice_done_d[i] && !slice_pending[i] &&
+                      (owner_retired(itlb_owner_d[i].state) ||
+                       owner_retired(dtlb_owner_d[i].state));
+      itlb_key[i]   = itlb_owner_d[i].rob;
+      dtlb_key[i]   = dtlb_owner_d[i].rob;
+      itlb_first    = owner_retired(itlb_owner_d[i].state) &&
+                      (!owner_retired(dtlb_owner_d[i].state) ||
+                       rob_before(itlb_owner_d[i].rob, dtlb_owner_d[i].rob));
+      slice_key[i]  = itlb_first ? itlb_owner_d[i].rob : dtlb_owner_d[i].rob;
+    end
+  end
+
+  gdt_order_matrix #(
+    .Entries (Entries),
+    .KeyWidth(RobIdxWidth)
+  ) u_itlb_order (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .pending_i(itlb_pending),
+    .push_i   (itlb_push),
+    .key_i    (itlb_key),
+    .head_o   (itlb_head)
+  );
+
+  gdt_order_matrix #(
+    .Entries (Entries),
+    .KeyWidth(RobIdxWidth)
+  ) u_dtlb_order (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .pending_i(dtlb_pending),
+    .push_i   (dtlb_push),
+    .key_i    (dtlb_key),
+    .head_o   (dtlb_head)
+  );
+
+  gdt_order_matrix #(
+    .Entries (Entries),
+    .KeyWidth(RobIdxWidth)
+  ) u_slice_order (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .pending_i(slice_pending),
+    .push_i   (slice_push),
+    .key_i    (slice_key),
+    .head_o   (slice_head)
+  );
+
+  // L1 inserts, never refused
+  always_comb begin
+    itlb_ins_entry_o = '0;
+    dtlb_ins_entry_o = '0;
+    for (int i = 0; i < Entries; i++) begin
+      itlb_ins_entry_o = itlb_ins_entry_o | (itlb_head[i] ? entry_q[i] : '0);
+      dtlb_ins_entry_o = dtlb_ins_entry_o | (dtlb_head[i] ? entry_q[i] : '0);
+    end
+  end
+
+  assign itlb_ins_valid_o = |itlb_head;
+  assign dtlb_ins_valid_o = |dtlb_head;
+
+  // Slice record register. A record already in it keeps the epoch it was
+  // loaded with when a fence is applied, so a slice that has applied the
+  // fence drops it as stale.
+  logic   prm_valid_q;
+  promo_t prm_q;
+  promo_t prm_next;
+  logic   slice_head_clean;
+
+  always_comb begin
+    prm_next         = '0;
+    slice_head_clean = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      if (slice_head[i]) begin
+        prm_next.slice   = slice_q[i];
+        prm_next.core    = core_id_t'(CoreId);
+        prm_next.kind    = from_walk_q[i] ? PromoFill : PromoTouch;
+        prm_next.entry   = entry_q[i];
+        prm_next.set     = set_q[i];
+        prm_next.way     = way_q[i];
+        prm_next.epoch   = epoch_d[i];
+        slice_head_clean = inv_hit[i];
+      end
+    end
+  end
+
+  assign prm_load = (|slice_head) && !slice_head_clean && (!prm_valid_q || prm_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prm_valid_q <= 1'b0;
+    end else if (prm_load) begin
+      prm_valid_q <= 1'b1;
+    end else if (prm_ready_i) begin
+      prm_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prm_load) prm_q <= prm_next;
+  end
+
+  assign prm_valid_o = prm_valid_q;
+  assign prm_o       = prm_q;
+
+  // entry registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      slice_done_q <= '0;
+      for (int i = 0; i < Entries; i++) begin
+        itlb_owner_q[i] <= '{state: OwnerNone, rob: '0};
+        dtlb_owner_q[i] <= '{state: OwnerNone, rob: '0};
+      end
+    end else begin
+      valid_q      <= valid_d;
+      slice_done_q <= slice_done_d;
+      for (int i = 0; i < Entries; i++) begin
+        itlb_owner_q[i] <= itlb_owner_d[i];
+        dtlb_owner_q[i] <= dtlb_owner_d[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Entries; i++) begin
+      epoch_q[i] <= epoch_d[i];
+    end
+    if (ins_ok) begin
+      entry_q[ins_idx]     <= ins_i.entry;
+      from_walk_q[ins_idx] <= ins_i.from_walk;
+      slice_q[ins_idx]     <= ins_i.slice;
+      set_q[ins_idx]       <= ins_i.set;
+      way_q[ins_idx]       <= ins_i.way;
+    end
+  end
+
+  // old contents of the slot written in T+1, as in the L1
+  logic       saved_q;
+  idx_t       saved_idx_q;
+  tlb_entry_t saved_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saved_q <= 1'b0;
+    end else begin
+      saved_q <= ins_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ins_ok) begin
+      saved_idx_q   <= ins_idx;
+      saved_entry_q <= entry_q[ins_idx];
+    end
+  end
+
+  // registered hit vector
+  logic [Entries-1:0] usable_q;
+  logic [Entries-1:0] perm_good_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usable_q <= '0;
+    end else begin
+      usable_q <= match & ~inv_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    perm_good_q <= perm_good;
+  end
+
+  // T+2 select
+  logic [Entries-1:0] select;
+  tlb_entry_t         select_entry;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      select[i] = usable_q[i] && !found;
+      found     = found || usable_q[i];
+    end
+  end
+
+  always_comb begin
+    select_entry = '0;
+    for (int i = 0; i < Entries; i++) begin
+      select_entry = select_entry | (select[i] ? entry_q[i] : '0);
+    end
+    if (saved_q && select[saved_idx_q]) select_entry = saved_entry_q;
+  end
+
+  assign hit_o         = |usable_q;
+  assign hit_perm_ok_o = |(select & perm_good_q);
+  assign hit_entry_o   = select_entry;
+
+`ifndef SYNTHESIS
+  logic [Entries-1:0] promote_unretired;
+  logic [Entries-1:0] stale_entry;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      promote_unretired[i] = (itlb_head[i] && itlb_owner_q[i].state != OwnerRetired) ||
+                             (dtlb_head[i] && dtlb_owner_q[i].state != OwnerRetired) ||
+                             (slice_head[i] && !owner_retired(itlb_owner_q[i].state) &&
+                              !owner_retired(dtlb_owner_q[i].state));
+      stale_entry[i]       = valid_q[i] &&
+                             !entry_needed(itlb_owner_q[i].state, dtlb_owner_q[i].state,
+                                          slice_done_q[i]);
+    end
+  end
+
+  a_select_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(select));
+  a_no_unretired_promotion : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    promote_unretired == '0);
+  a_entry_has_owner : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stale_entry == '0);
+  a_insert_slot_free_or_speculative : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ins_ok |-> !valid_q[ins_idx] || replaceable[ins_idx]);
+  a_prm_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(prm_o));
+`endif
+
+endmodule
