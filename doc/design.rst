@@ -156,6 +156,15 @@ the translation only into an L1 whose owner retired, and sends the slice
 fill or LRU touch when the first owner retires. A wrong-path hit therefore
 cannot add an L1 to an entry's promotion.
 
+Promotion runs as three streams, each in retire order and each taking at
+most one entry per cycle: ITLB inserts, DTLB inserts and slice records. An
+entry whose ITLB and DTLB owners retire apart is inserted into each L1 when
+its own owner retires. With a single stream the order of L1 inserts would
+depend on timing, and the squash comparison could not match bit for bit.
+An L1 insert takes the first overlapping slot, else the first invalid slot,
+else the round-robin pointer, which advances only when its slot is used. An
+insert that a fence covers in the same cycle is dropped.
+
 When the buffer is full, a new translation replaces the entry with the
 youngest speculative owner if that owner is younger than the new one, and is
 otherwise not inserted, so wrong-path work never pushes out a correct-path
