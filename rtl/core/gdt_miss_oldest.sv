@@ -29,7 +29,9 @@ module gdt_miss_oldest #(
   assign found_o = |mask_i;
 
 `ifndef SYNTHESIS
-  a_one_oldest : assert final ($onehot0(oldest) && ((mask_i == '0) || $onehot(oldest)));
+  // Inputs are unknown before the first reset, so the check waits for them.
+  a_one_oldest : assert final ($isunknown({mask_i, older_i}) ||
+                               ($onehot0(oldest) && ((mask_i == '0) || $onehot(oldest))));
 `endif
 
 endmodule
