@@ -88,7 +88,8 @@ module gdt_axi_master
   assign rd_req_ready_o = running_q && id_free && ar_slot_free;
   assign issue          = rd_req_valid_i && rd_req_ready_o;
 
-  assign axi_r_ready_o  = running_q;
+  // ready follows the released reset at once, as every cluster port does
+  assign axi_r_ready_o  = rst_ni;
   assign r_fire         = axi_r_valid_i && axi_r_ready_o;
   assign r_known        = id_busy_q[axi_r_i.id];
 
@@ -158,7 +159,7 @@ module gdt_axi_master
   assign axi_aw_o       = '0;
   assign axi_w_valid_o  = 1'b0;
   assign axi_w_o        = '0;
-  assign axi_b_ready_o  = running_q;
+  assign axi_b_ready_o  = rst_ni;
 
   logic unused_inputs;
   assign unused_inputs = ^{axi_aw_ready_i, axi_w_ready_i, axi_b_i, axi_r_i.user, axi_r_i.last};

@@ -153,6 +153,17 @@ module gdt_walk_scheduler
   epoch_t                        epoch_d;
   logic      [AckCountWidth-1:0] acks_q;
   ctx_ctrl_t                     ctrl_q    [NumCtx];
+
+  // Context occupancy, a view of ctrl_q for the testbench's state compare
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumCtx-1:0] ctx_valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      ctx_valid_q[c] = ctrl_q[c].state != CtxFree;
+    end
+  end
   ctx_ctrl_t                     ctrl_d    [NumCtx];
   ctx_data_t                     data_q    [NumCtx];
   ctx_data_t                     data_d    [NumCtx];
