@@ -284,6 +284,27 @@ inputs by their traffic ratios, with a counter that bounds how long the
 weaker input waits (section 3.5 of the same paper). The register block can
 override the counter loads, clamped to the range the bounds were shown for.
 
+Fabric port (release 3)
+-----------------------
+
+The fabric port is a tree leaf in release 1 and acknowledges each group like
+any other leaf. Release 3 carries fences between clusters over it, and the
+rules below are already fixed so that the port needs no change then.
+
+A request is two flits (a header with the source cluster, a tag, the kind and
+the scope, then the address) and an acknowledgment is one flit. A local fence
+sent out while broadcast is enabled is answered once this cluster has applied
+it, and its remote acknowledgments are counted in a small table of
+outstanding broadcast fences, so two clusters broadcasting at once never wait
+on each other. After reset the port sends a reset notice to every present
+cluster. Until a peer has answered that notice, everything received from it
+is discarded. A peer that receives a notice answers it, drops any partial
+message from that cluster, and then sends again every fence it has not had
+acknowledged by that cluster, instead of counting those fences as
+acknowledged. Counting them as acknowledged would let an acknowledgment from
+before the reset complete a later fence that reuses its tag, while the
+restarted cluster could already hold a translation the fence must remove.
+
 Release 1 limits
 ----------------
 

@@ -1,0 +1,193 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan, and a second time later by reading the plan
+against the requirements. Each row below is a failing case that held for the
+plan, with the fix now in the design and the test or run that covers it.
+Test names are those of the tests.list files under dv/ and run in
+``make test`` unless the row says otherwise.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-01
+     - A promotion or shadow insert overwrites the slot a lookup matched in
+       T+1, so T+2 answers with the new page.
+     - critical
+     - The old contents of an overwritten slot are kept for one cycle and
+       T+2 selects from them. The victim itself ignores the hit vector
+       (see R2-1).
+     - ``l1_shadow_dr01_l1_4``, ``l1_shadow_dr01_shadow_5``
+   * - DR-02
+     - An older load hits a shadow entry owned by a younger one while a
+       squash of the younger one arrives, and the entry is dropped.
+     - critical
+     - The ownership claim is made at the T+1 match.
+     - ``l1_shadow_dr02_7``, ``top_dr02_same``, ``top_dr02_next``
+   * - DR-03
+     - Two fills to one slice set both read before either writes.
+     - critical
+     - A second fill to a set waits while the first is between its read and
+       write; valid and PLRU bits change in the write cycle.
+     - ``slice_dr03_6``
+   * - DR-04
+     - Younger D-clear stores take every miss entry and context while the
+       oldest load waits.
+     - critical
+     - One miss entry and one waiter slot are reserved for the request at
+       the retire pointer; contexts are granted by age. A/D parking comes in
+       release 2, and a D-clear store faults at the walker until then.
+     - ``miss_reserve_1``, ``miss_reserve_2``, ``top_dr04_1core``,
+       ``top_dr04_4core``
+   * - DR-05
+     - A wrong-path store merges with a load's walk and its D update survives
+       the squash.
+     - critical
+     - Need-D is part of the merge key, and a store that finds D clear walks.
+     - ``miss_dclear_1``, ``miss_dclear_2``, ``top_dr05``
+   * - DR-06
+     - A wrong-path load hits a shadow entry owned by a correct-path fetch and
+       adds the DTLB to its promotion.
+     - critical
+     - One owner per L1; promotion fills only an L1 whose owner retired.
+     - ``l1_shadow_dr06_9``, ``top_dr06_fetch_load``,
+       ``top_dr06_load_fetch``
+   * - DR-07
+     - A retry and a new lookup want the same cycle, or a request merges into
+       an L2 lookup in flight, so L2 hits answer off 8 + 2k.
+     - critical
+     - Presentation only on T+2+2j, merging only into entries gone to walk,
+       refill room made by withholding ready.
+     - ``miss_latency_1`` to ``miss_latency_3``, ``top_l2hit_1core``,
+       ``top_l2hit_4core``
+   * - DR-08
+     - An interrupt must squash the ROB head, and a flushed waiter's answer
+       reaches the instruction that reuses its ROB index.
+     - critical
+     - A squash index may be the retire pointer minus one; retire is applied
+       before a same-cycle squash; retired owners carry a flag.
+     - ``l1_shadow_dr08_10``, ``miss_squash_head_1``,
+       ``miss_squash_head_2``, ``top_dr08``
+   * - DR-09
+     - A walk is abandoned in the cycle another request merges into it, and
+       that request never gets an answer.
+     - critical
+     - An abandoned walk leaves the merge table at once and sends a dropped
+       result to every entry it served.
+     - ``walk_abandon_1``, ``miss_abandon_1``, ``miss_abandon_2``,
+       ``top_dr09``
+   * - DR-10
+     - Two clusters broadcasting at once each wait for the other.
+     - critical
+     - Remote acknowledgments are counted in a table and remote requests keep
+       being applied.
+     - not built yet (release 3)
+   * - DR-11
+     - Fences one at a time take 21, 38, 55 and 72 cycles for four cores.
+     - critical
+     - Fences launch in groups with one group in the tree.
+     - ``engine_latency_1``, ``engine_full_queue_3``,
+       ``top_shootdown_bound``
+   * - DR-12
+     - A request stuck in the root buffer blocks the acknowledgments behind
+       it; a large counter override lets the weaker input wait that long.
+     - critical
+     - The engine sinks everything from the tree every cycle; overrides are
+       clamped.
+     - ``engine_full_queue_3``, ``switch_root_ratios_1`` to
+       ``switch_equal_ratios_4``, ``apb_regs_random_3``, the switch proof
+       of ``make formal``
+   * - DR-13
+     - Serial sweeps make a slice stall the tree during a run of wide fences.
+     - critical
+     - One sweep pass serves both slots, a new scope widens the younger slot,
+       and the slice never refuses tree traffic.
+     - ``slice_widen_9``
+   * - DR-14
+     - A sweep takes every bank and lookups are refused indefinitely.
+     - critical
+     - A sweep yields every bank for four cycles after every sixteen, and the
+       bound is stated in the interface specification.
+     - ``slice_sweep_7``, ``slice_sweep_8``
+   * - DR-15
+     - A reset in mid-traffic loses a fence a peer waits for, or a read from
+       before the reset returns under a reused ID.
+     - critical
+     - The AXI memory side is reset with the cluster; the fabric reset
+       notice comes in release 3.
+     - ``top_reset_mid``, ``walk_reset_1`` (fabric part not built yet)
+   * - DR-16
+     - The fence answer waits behind walk answers on the refill lane.
+     - minor
+     - Fence acknowledgments take the first free refill cycle.
+     - ``top_shootdown_bound``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R2-1
+     - With a full DTLB, a wrong-path hit on the round-robin slot bars it,
+       so a correct-path promotion evicts a different entry, and a timer can
+       tell which page the squashed load touched. The shadow buffer has the
+       same fault.
+     - critical
+     - Victims are chosen without looking at the hit vector; the old contents
+       serve the matching lookup's T+2 and fences clear that copy too.
+     - ``l1_shadow_dr01_l1_4``, ``l1_shadow_dr01_shadow_5``
+   * - R2-2
+     - One epoch for a group of fences lets a stale result pass, because
+       leaves at different depths apply the scopes in different cycles.
+     - critical
+     - Every scope flit carries its own epoch, which a leaf adopts as it
+       applies the flit.
+     - ``engine_random_5`` (epoch per flit), ``make model``
+       (fence_epoch_path fails with one epoch per group and holds with one
+       per flit), ``miss_fence_1``, ``walk_fence_1``
+   * - R2-3
+     - Two cores that use one ASID for different address spaces share slice
+       entries and walks.
+     - critical
+     - The core number is part of every tag and of the walk merge key,
+       ignored only when a control bit declares ASIDs cluster-wide.
+     - ``l1_shadow_contexts_2``, ``top_core_tag``
+   * - R2-4
+     - A refused younger request holds the port while the oldest
+       instruction, on which it depends, cannot get in.
+     - critical
+     - The interface lets a core withdraw or replace a refused request and
+       requires it to present the oldest instruction first; ready may depend
+       on the ROB index, and the reserve then lets it in.
+     - ``miss_reserve_1``, ``top_withdraw``
+   * - R2-5
+     - Duplicate L1 entries for one page give an AND-OR of two PPNs.
+     - critical
+     - An L1 insert replaces every entry overlapping its page, and T+2
+       selects exactly one hit by a fixed priority.
+     - ``l1_shadow_duplicate_6``
+   * - R2-6
+     - After a peer's reset, an old fabric acknowledgment completes a new
+       fence that reuses its tag.
+     - critical
+     - Specified for release 3: after a reset notice, everything from that
+       peer is discarded until it answers the notice, and the peer resends
+       its unacknowledged fences instead of counting them as acknowledged.
+     - not built yet (release 3); in the test plan of the fabric port
