@@ -1,0 +1,58 @@
+Known issues
+============
+
+This is the one list of what does not work yet: failing tests, missed
+targets, features not built, and weaknesses found by probes, reviews or
+reasoning. Each entry gives its reason. The test runner reads the failing
+tests below and reports them without failing the run.
+
+Failing tests
+-------------
+
+None at present.
+
+Missed targets
+--------------
+
+- Walk rate: ``walk_rate_1`` measures about 0.044 walks per cycle for
+  independent cold 4 KiB misses at 40-cycle memory, against the
+  requirement's 0.14. The target assumes warm upper-level walk caches, which
+  come in release 2; without them every walk makes four dependent reads.
+
+Features not built (later releases)
+-----------------------------------
+
+- Release 2: Sv39 at the core port (the walker has it, the core answers
+  Sv39 with a page fault), V = 1 and the hypervisor loads and stores, nested
+  Sv48x4 walks and guest-page faults, the three walk caches, hardware A/D
+  update with AtomicCompare and the A/D parking of review finding DR-04.
+  Until then a leaf with A clear, or D clear for a store, is a page fault,
+  and the AXI AW, W and B channels are idle (valid low, B ready high).
+- Release 3: the exact HFENCE and Svinval scopes and SINVAL queueing (in
+  release 1 SINVAL.VMA runs as SFENCE.VMA and the HFENCE forms use the
+  VMID scopes), the fabric protocol with broadcast, the reset notice and the
+  remote acknowledgment table (review findings DR-10, DR-15 fabric part and
+  R2-6). The fabric port keeps tx valid and rx ready low. The fabric leaf
+  has no input for the present-cluster mask yet, so release 3 adds one
+  internal port to it.
+
+Weaknesses
+----------
+
+- Four fences from four cores in the same cycle are acknowledged at exactly
+  the 24-cycle bound measured at the core (``engine_latency_1`` gives 20
+  cycles at the engine). Any leaf that takes one cycle longer to
+  acknowledge would break it.
+- A lookup already waiting when a sweep starts may lose one more window
+  than ``slice_sweep_7`` measures (the stated bound of T+108 allows for it);
+  no test isolates that case.
+- The bank-conflict event counter undercounts: it gives one pulse per cycle
+  and counts a stale slice answer once instead of three times.
+- When three shadow inserts arrive within two cycles, the walk insert is
+  dropped. Only performance is lost, because the shadow buffer is a cache.
+- ``hold_o`` stuck low is not caught by any unit test.
+- Two matching 1 GiB entries for one lookup, and clearing a second
+  overlapping duplicate in a slice, are faults the slice tests did not
+  catch when planted by hand; the testbench almost never produces them.
+- The slice's P5 pick and its admission path have marginal timing in
+  synthesis of the slice alone (about 10 ps of slack).
