@@ -3,16 +3,17 @@ include tools/tools.mk
 
 BUILD_DIR ?= build
 TOP_F     := rtl/gdt_cluster.f
-export SIM_CMD BUILD_DIR
+export SIM_CMD SIM_RANDINIT BUILD_DIR
 
 .PHONY: all lint test elab clean
 
 all: lint test elab
 
 lint:
-	$(LINT_VERILATOR) -f $(TOP_F) -f rtl/lint_waivers.vlt --top-module gdt_cluster
-	$(LINT_VERILATOR) -f $(TOP_F) -f rtl/lint_waivers.vlt --top-module gdt_cluster_formal
+	$(LINT_VERILATOR) -f $(TOP_F) rtl/lint_waivers.vlt --top-module gdt_cluster
+	$(LINT_VERILATOR) -f $(TOP_F) rtl/lint_waivers.vlt --top-module gdt_cluster_formal
 	$(LINT_SLANG) -f $(TOP_F) --top gdt_cluster
+	$(LINT_SLANG) -f $(TOP_F) --top gdt_cluster_formal
 
 test:
 	dv/run_tests.sh $(TESTS)
@@ -22,3 +23,7 @@ elab:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+include syn/synth.mk
+include model/model.mk
+include dv/xcheck/xcheck.mk

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs the tests listed in dv/**/tests.list with the simulator command in SIM_CMD.
-# A line is: name file-list top seed [plusargs...]
+# A line is: name file-list top seed [plusargs...] [randinit=MODULE]
 # A test passes when the simulator exits 0 and its log ends with TEST PASSED.
 # Tests listed in doc/known_issues.rst as "- ``name``: reason" are run and
 # reported, but do not fail the run.
@@ -17,8 +17,22 @@ while read -r name flist top seed args; do
   case "$name" in \#*) continue ;; esac
   [ -n "$filter" ] && [[ "$name" != $filter ]] && continue
   log="$build/$name.log"
+  # randinit=MODULE starts MODULE from a random state; SIM_RANDINIT gives the
+  # simulator's own options for it, with {seed} and {module} filled in here
+  opts=()
+  for arg in $args; do
+    case "$arg" in
+      randinit=*)
+        : "${SIM_RANDINIT:?SIM_RANDINIT is not set}"
+        expanded=${SIM_RANDINIT//\{seed\}/$seed}
+        expanded=${expanded//\{module\}/${arg#randinit=}}
+        opts+=($expanded) ;;
+      *) opts+=("$arg") ;;
+    esac
+  done
   start=$(date +%s)
-  timeout "${TEST_TIMEOUT:-600}" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" $args >"$log" 2>&1
+  echo "$SIM_CMD -f $flist --top $top --seed $seed ${opts[*]}" >"$log"
+  timeout "${TEST_TIMEOUT:-600}" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" "${opts[@]}" >>"$log" 2>&1
   rc=$?
   secs=$(( $(date +%s) - start ))
   if [ $rc -eq 0 ] && tail -n 5 "$log" | grep -q '^TEST PASSED'; then

@@ -1,0 +1,339 @@
+// Environment shared by the core models
+
+class tb_env;
+  tb_memory      mem;
+  tb_axi_memory  axi;
+  tb_core        cores [NumCores];
+  tb_histogram   hist;
+  fence_record_t fences [$];
+  longint        reset_cycle;
+  int unsigned   reset_version;
+  paddr_t        roots [NumCores];
+  bit [15:0]     asids [NumCores];
+  page_t         shared_pages [$];
+  int            l2_violations;
+  int            answers_checked;
+  bit            trace;
+
+  function new(virtual gdt_tb_axi_if axi_vif);
+    mem  = new();
+    axi  = new(axi_vif, mem);
+    axi.env = this;
+    hist = new();
+    trace = $test$plusargs("TRACE");
+  endfunction
+
+  function bit [15:0] asid_of(int core);
+    return asids[core];
+  endfunction
+
+  function vaddr_t random_page_va(int core);
+    if (cores[core].pages.size() == 0) return 64'h1000;
+    return cores[core].pages[$urandom_range(cores[core].pages.size() - 1)].va;
+  endfunction
+
+  function void note_reset();
+    reset_cycle   = cycle;
+    reset_version = mem.version;
+    fences.delete();
+  endfunction
+
+  function void fence_acked(tb_core core, tb_instr in);
+    fence_record_t f;
+    f.accept_version = in.accept_version;
+    f.ack_cycle      = cycle;
+    f.rs1_zero       = in.req.rs1_zero;
+    f.rs2_zero       = in.req.rs2_zero;
+    f.va             = in.req.va;
+    f.asid           = in.req.operand;
+    // only the VMA forms cover the single-stage translations of release 1
+    if (!(in.req.access inside {AccSfenceVma, AccSinvalVma})) return;
+    fences.push_back(f);
+  endfunction
+
+  // Oldest page-level_table version a translation may come from
+  function int unsigned floor_version(tb_instr in, ref_result_t res);
+    int unsigned floor = reset_version;
+    foreach (fences[i]) begin
+      if (fences[i].ack_cycle < in.accept_cycle &&
+          fence_covers(fences[i], in.req.va, in.csr.satp_asid, res.global_page, res.level) &&
+          fences[i].accept_version > floor)
+        floor = fences[i].accept_version;
+    end
+    return floor;
+  endfunction
+
+  // Fence bounds, from the cycle the fence is accepted at the retire pointer
+  int fence_bound_addr = 24;
+  int fence_bound_wide = 300;
+  int fence_bound_group = 48;
+
+  function bit fence_in_flight(tb_core self);
+    foreach (cores[c])
+      foreach (cores[c].rob_q[i])
+        if (cores[c] != self && cores[c].rob_q[i].kind == KindFence &&
+            cores[c].rob_q[i].accepted && !cores[c].rob_q[i].answered &&
+            cores[c].rob_q[i].head_cycle >= 0)
+          return 1;
+    return 0;
+  endfunction
+
+  function void check_fence_bound(tb_core core, tb_instr in, longint latency);
+    int bound;
+    if (in.req.access inside {AccSfenceWInval, AccSfenceInvalIr}) bound = fence_bound_addr;
+    else if (!in.req.rs1_zero) bound = fence_bound_addr;
+    else bound = fence_bound_wide;
+    if (in.overlapped && bound < fence_bound_group) bound = fence_bound_group;
+    if (latency > bound)
+      fail($sformatf("core %0d: fence ROB %0d (rs1 %s, rs2 %s) acknowledged %0d cycles after it started, bound %0d",
+                     core.id, in.rob, in.req.rs1_zero ? "x0" : "va", in.req.rs2_zero ? "x0" : "asid",
+                     latency, bound));
+  endfunction
+
+  // A fence of any core was pending at some time since the given cycle
+  function bit fence_active_since(longint since);
+    foreach (cores[c])
+      foreach (cores[c].rob_q[i])
+        if (cores[c].rob_q[i].kind == KindFence && cores[c].rob_q[i].accepted) return 1;
+    foreach (fences[i]) if (fences[i].ack_cycle >= since) return 1;
+    return 0;
+  endfunction
+
+  // Answers that need no lookup come on the hit lane
+  function bit port_decided(tb_instr in);
+    if (in.req.priv == PrivM || in.csr.satp_mode == SatpBare) return 1;
+    if (in.req.virt || in.csr.satp_mode != SatpSv48) return 1;
+    if (in.req.access inside {AccHlv, AccHlvx, AccHsv}) return 1;
+    return in.req.va[63:47] != '0 && in.req.va[63:47] != '1;
+  endfunction
+
+  // A read marked non-speculative needs an outstanding requester on its
+  // path that is at its ROB head or has its speculative flag clear. Only
+  // checked while the tables are as they were at reset.
+  function void check_aruser(paddr_t addr);
+    if (mem.version != reset_version) return;
+    foreach (cores[c]) begin
+      tb_instr candidates [$];
+      foreach (cores[c].rob_q[i]) candidates.push_back(cores[c].rob_q[i]);
+      // a walk abandoned by a squash a few cycles ago may still issue
+      foreach (cores[c].squashed[rob])
+        if (cores[c].squashed_at[rob] + 8 >= cycle) candidates.push_back(cores[c].squashed[rob]);
+      foreach (candidates[i]) begin
+        tb_instr     in = candidates[i];
+        ref_result_t res;
+        if (in.kind != KindMem || !in.accepted || in.answered) continue;
+        if (in.req.spec && in.rob != cores[c].retire_ptr && !in.squashed) continue;
+        res = ref_walk(mem, in.req, in.csr, mem.version);
+        for (int a = 0; a < res.naddr; a++) if (res.addrs[a] == addr) return;
+      end
+    end
+    fail($sformatf("AXI read of %h marked non-speculative, but no requester on that path is at its ROB head or non-speculative",
+                   addr));
+  endfunction
+
+  // Check an answer against every legal outcome, and return its path
+  function path_e check_answer(tb_core core, tb_instr in, path_e lane);
+    ref_result_t res;
+    bit          legal = 0;
+    bit          walked = 0;
+    string       expected = "";
+    int          latency = cycle - in.accept_cycle;
+    bit          disturbed;
+    answers_checked++;
+    disturbed = core.last_squash >= in.accept_cycle - WalkSlack || fence_active_since(in.accept_cycle);
+
+    // Results only change where a PTE on the walk path was written, so we
+    // walk at reset, now, at every fence and at every such write.
+    begin
+      int unsigned candidates [$];
+      bit          queued [int unsigned];
+      bit          seen_addr [paddr_t];
+      int          next = 0;
+      candidates.push_back(mem.version);
+      queued[mem.version] = 1;
+      if (!queued.exists(reset_version)) begin
+        candidates.push_back(reset_version);
+        queued[reset_version] = 1;
+      end
+      foreach (fences[i]) begin
+        int unsigned fv = fences[i].accept_version;
+        if (fv > reset_version && !queued.exists(fv)) begin
+          candidates.push_back(fv);
+          queued[fv] = 1;
+        end
+      end
+      while (next < candidates.size()) begin
+        int unsigned v = candidates[next++];
+        res = ref_walk(mem, in.req, in.csr, v);
+        for (int a = 0; a < res.naddr; a++) begin
+          paddr_t addr = res.addrs[a];
+          // The last PTE of the walk marks a walk. Any PTE of the path
+          // does when a squash or fence may have dropped a walk.
+          if (axi.walked(addr, in.accept_cycle - WalkSlack) &&
+              (a == res.naddr - 1 || disturbed)) walked = 1;
+          if (seen_addr.exists(addr) || !mem.history.exists(addr)) continue;
+          seen_addr[addr] = 1;
+          for (int h = 0; h < mem.history[addr].size(); h++) begin
+            int unsigned hv = mem.history[addr][h].version;
+            if (hv > reset_version && !queued.exists(hv)) begin
+              candidates.push_back(hv);
+              queued[hv] = 1;
+            end
+          end
+        end
+        if (v < floor_version(in, res)) continue;
+        if (res.cause == in.rsp.cause && (res.cause != CauseNone || res.pa == in.rsp.pa))
+          legal = 1;
+        if (expected.len() < 240)
+          expected = {expected, $sformatf(" [v%0d %s pa %h]", v, res.cause.name(), res.pa)};
+      end
+    end
+    if (!legal)
+      fail($sformatf("core %0d: ROB %0d %s %s va %h priv %s answered %s pa %h after %0d cycles; legal:%s",
+                     core.id, in.rob, in.label, in.req.access.name(), in.req.va,
+                     in.req.priv.name(), in.rsp.cause.name(), in.rsp.pa, latency, expected));
+    if (in.rsp.gpa != '0) fail($sformatf("core %0d: ROB %0d gpa %h not zero", core.id, in.rob, in.rsp.gpa));
+
+    if (lane == PathHit) return PathHit;
+    if (port_decided(in))
+      fail($sformatf("core %0d: ROB %0d %s va %h priv %s is decided at the port but came on the refill lane",
+                     core.id, in.rob, in.req.access.name(), in.req.va, in.req.priv.name()));
+    if (walked) return PathWalk;
+    if (latency < 8 || latency % 2 != 0) begin
+      l2_violations++;
+      fail($sformatf("core %0d: ROB %0d %s va %h answered from L2 after %0d cycles, not 8 + 2k",
+                     core.id, in.rob, in.req.access.name(), in.req.va, latency));
+    end
+    return PathL2;
+  endfunction
+
+  function void sample(bit rst_active);
+    axi.sample(rst_active);
+    foreach (cores[c]) cores[c].sample(rst_active);
+  endfunction
+
+  function void drive(bit rst_active);
+    axi.drive();
+    foreach (cores[c]) cores[c].drive(rst_active);
+  endfunction
+
+  function bit all_idle();
+    foreach (cores[c]) if (!cores[c].idle()) return 0;
+    return 1;
+  endfunction
+
+  function int outstanding();
+    int n = 0;
+    foreach (cores[c]) n += cores[c].outstanding();
+    return n;
+  endfunction
+
+  // Drop the models' state at a cluster reset
+  function void reset_models();
+    foreach (cores[c]) cores[c].reset();
+    axi.reset();
+    note_reset();
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Page tables
+  // -------------------------------------------------------------------------
+  function void build_core_tables(int core, int pages_4k, int pages_2m, int pages_1g,
+                                  int fault_pct, vaddr_t base);
+    paddr_t root = roots[core];
+    tb_core cm   = cores[core];
+    // 4 KiB pages in a 2 MiB-aligned window per group of 512
+    for (int i = 0; i < pages_4k; i++) begin
+      vaddr_t va    = base + vaddr_t'(i) * 64'h1000 * 3;
+      paddr_t pa    = paddr_t'({$urandom_range(32'h00ff_ffff, 32'h0010_0000), 12'h000});
+      bit [7:0] fl  = random_flags(fault_pct);
+      bit [9:0] hi  = ($urandom_range(99) < fault_pct / 4) ? 10'h200 : 10'h0;
+      mem.map(root, va, pa, 0, fl, hi);
+      cm.pages.push_back('{va, 0});
+    end
+    for (int i = 0; i < pages_2m; i++) begin
+      vaddr_t va = base + 64'h0000_0040_0000_0000 + vaddr_t'(i) * 64'h0020_0000 * 5;
+      paddr_t pa = paddr_t'({$urandom_range(32'h7fff, 32'h100), 21'h0});
+      if ($urandom_range(99) < fault_pct / 2) pa[12] = 1'b1;  // misaligned superpage
+      mem.map(root, va, pa, 1, random_flags(fault_pct));
+      cm.pages.push_back('{va, 1});
+    end
+    for (int i = 0; i < pages_1g; i++) begin
+      vaddr_t va = base + 64'h0000_0080_0000_0000 + vaddr_t'(i) * 64'h4000_0000 * 3;
+      paddr_t pa = paddr_t'({$urandom_range(32'h3ff, 32'h10), 30'h0});
+      mem.map(root, va, pa, 2, random_flags(fault_pct));
+      cm.pages.push_back('{va, 2});
+    end
+    // a 512 GiB leaf, which translates as its 1 GiB part
+    begin
+      vaddr_t va = base + 64'h0000_0100_0000_0000;
+      paddr_t pa = paddr_t'({17'($urandom_range(32'h1ffff, 1)), 39'h0});
+      mem.map(root, va, pa, 3, PteLeafRwx | PteU);
+      cm.pages.push_back('{va, 3});
+    end
+    // non-leaf PTEs with A, D or U set, which the walk must fault on
+    for (int i = 0; i < 3; i++) begin
+      vaddr_t va   = base + 64'h0000_00c0_0000_0000 + vaddr_t'(i) * 64'h0020_0000 * 7;
+      paddr_t pa   = paddr_t'({$urandom_range(32'h00ff_ffff, 32'h0010_0000), 12'h000});
+      paddr_t slot;
+      mem.map(root, va, pa, 0, PteLeafRwx);
+      slot = mem.pte_addr(root, va, 1);
+      mem.write(slot, mem.read_now(slot) | 64'(i == 0 ? PteA : (i == 1 ? PteD : PteU)));
+      cm.pages.push_back('{va, 0});
+    end
+    // high half
+    for (int i = 0; i < 4; i++) begin
+      vaddr_t va = 64'hffff_ffff_c000_0000 + vaddr_t'(i) * 64'h2000;
+      paddr_t pa = paddr_t'({$urandom_range(32'h00ff_ffff, 32'h0010_0000), 12'h000});
+      mem.map(root, va, pa, 0, PteLeafRwx | PteG);
+      cm.pages.push_back('{va, 0});
+    end
+  endfunction
+
+  function bit [7:0] random_flags(int fault_pct);
+    bit [7:0] fl;
+    fl = PteV | PteA | PteD;
+    case ($urandom_range(5))
+      0: fl |= PteR;
+      1: fl |= PteR | PteW;
+      2: fl |= PteX;
+      3: fl |= PteR | PteX;
+      default: fl |= PteR | PteW | PteX;
+    endcase
+    if ($urandom_range(99) < 30) fl |= PteU;
+    if ($urandom_range(99) < 10) fl |= PteG;
+    if ($urandom_range(99) < fault_pct) begin
+      case ($urandom_range(4))
+        0: fl &= ~PteV;
+        1: fl &= ~PteA;
+        2: fl &= ~PteD;
+        3: fl = (fl & ~(PteR | PteX)) | PteW;
+        default: fl &= ~PteD;
+      endcase
+    end
+    return fl;
+  endfunction
+
+  function void setup_contexts();
+    foreach (cores[c]) begin
+      roots[c] = mem.alloc_table();
+      asids[c] = 16'(c + 1);
+      cores[c].csr            = '0;
+      cores[c].csr.satp_mode  = SatpSv48;
+      cores[c].csr.satp_asid  = asids[c];
+      cores[c].csr.satp_ppn   = ppn_t'(roots[c] >> 12);
+      cores[c].csr.mstatus_sum = $urandom_range(1);
+      cores[c].csr.mstatus_mxr = $urandom_range(1);
+    end
+  endfunction
+
+  function void print_report(string title);
+    hist.print(title);
+    foreach (cores[c])
+      $display("  core %0d: accepted %0d answered %0d squashed %0d retired %0d fences %0d",
+               c, cores[c].accepted_count, cores[c].answered_count, cores[c].squashed_count,
+               cores[c].retired_count, cores[c].fences_done);
+    $display("  AXI reads %0d (speculative %0d), most outstanding %0d; answers checked %0d",
+             axi.reads, axi.reads_spec, axi.max_outstanding, answers_checked);
+  endfunction
+endclass

@@ -1,0 +1,169 @@
+// Snapshots of the TLB, slice and replacement state for the squash comparison
+
+module tb_cluster_state;
+  import gdt_pkg::*;
+
+  localparam int unsigned Cores    = ReleaseCfg.NumCores;
+  localparam int unsigned Itlb     = ReleaseCfg.ItlbEntries;
+  localparam int unsigned Dtlb     = ReleaseCfg.DtlbEntries;
+  localparam int unsigned Shadow   = ReleaseCfg.ShadowEntries;
+  localparam int unsigned Slices   = ReleaseCfg.NumSlices;
+  localparam int unsigned Sets     = ReleaseCfg.SliceSets;
+  localparam int unsigned Ways     = ReleaseCfg.SliceWays;
+  localparam int unsigned Banks    = ReleaseCfg.SliceBanks;
+  localparam int unsigned Contexts = ReleaseCfg.WalkContexts;
+
+  logic         itlb_valid [2][Cores][Itlb];
+  tlb_entry_t   itlb_entry [2][Cores][Itlb];
+  logic [31:0]  itlb_ptr [2][Cores];
+  logic         dtlb_valid [2][Cores][Dtlb];
+  tlb_entry_t   dtlb_entry [2][Cores][Dtlb];
+  logic [31:0]  dtlb_ptr [2][Cores];
+  logic         shadow_valid [2][Cores][Shadow];
+  tlb_entry_t   shadow_entry [2][Cores][Shadow];
+  logic         slice_valid [2][Slices][Sets][Ways];
+  logic [2:0]   slice_plru [2][Slices][Sets];
+  logic [127:0] slice_way [2][Slices][Sets][Ways];
+  logic         ctx_valid [2][Contexts];
+
+  event snap_event;
+  int   snap_run;
+
+  // L1s and shadow buffers
+  for (genvar c = 0; c < Cores; c++) begin : g_core
+    always @(snap_event) begin
+      for (int i = 0; i < Itlb; i++) begin
+        itlb_valid[snap_run][c][i] = tb_cluster.u_dut.g_core[c].u_core_tlb.u_itlb.valid_q[i];
+        itlb_entry[snap_run][c][i] = tb_cluster.u_dut.g_core[c].u_core_tlb.u_itlb.entry_q[i];
+      end
+      for (int i = 0; i < Dtlb; i++) begin
+        dtlb_valid[snap_run][c][i] = tb_cluster.u_dut.g_core[c].u_core_tlb.u_dtlb.valid_q[i];
+        dtlb_entry[snap_run][c][i] = tb_cluster.u_dut.g_core[c].u_core_tlb.u_dtlb.entry_q[i];
+      end
+      for (int i = 0; i < Shadow; i++) begin
+        shadow_valid[snap_run][c][i] = tb_cluster.u_dut.g_core[c].u_core_tlb.u_shadow.valid_q[i];
+        shadow_entry[snap_run][c][i] = tb_cluster.u_dut.g_core[c].u_core_tlb.u_shadow.entry_q[i];
+      end
+      itlb_ptr[snap_run][c] = 32'(tb_cluster.u_dut.g_core[c].u_core_tlb.u_itlb.rr_ptr_q);
+      dtlb_ptr[snap_run][c] = 32'(tb_cluster.u_dut.g_core[c].u_core_tlb.u_dtlb.rr_ptr_q);
+    end
+  end
+
+  // Slices: valid and PLRU flops, and the RAM word of every way
+  for (genvar s = 0; s < Slices; s++) begin : g_slice
+    always @(snap_event) begin
+      for (int set = 0; set < Sets; set++) begin
+        for (int w = 0; w < Ways; w++)
+          slice_valid[snap_run][s][set][w] = tb_cluster.u_dut.g_slice[s].u_slice.valid_q[set][w];
+        slice_plru[snap_run][s][set] = tb_cluster.u_dut.g_slice[s].u_slice.plru_q[set];
+      end
+    end
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      always @(snap_event) begin
+        for (int row = 0; row < Sets / Banks; row++) begin
+          logic [4*128-1:0] word;
+          word = tb_cluster.u_dut.g_slice[s].u_slice.g_bank[b].u_ram.mem_q[row];
+          for (int w = 0; w < Ways; w++) slice_way[snap_run][s][row * Banks + b][w] = word[w*128 +: 128];
+        end
+      end
+    end
+  end
+
+  always @(snap_event) begin
+    for (int i = 0; i < Contexts; i++)
+      ctx_valid[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.ctx_valid_q[i];
+  end
+
+  task automatic snapshot(int run);
+    snap_run = run;
+    ->snap_event;
+    #1;
+  endtask
+
+  bit expect_differences;
+
+  function automatic int report(string what, int count);
+    if (count < 20) begin
+      if (expect_differences) $display("squash comparison: %s differs (expected)", what);
+      else $error("squash comparison: %s differs", what);
+    end
+    return count + 1;
+  endfunction
+
+  function automatic void print_counts(int run);
+    for (int c = 0; c < Cores; c++) begin
+      int itlb = 0;
+      int dtlb = 0;
+      int shadow = 0;
+      for (int i = 0; i < Itlb; i++) itlb += itlb_valid[run][c][i] === 1'b1;
+      for (int i = 0; i < Dtlb; i++) dtlb += dtlb_valid[run][c][i] === 1'b1;
+      for (int i = 0; i < Shadow; i++) shadow += shadow_valid[run][c][i] === 1'b1;
+      $display("  core %0d: ITLB %0d valid, DTLB %0d valid, shadow %0d valid", c, itlb, dtlb, shadow);
+    end
+    for (int s = 0; s < Slices; s++) begin
+      int n = 0;
+      for (int set = 0; set < Sets; set++)
+        for (int w = 0; w < Ways; w++) n += slice_valid[run][s][set][w] === 1'b1;
+      $display("  slice %0d: %0d valid", s, n);
+    end
+  endfunction
+
+  // Run 0 had the wrong-path bursts, run 1 did not
+  function automatic int compare(string scenario, bit expect_diff = 0);
+    int diffs = 0;
+    int valid_entries = 0;
+    expect_differences = expect_diff;
+    for (int c = 0; c < Cores; c++) begin
+      if (itlb_ptr[0][c] !== itlb_ptr[1][c])
+        diffs = report($sformatf("core %0d ITLB pointer %0d / %0d", c, itlb_ptr[0][c], itlb_ptr[1][c]), diffs);
+      if (dtlb_ptr[0][c] !== dtlb_ptr[1][c])
+        diffs = report($sformatf("core %0d DTLB pointer %0d / %0d", c, dtlb_ptr[0][c], dtlb_ptr[1][c]), diffs);
+      for (int i = 0; i < Itlb; i++) begin
+        if (itlb_valid[0][c][i] !== itlb_valid[1][c][i])
+          diffs = report($sformatf("core %0d ITLB valid %0d", c, i), diffs);
+        else if (itlb_valid[0][c][i] && itlb_entry[0][c][i] !== itlb_entry[1][c][i])
+          diffs = report($sformatf("core %0d ITLB entry %0d (%h / %h)", c, i,
+                                   itlb_entry[0][c][i].vpn, itlb_entry[1][c][i].vpn), diffs);
+        valid_entries += itlb_valid[1][c][i] === 1'b1;
+      end
+      for (int i = 0; i < Dtlb; i++) begin
+        if (dtlb_valid[0][c][i] !== dtlb_valid[1][c][i])
+          diffs = report($sformatf("core %0d DTLB valid %0d", c, i), diffs);
+        else if (dtlb_valid[0][c][i] && dtlb_entry[0][c][i] !== dtlb_entry[1][c][i])
+          diffs = report($sformatf("core %0d DTLB entry %0d (%h / %h)", c, i,
+                                   dtlb_entry[0][c][i].vpn, dtlb_entry[1][c][i].vpn), diffs);
+        valid_entries += dtlb_valid[1][c][i] === 1'b1;
+      end
+      for (int i = 0; i < Shadow; i++) begin
+        if (shadow_valid[0][c][i] !== shadow_valid[1][c][i])
+          diffs = report($sformatf("core %0d shadow valid %0d", c, i), diffs);
+        else if (shadow_valid[0][c][i] && shadow_entry[0][c][i] !== shadow_entry[1][c][i])
+          diffs = report($sformatf("core %0d shadow entry %0d", c, i), diffs);
+      end
+    end
+    for (int s = 0; s < Slices; s++) begin
+      for (int set = 0; set < Sets; set++) begin
+        if (slice_plru[0][s][set] !== slice_plru[1][s][set])
+          diffs = report($sformatf("slice %0d set %0d PLRU %b / %b", s, set, slice_plru[0][s][set],
+                                   slice_plru[1][s][set]), diffs);
+        for (int w = 0; w < Ways; w++) begin
+          if (slice_valid[0][s][set][w] !== slice_valid[1][s][set][w])
+            diffs = report($sformatf("slice %0d set %0d way %0d valid", s, set, w), diffs);
+          else if (slice_valid[0][s][set][w] && slice_way[0][s][set][w] !== slice_way[1][s][set][w])
+            diffs = report($sformatf("slice %0d set %0d way %0d tag", s, set, w), diffs);
+          valid_entries += slice_valid[1][s][set][w] === 1'b1;
+        end
+      end
+    end
+    for (int i = 0; i < Contexts; i++)
+      if (ctx_valid[0][i] !== ctx_valid[1][i])
+        diffs = report($sformatf("walk context %0d valid", i), diffs);
+    $display("squash comparison %s: %0d valid entries compared, %0d differences", scenario,
+             valid_entries, diffs);
+    if (valid_entries == 0) $error("squash comparison %s: no valid entry to compare", scenario);
+    if (diffs != 0 && !expect_diff) gdt_tb_pkg::error_count += diffs;
+    if (valid_entries == 0) gdt_tb_pkg::error_count++;
+    return diffs;
+  endfunction
+
+endmodule
