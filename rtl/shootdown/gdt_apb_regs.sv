@@ -90,20 +90,9 @@ module gdt_apb_regs
   assign write  = access && pwrite_i;
   assign word   = paddr_i[ApbAddrWidth-1:2];
 
-  // Ready rises in the first cycle after reset, which can only be a setup
-  // phase, so the first transfer still completes without a wait state. A flop
-  // keeps the reset net itself off the port.
-  logic ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign pready_o = ready_q;
+  // Ready follows the released reset at once, like every other port, so an
+  // access in the first cycle after reset has no wait state either.
+  assign pready_o = rst_ni;
 
   // Register state
   logic shared_ids_q;
