@@ -9,7 +9,10 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-None at present.
+- ``top_random_4core_stress``: the oldest requests of one core never get an
+  answer when fences run while walks see long memory latency (5 to 300
+  cycles, AR ready 40%); about half of the stress seeds hang this way, and
+  none does without fences.
 
 Missed targets
 --------------
