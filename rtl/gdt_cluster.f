@@ -4,3 +4,4 @@
 -f rtl/gdt_walk.f
 -f rtl/gdt_shootdown.f
 rtl/top/gdt_cluster.sv
+rtl/top/gdt_cluster_formal.sv

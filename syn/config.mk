@@ -1,0 +1,32 @@
+# Layout of the cluster on ASAP7 with the flow scripts of OpenROAD
+SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+export DESIGN_NAME     = gdt_cluster
+export DESIGN_NICKNAME = gdt_cluster
+export PLATFORM        = asap7
+
+# The flow starts from the netlist of make synth
+export SYNTH_NETLIST_FILES ?= $(REPO_DIR)/build/synth/gdt_cluster.v
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(SYN_DIR)/gdt_cluster.sdc
+
+# Slice banks
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for the flow, both corners for sign-off
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+
+# Reset pins are timed from the resize step on
+export PRE_FLOORPLAN_TCL             = $(SYN_DIR)/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL  = $(SYN_DIR)/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL          = $(SYN_DIR)/data_pins_only.tcl
