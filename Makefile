@@ -17,7 +17,7 @@ lint:
 	$(LINT_SLANG) -f $(TOP_F) --top gdt_cluster_formal
 
 test:
-	dv/run_tests.sh $(TESTS)
+	dv/run_tests.sh '$(TESTS)'
 
 elab:
 	$(ELAB_CMD) -f $(TOP_F)
