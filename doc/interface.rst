@@ -284,10 +284,14 @@ full:
 
 Slices acknowledge a wide fence when its scope is in their filter and sweep
 afterwards. A sweep takes the banks for sixteen cycles out of every twenty,
-so a sweeping slice admits one lookup per twenty cycles, shared fairly
-among the cores. A lookup to a sweeping slice is answered by T+108 at the
-latest (k at most 50): one window lost to the sweep it arrived in, one to its
-own core's previous lookup and one to each of the three other cores.
+so a sweeping slice admits one lookup per twenty-cycle window, shared fairly
+among the cores. A lookup to a sweeping slice loses the window it arrives
+in, then waits for at most four windows (one per core) for each lookup of
+its own core that is ahead of it for that slice, and for itself. With n
+older lookups of the same core waiting for that slice (n is at most 7), it is
+answered by T + 8 + 20 * (1 + 4 * (n + 1)), so k is at most 10 + 40 * (n + 1):
+T+108 and k = 50 when it is its core's only lookup to that slice, T+668 and
+k = 330 at worst.
 
 AXI5 master
 -----------

@@ -12,6 +12,8 @@ class tb_env;
   bit [15:0]     asids [NumCores];
   page_t         shared_pages [$];
   int            l2_violations;
+  int            l2_k_limit = -1;  // largest k an L2 answer may show, -1 for none
+  int            l2_k_max = -1;
   int            answers_checked;
   bit            trace;
 
@@ -204,6 +206,11 @@ class tb_env;
       fail($sformatf("core %0d: ROB %0d %s va %h answered from L2 after %0d cycles, not 8 + 2k",
                      core.id, in.rob, in.req.access.name(), in.req.va, latency));
     end
+    if ((latency - 8) / 2 > l2_k_max) l2_k_max = (latency - 8) / 2;
+    if (l2_k_limit >= 0 && (latency - 8) / 2 > l2_k_limit)
+      fail($sformatf("core %0d: ROB %0d %s va %h answered from L2 after %0d cycles, k %0d over %0d",
+                     core.id, in.rob, in.req.access.name(), in.req.va, latency,
+                     (latency - 8) / 2, l2_k_limit));
     return PathL2;
   endfunction
 

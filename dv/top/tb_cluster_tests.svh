@@ -1011,6 +1011,8 @@
     apb_expect(RegFenceCount, 32'h0, "FENCE_COUNT after clear");
   endtask
 
+`include "tb_cluster_tests_review.svh"
+
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
     if (name inside {"reset_only", "reset_first"}) port_start = 2;
@@ -1047,6 +1049,10 @@
       "dr06_fetch_load":    test_squash_ni("dr06_fetch_load");
       "dr06_load_fetch":    test_squash_ni("dr06_load_fetch");
       "squash_selfcheck":   test_squash_ni("selfcheck");
+      "core_tag":           test_core_tag();
+      "withdraw":           test_withdraw();
+      "sweep_bound":        test_sweep_bound();
+      "epoch_window":       test_epoch_window();
       default:              $fatal(1, "unknown test %s", name);
     endcase
   endtask
