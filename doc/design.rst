@@ -198,8 +198,12 @@ Walks
 After an L2 miss the miss handler sends a walk request to the scheduler,
 which merges it with a walk in flight for the same key from any core, or
 grants a free context by age (the request whose oldest live waiter is nearest
-its core's retire pointer goes first). A context is held from its first
-memory reference to its leaf result.
+its core's retire pointer goes first). A request may wait for a context for a
+long time, so the miss handler keeps its age current while it waits. The age
+follows the retire pointer and takes on the age of any older waiter of the
+same core whose walk is queued behind it. Otherwise the head's walk could sit
+behind a younger request of its own core whose stale age loses to every other
+core. A context is held from its first memory reference to its leaf result.
 
 The walker is one pipelined step unit shared by all contexts. It checks each
 PTE for validity, reserved bits, superpage alignment, a non-leaf at the last
@@ -231,7 +235,10 @@ against the scope in place, and what survives moves to the new epoch.
 Anything in transit between leaves (a slice answer, a walk result, a
 promotion record) carries the epoch of its data, and the receiver drops it
 when that epoch is older than its own. The miss handler then repeats the
-lookup.
+lookup. A walk result is judged by its epoch alone, because the scheduler
+restarts every walk a scope covers. A fence that misses a walk in flight
+leaves its result good, and dropping it anyway would starve walks that take
+longer than the time between fences.
 
 The architecture first gave one epoch to a whole group. That fails because
 leaves sit at different depths and apply the scopes of a group in different

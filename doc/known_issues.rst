@@ -9,10 +9,7 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-- ``top_random_4core_stress``: the oldest requests of one core never get an
-  answer when fences run while walks see long memory latency (5 to 300
-  cycles, AR ready 40%); about half of the stress seeds hang this way, and
-  none does without fences.
+No test is known to fail.
 
 Missed targets
 --------------
@@ -46,9 +43,20 @@ Weaknesses
   the 24-cycle bound measured at the core (``engine_latency_1`` gives 20
   cycles at the engine). Any leaf that takes one cycle longer to
   acknowledge would break it.
-- A lookup already waiting when a sweep starts may lose one more window
-  than ``slice_sweep_7`` measures (the stated bound of T+108 allows for it);
-  no test isolates that case.
+- The sweep bound of the interface specification was first written as
+  T+108 for every lookup. ``top_sweep_bound`` found answers at k = 206 when
+  a core has many lookups waiting for one sweeping slice, because the slice
+  admits one lookup per twenty-cycle window and a core's lookups queue behind
+  each other. The bound now counts them (k at most 10 + 40 * (n + 1)). The
+  test checks k against the worst case for its phase (n = 0 or n = 7), not
+  against each request's own n.
+- A lookup already waiting when a sweep starts may lose one more window than
+  ``slice_sweep_7`` measures; the stated bound allows for it, but no test
+  isolates that case.
+- Planted bugs 7 and 8 of dv/planted/bugs.rst each remove one of a pair of
+  epoch checks and are not caught, because the other check of the pair
+  drops the same stale item (``top_epoch_window`` reaches the window). Each
+  check alone is therefore untested at the ports.
 - The bank-conflict event counter undercounts: it gives one pulse per cycle
   and counts a stale slice answer once instead of three times.
 - When three shadow inserts arrive within two cycles, the walk insert is
