@@ -358,9 +358,13 @@ module gdt_miss_handler
   logic [Entries-1:0] walk_drop;
   logic               walk_success;
 
+  // Walk results are judged by epoch alone, unlike slice answers. The
+  // scheduler restarts every walk a scope covers, so a result whose walk saw
+  // a fence is still good, and dropping it would starve any walk that takes
+  // longer than the time between fences.
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      walk_drop[e] = walk_rsp_i.dropped || ent_poison_q[e] || inv_apply_i ||
+      walk_drop[e] = walk_rsp_i.dropped || inv_apply_i ||
                      epoch_stale(walk_rsp_i.epoch, epoch_i);
     end
   end
@@ -452,10 +456,8 @@ module gdt_miss_handler
     for (int unsigned w = 0; w < Waiters; w++) begin
       wt_fetch[w] = is_fetch(wt_access_q[w]);
     end
-    // Owners are taken from every target, dropped or not, which keeps the
-    // epoch compare off the owner search. A target drops a fresh result only
-    // when a scope was applied since its own walk began, and its waiters may
-    // still own the translation.
+    // Owners are taken from every target, which keeps the epoch compare off
+    // the owner search. A result is dropped for all of its targets or none.
     for (int unsigned e = 0; e < Entries; e++) begin
       if (walk_target[e]) walk_waiters = walk_waiters | wt_member[e];
     end
@@ -554,6 +556,31 @@ module gdt_miss_handler
     end
   end
 
+  // A held request can wait for a context for a long time, and the scheduler
+  // grants contexts by age. Its age follows the retire pointer and takes on
+  // the age of any older waiter queued behind it, because otherwise a stale
+  // age would let other cores' requests pass the head's walk indefinitely.
+  rob_idx_t walk_req_rob_q;
+  rob_idx_t walk_held_age;
+  rob_idx_t walk_queued_age;
+
+  assign walk_held_age   = rob_age(walk_req_rob_q, retire_ptr_i);
+  assign walk_queued_age = walk_pick.found ? wt_age[walk_oldest.index] : '1;
+
+  always_ff @(posedge clk_i) begin
+    if (walk_load) begin
+      walk_req_rob_q <= wt_rob_q[walk_oldest.index];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_load) begin
+      walk_req_q.age <= wt_age[walk_oldest.index];
+    end else if (walk_req_valid_q) begin
+      walk_req_q.age <= (walk_queued_age < walk_held_age) ? walk_queued_age : walk_held_age;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (walk_load) begin
       walk_req_q.core       <= core_id_t'(CoreId);
@@ -568,7 +595,6 @@ module gdt_miss_handler
                                                                  csr_i.satp_ppn;
       walk_req_q.g_mode     <= csr_i.hgatp_mode;
       walk_req_q.g_root_ppn <= csr_i.hgatp_ppn;
-      walk_req_q.age        <= wt_age[walk_oldest.index];
       walk_req_q.nonspec    <= walk_nonspec;
     end
   end
@@ -846,8 +872,20 @@ module gdt_miss_handler
                           ~MaxMissEntries'((1 << Entries) - 1)) == '0);
   a_lookup_parity : assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_req_valid_o && retry_pick.found |-> ent_parity_q[retry_pick.index] == parity_q);
+
+  // a held request may change only its age
+  walk_req_t walk_req_fixed;
+
+  always_comb begin
+    walk_req_fixed     = walk_req_o;
+    walk_req_fixed.age = '0;
+  end
+
   a_walk_req_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_req_valid_o && !walk_req_ready_i |=> walk_req_valid_o && $stable(walk_req_o));
+    walk_req_valid_o && !walk_req_ready_i |=> walk_req_valid_o && $stable(walk_req_fixed));
+  a_walk_req_age : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_valid_o && !walk_req_ready_i && walk_pick.found |=>
+    walk_req_o.age <= $past(walk_queued_age));
   a_answer_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (slice_answer || pending_take) |-> wt_valid_q[answer_waiter] && !wt_squash[answer_waiter]);
   a_squash_rule : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -589,12 +589,22 @@ module gdt_walk_scheduler
   assert property (@(posedge clk_i)
     !rst_ni |-> walk_req_ready_o == '0 && !walk_rsp_valid_o && !ack_valid_o);
 
+  // a held request's age may change as its core retires
+  walk_req_t [NumCores-1:0] req_fixed;
+
+  always_comb begin
+    for (int k = 0; k < NumCores; k++) begin
+      req_fixed[k]     = walk_req_i[k];
+      req_fixed[k].age = '0;
+    end
+  end
+
   for (genvar k = 0; k < NumCores; k++) begin : g_req_check
     a_req_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_req_valid_i[k] && !walk_req_ready_o[k] |=>
       walk_req_valid_i[k] && $stable(
-        walk_req_i[k]
+        req_fixed[k]
     ));
   end
 `endif
