@@ -83,12 +83,14 @@ Lookup path
 -----------
 
 A request accepted in cycle T is compared in T+1 against the ITLB (fetches)
-or the DTLB (everything else) and against the shadow buffer, and the hit
-vectors are registered. In T+2 one hit is selected by a fixed priority, the
-slot is checked to be still valid, the permissions are checked against the
-request, and the hit lane is driven. A store that finds D clear counts as a
-miss. M-mode and Bare translations and non-canonical addresses are answered
-in T+2 without a lookup.
+or the DTLB (everything else) and against the shadow buffer. The lowest
+usable hit of each is picked in T+1 too, and its entry is registered with
+the hit. An entry is usable when A is set and, for a store, D is set, so a
+store prefers a dirty entry and walks when it finds only clean ones. In T+2
+the L1 hit wins over the shadow hit, the permissions are
+checked against the request, and the hit lane is driven. A store that finds
+D clear counts as a miss. M-mode and Bare translations and non-canonical
+addresses are answered in T+2 without a lookup.
 
 Every entry carries the number of its core besides the ASID, VMID, V and G
 tags. The privileged specification makes an ASID local to its hart, so two
@@ -101,12 +103,12 @@ holds two entries that match one lookup. Without this a promotion after a
 D-clear store would leave the old and the new translation side by side, and
 an AND-OR select would build a physical address that was never mapped.
 
-A slot that a lookup matched in T+1 can be overwritten in the same cycle by
-a promotion or by a shadow insert. The victim is chosen without looking at
-the hit vector, because otherwise a wrong-path hit would change which entry a
-correct-path promotion evicts, which a timer could observe. Instead the old
-contents of an overwritten slot are kept for one cycle, and T+2 selects from
-that copy. A fence applied in that cycle clears the copy too.
+A slot that a lookup matched in T+1 can be overwritten at the end of that
+cycle by a promotion or by a shadow insert. The victim is chosen without
+looking at the hit vector, because otherwise a wrong-path hit would change
+which entry a correct-path promotion evicts, which a timer could observe.
+The lookup is not disturbed, because its entry was read and registered in
+T+1 before the write. A fence applied in T+1 masks the hit it covers.
 
 On a miss the miss handler takes the request in T+2. It merges the request
 only into a miss entry that has already gone to walk with the same key (4 KiB

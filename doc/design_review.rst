@@ -24,9 +24,9 @@ First review
      - A promotion or shadow insert overwrites the slot a lookup matched in
        T+1, so T+2 answers with the new page.
      - critical
-     - The old contents of an overwritten slot are kept for one cycle and
-       T+2 selects from them. The victim itself ignores the hit vector
-       (see R2-1).
+     - The matched entry is read and registered in T+1, before a write at
+       the end of that cycle can change the slot. The victim itself ignores
+       the hit vector (see R2-1).
      - ``l1_shadow_dr01_l1_4``, ``l1_shadow_dr01_shadow_5``
    * - DR-02
      - An older load hits a shadow entry owned by a younger one while a
@@ -150,8 +150,9 @@ Second review
        tell which page the squashed load touched. The shadow buffer has the
        same fault.
      - critical
-     - Victims are chosen without looking at the hit vector; the old contents
-       serve the matching lookup's T+2 and fences clear that copy too.
+     - Victims are chosen without looking at the hit vector; the matching
+       lookup has already registered its entry in T+1, and a fence in that
+       cycle masks the hit.
      - ``l1_shadow_dr01_l1_4``, ``l1_shadow_dr01_shadow_5``
    * - R2-2
      - One epoch for a group of fences lets a stale result pass, because

@@ -1,8 +1,8 @@
 // First-level TLB, a fully associative array of flops with 4 KiB, 2 MiB and
-// 1 GiB entries. A lookup compares every entry in T+1, registers the usable
-// hits and selects the lowest one in T+2. Fences clear entries through their
-// own compare port, and only promotion writes entries, replacing every entry
-// that overlaps the new page.
+// 1 GiB entries. A lookup compares every entry and registers the lowest
+// usable hit with its entry in T+1, which is the answer in T+2. Fences clear
+// entries through their own compare port, and only promotion writes entries,
+// replacing every entry that overlaps the new page.
 module gdt_l1_tlb
   import gdt_pkg::*;
 #(
@@ -58,41 +58,37 @@ module gdt_l1_tlb
     end
   end
 
-  // insert target
+  // Insert target, one-hot: the lowest overlapping entry, else the lowest
+  // free entry, else the round-robin pointer
   logic [Entries-1:0] overlap;
+  logic [Entries-1:0] first_overlap;
+  logic [Entries-1:0] first_free;
+  logic [Entries-1:0] rr_slot;
+  logic [Entries-1:0] target;
   logic               any_overlap;
   logic               any_free;
-  idx_t               overlap_idx;
-  idx_t               free_idx;
-  idx_t               target_idx;
   logic               insert_ok;
   logic               use_rr;
 
   always_comb begin
-    overlap     = '0;
     any_overlap = 1'b0;
     any_free    = 1'b0;
-    overlap_idx = '0;
-    free_idx    = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      overlap[i] = valid_q[i] && entry_overlap(entry_q[i], insert_entry_i);
-      if (overlap[i]) begin
-        any_overlap = 1'b1;
-        overlap_idx = idx_t'(i);
-      end
-      if (!valid_q[i]) begin
-        any_free = 1'b1;
-        free_idx = idx_t'(i);
-      end
+    for (int i = 0; i < Entries; i++) begin
+      overlap[i]       = valid_q[i] && entry_overlap(entry_q[i], insert_entry_i);
+      first_overlap[i] = overlap[i] && !any_overlap;
+      first_free[i]    = !valid_q[i] && !any_free;
+      rr_slot[i]       = rr_ptr_q == idx_t'(i);
+      any_overlap      = any_overlap || overlap[i];
+      any_free         = any_free || !valid_q[i];
     end
   end
 
   // An insert that a same-cycle fence covers is dropped, so the fence is
   // applied after the promotion.
-  assign insert_ok  = insert_valid_i &&
-                      !(inv_valid_i && scope_match(inv_scope_i, insert_entry_i));
-  assign use_rr     = !any_overlap && !any_free;
-  assign target_idx = any_overlap ? overlap_idx : (any_free ? free_idx : rr_ptr_q);
+  assign insert_ok = insert_valid_i &&
+                     !(inv_valid_i && scope_match(inv_scope_i, insert_entry_i));
+  assign use_rr    = !any_overlap && !any_free;
+  assign target    = any_overlap ? first_overlap : (any_free ? first_free : rr_slot);
 
   // entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,8 +97,7 @@ module gdt_l1_tlb
       rr_ptr_q <= '0;
     end else begin
       if (insert_ok) begin
-        valid_q             <= valid_q & ~inv_hit & ~overlap;
-        valid_q[target_idx] <= 1'b1;
+        valid_q <= (valid_q & ~inv_hit & ~overlap) | target;
       end else begin
         valid_q <= valid_q & ~inv_hit;
       end
@@ -113,76 +108,78 @@ module gdt_l1_tlb
   end
 
   always_ff @(posedge clk_i) begin
-    if (insert_ok) entry_q[target_idx] <= insert_entry_i;
-  end
-
-  // Old contents of the slot written in T+1. The victim is chosen without
-  // looking at the hit vector, so a lookup that matched the old entry in
-  // that cycle still answers with it in T+2. A fence in T+1 has already
-  // removed the slot from the registered hit vector.
-  logic       saved_q;
-  idx_t       saved_idx_q;
-  tlb_entry_t saved_entry_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      saved_q <= 1'b0;
-    end else begin
-      saved_q <= insert_ok;
+    for (int i = 0; i < Entries; i++) begin
+      if (insert_ok && target[i]) entry_q[i] <= insert_entry_i;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (insert_ok) begin
-      saved_idx_q   <= target_idx;
-      saved_entry_q <= entry_q[target_idx];
-    end
-  end
-
-  // registered hit vector
-  logic [Entries-1:0] usable_q;
-  logic [Entries-1:0] perm_good_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      usable_q <= '0;
-    end else begin
-      usable_q <= usable;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    perm_good_q <= perm_good;
-  end
-
-  // T+2 select
+  // T+1 select of the lowest usable hit
   logic [Entries-1:0] select;
-  tlb_entry_t         select_entry;
+  logic [Entries-1:0] select_q;
+  logic               hit_perm_ok_q;
 
   always_comb begin
     logic found;
     found = 1'b0;
     for (int i = 0; i < Entries; i++) begin
-      select[i] = usable_q[i] && !found;
-      found     = found || usable_q[i];
+      select[i] = usable[i] && !found;
+      found     = found || usable[i];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q      <= '0;
+      hit_perm_ok_q <= 1'b0;
+    end else begin
+      select_q      <= select;
+      hit_perm_ok_q <= |(select & perm_good);
+    end
+  end
+
+  // The entry is read out in T+1 as well, so a promotion written at the end
+  // of T+1 cannot change the answer of a lookup compared in that cycle.
+  tlb_entry_t select_entry;
+  tlb_entry_t hit_entry_q;
 
   always_comb begin
     select_entry = '0;
     for (int i = 0; i < Entries; i++) begin
       select_entry = select_entry | (select[i] ? entry_q[i] : '0);
     end
-    if (saved_q && select[saved_idx_q]) select_entry = saved_entry_q;
   end
 
-  assign hit_o         = |usable_q;
-  assign hit_perm_ok_o = |(select & perm_good_q);
-  assign hit_entry_o   = select_entry;
+  always_ff @(posedge clk_i) begin
+    hit_entry_q <= select_entry;
+  end
+
+  assign hit_o         = |select_q;
+  assign hit_perm_ok_o = hit_perm_ok_q;
+  assign hit_entry_o   = hit_entry_q;
 
 `ifndef SYNTHESIS
   // no entry overlaps the one promoted in the previous cycle
+  logic               saved_q;
+  idx_t               saved_idx_q;
+  idx_t               target_idx;
   logic [Entries-1:0] duplicate;
+
+  always_comb begin
+    target_idx = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (target[i]) target_idx = idx_t'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saved_q     <= 1'b0;
+      saved_idx_q <= '0;
+    end else begin
+      saved_q     <= insert_ok;
+      saved_idx_q <= target_idx;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -193,7 +190,9 @@ module gdt_l1_tlb
   end
 
   a_select_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(select));
+    $onehot0(select_q));
+  a_target_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    insert_ok |-> $onehot(target));
   a_no_duplicate : assert property (@(posedge clk_i) disable iff (!rst_ni)
     duplicate == '0);
   a_rr_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,32 +1,19 @@
 // Age matrix that keeps a set of slots in the order they became pending
 module gdt_order_matrix #(
-  parameter int unsigned Entries  = 16,
-  parameter int unsigned KeyWidth = 8
+  parameter int unsigned Entries = 16
 ) (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
-  input  logic [Entries-1:0]                 pending_i,
-  input  logic [Entries-1:0]                 push_i,
-  input  logic [Entries-1:0][KeyWidth-1:0]   key_i,
-  output logic [Entries-1:0]                 head_o
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  logic [Entries-1:0]               pending_i,
+  input  logic [Entries-1:0]               push_i,
+  // order_i[i][j]: slot i goes before slot j when both are pushed together
+  input  logic [Entries-1:0][Entries-1:0]  order_i,
+  output logic [Entries-1:0]               head_o
 );
 
   // older_q[i][j]: slot i became pending before slot j
   logic [Entries-1:0][Entries-1:0] older_q;
   logic [Entries-1:0][Entries-1:0] older_d;
-  logic [Entries-1:0][Entries-1:0] push_older;
-
-  // Slots pushed in one cycle are ordered by key. Keys lie within half the
-  // key range of each other, so the sign of the difference gives the order.
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      for (int j = 0; j < Entries; j++) begin
-        logic [KeyWidth-1:0] diff;
-        diff = key_i[i] - key_i[j];
-        push_older[i][j] = diff[KeyWidth-1] || ((diff == '0) && (i < j));
-      end
-    end
-  end
 
   // matrix update
   always_comb begin
@@ -35,7 +22,7 @@ module gdt_order_matrix #(
       for (int j = 0; j < Entries; j++) begin
         if (i != j) begin
           if (push_i[j]) begin
-            older_d[i][j] = push_i[i] ? push_older[i][j] : pending_i[i];
+            older_d[i][j] = push_i[i] ? order_i[i][j] : pending_i[i];
           end else if (push_i[i]) begin
             older_d[i][j] = !pending_i[j];
           end
@@ -65,10 +52,25 @@ module gdt_order_matrix #(
   end
 
 `ifndef SYNTHESIS
+  logic [Entries-1:0] push_order_conflict;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      push_order_conflict[i] = 1'b0;
+      for (int j = 0; j < Entries; j++) begin
+        if ((i != j) && push_i[i] && push_i[j] && (order_i[i][j] == order_i[j][i])) begin
+          push_order_conflict[i] = 1'b1;
+        end
+      end
+    end
+  end
+
   a_head_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(head_o));
   a_head_when_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
     |pending_i |-> |head_o);
+  a_order_antisymmetric : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_order_conflict == '0);
   a_push_not_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (push_i & pending_i) == '0);
 `endif

@@ -1,6 +1,6 @@
 // Shadow fill buffer. Every translation that the miss handler obtains waits
 // here, owned per L1 by the oldest instruction that used it, until an owner
-// retires. Lookups compare it beside the L1 in T+1 and select in T+2.
+// retires. Lookups compare and select beside the L1 in T+1 and read out in T+2.
 // Promotion then writes the L1 of each retired owner and sends one slice
 // fill or LRU touch per entry, each of the three streams in retire order.
 module gdt_shadow_buffer
@@ -52,9 +52,6 @@ module gdt_shadow_buffer
   output promo_t      prm_o
 );
 
-  localparam int unsigned IdxWidth = (Entries > 1) ? $clog2(Entries) : 1;
-  typedef logic [IdxWidth-1:0] idx_t;
-
   typedef enum logic [1:0] {
     OwnerNone    = 2'd0,
     OwnerSpec    = 2'd1,
@@ -82,12 +79,22 @@ module gdt_shadow_buffer
            (!slice_done && (owner_retired(itlb) || owner_retired(dtlb)));
   endfunction
 
-  // Two owners retiring in one cycle were both within the ROB window a cycle
-  // earlier, so the sign of their difference orders them.
-  function automatic logic rob_before(rob_idx_t a, rob_idx_t b);
-    rob_idx_t diff;
-    diff = a - b;
-    return diff[RobIdxWidth-1];
+  // Same result as rob_squashed for every input, with the three subtractions
+  // side by side instead of in series, because the squash index and the
+  // retire pointer arrive late. An unretired index lies less than half the
+  // range ahead of the retire pointer, so its difference to a squash index
+  // that does too orders the two.
+  function automatic logic squash_covers(rob_idx_t idx, rob_idx_t squash_idx,
+                                         rob_idx_t retire_ptr);
+    rob_idx_t age_idx;
+    rob_idx_t age_squash;
+    rob_idx_t ahead;
+    age_idx    = idx - retire_ptr;
+    age_squash = squash_idx - retire_ptr;
+    ahead      = idx - squash_idx;
+    return !age_idx[RobIdxWidth-1] &&
+           ((age_squash == '1) ||
+            (!age_squash[RobIdxWidth-1] && !ahead[RobIdxWidth-1] && (ahead != '0)));
   endfunction
 
   // state
@@ -126,7 +133,6 @@ module gdt_shadow_buffer
   owner_t   ins_dtlb;
   logic     ins_live;
   logic     ins_any_retired;
-  rob_idx_t ins_age;
 
   always_comb begin
     ins_itlb       = '{state: ins_i.itlb_owner_valid ? OwnerSpec : OwnerNone,
@@ -136,21 +142,54 @@ module gdt_shadow_buffer
     if (ins_itlb.state == OwnerSpec && rob_retired(ins_itlb.rob, retire_ptr_i)) begin
       ins_itlb.state = OwnerRetired;
     end else if (ins_itlb.state == OwnerSpec && squash_valid_i &&
-                 rob_squashed(ins_itlb.rob, squash_idx_i, retire_ptr_i)) begin
+                 squash_covers(ins_itlb.rob, squash_idx_i, retire_ptr_i)) begin
       ins_itlb.state = OwnerNone;
     end
     if (ins_dtlb.state == OwnerSpec && rob_retired(ins_dtlb.rob, retire_ptr_i)) begin
       ins_dtlb.state = OwnerRetired;
     end else if (ins_dtlb.state == OwnerSpec && squash_valid_i &&
-                 rob_squashed(ins_dtlb.rob, squash_idx_i, retire_ptr_i)) begin
+                 squash_covers(ins_dtlb.rob, squash_idx_i, retire_ptr_i)) begin
       ins_dtlb.state = OwnerNone;
     end
     ins_live        = owner_live(ins_itlb.state) || owner_live(ins_dtlb.state);
     ins_any_retired = owner_retired(ins_itlb.state) || owner_retired(ins_dtlb.state);
-    ins_age         = '1;
-    if (ins_itlb.state == OwnerSpec) ins_age = rob_age(ins_itlb.rob, retire_ptr_i);
-    if (ins_dtlb.state == OwnerSpec && rob_age(ins_dtlb.rob, retire_ptr_i) < ins_age) begin
-      ins_age = rob_age(ins_dtlb.rob, retire_ptr_i);
+  end
+
+  // Pairwise order of every owner index and of the two owners of the insert.
+  // Two owners that are both speculative, or that retire in the same cycle,
+  // lie within the ROB window, so the sign of their difference orders them.
+  // We compare registered indices here, and the retire pointer only picks
+  // among the results.
+  localparam int unsigned Owners      = 2 * Entries + 2;
+  localparam int unsigned InsItlbSlot = 2 * Entries;
+  localparam int unsigned InsDtlbSlot = 2 * Entries + 1;
+
+  rob_idx_t [Owners-1:0]             owner_rob;
+  logic     [Owners-1:0][Owners-1:0] rob_first;
+  logic     [Owners-1:0][Owners-1:0] rob_same;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      owner_rob[i]           = itlb_owner_q[i].rob;
+      owner_rob[Entries + i] = dtlb_owner_q[i].rob;
+    end
+    owner_rob[InsItlbSlot] = ins_i.itlb_owner;
+    owner_rob[InsDtlbSlot] = ins_i.dtlb_owner;
+  end
+
+  always_comb begin
+    rob_first = '0;
+    rob_same  = '0;
+    for (int p = 0; p < Owners; p++) begin
+      rob_same[p][p] = 1'b1;
+      for (int q = p + 1; q < Owners; q++) begin
+        rob_idx_t diff;
+        diff            = owner_rob[p] - owner_rob[q];
+        rob_first[p][q] = diff[RobIdxWidth-1];
+        rob_first[q][p] = !diff[RobIdxWidth-1] && (diff != '0);
+        rob_same[p][q]  = diff == '0;
+        rob_same[q][p]  = diff == '0;
+      end
     end
   end
 
@@ -158,69 +197,91 @@ module gdt_shadow_buffer
   // youngest, among entries that are still wholly speculative. That entry
   // is replaced only when the new one has an older owner (or a retired one).
   // The hit vector of this cycle plays no part.
+  logic [Entries-1:0] itlb_spec;
+  logic [Entries-1:0] dtlb_spec;
   logic [Entries-1:0] replaceable;
-  rob_idx_t           entry_age [Entries];
+  logic [Entries-1:0] age_by_dtlb;
   logic [Entries-1:0] youngest;
+  logic [Entries-1:0] ins_beats;
+  logic [Entries-1:0] first_free;
   logic               any_free;
-  idx_t               free_idx;
   logic               any_victim;
-  idx_t               victim_idx;
-  rob_idx_t           victim_age;
+  logic               victim_beaten;
+  logic               ins_age_by_dtlb;
+
+  // Retirement only takes entries out of the replaceable set, and the owners
+  // of a replaceable entry are all speculative. The age order among those
+  // entries therefore comes from registered state alone, and the retire
+  // pointer only masks it. Bit [a][b] of the tables compares owner a of
+  // entry i (itlb, dtlb) with owner b of entry j or of the insert.
+  logic [Entries-1:0][Entries-1:0][1:0][1:0] owner_younger;
+  logic [Entries-1:0][1:0][1:0]              owner_ins_first;
+  logic [Entries-1:0][Entries-1:0]           younger_or_tie;
+  logic [Entries-1:0][1:0]                   ins_first;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      logic itlb_spec;
-      logic dtlb_spec;
-      itlb_spec = (itlb_owner_q[i].state == OwnerSpec) &&
-                  !rob_retired(itlb_owner_q[i].rob, retire_ptr_i);
-      dtlb_spec = (dtlb_owner_q[i].state == OwnerSpec) &&
-                  !rob_retired(dtlb_owner_q[i].rob, retire_ptr_i);
-      replaceable[i] = valid_q[i] && (itlb_spec || dtlb_spec) &&
-                       (itlb_spec || itlb_owner_q[i].state == OwnerNone) &&
-                       (dtlb_spec || dtlb_owner_q[i].state == OwnerNone);
-      entry_age[i] = '1;
-      if (itlb_spec) entry_age[i] = rob_age(itlb_owner_q[i].rob, retire_ptr_i);
-      if (dtlb_spec && rob_age(dtlb_owner_q[i].rob, retire_ptr_i) < entry_age[i]) begin
-        entry_age[i] = rob_age(dtlb_owner_q[i].rob, retire_ptr_i);
-      end
-    end
-    for (int i = 0; i < Entries; i++) begin
-      youngest[i] = replaceable[i];
-      for (int j = 0; j < Entries; j++) begin
-        if (replaceable[j] && (j != i) &&
-            ((entry_age[j] > entry_age[i]) || ((entry_age[j] == entry_age[i]) && (j < i)))) begin
-          youngest[i] = 1'b0;
+      age_by_dtlb[i] = (dtlb_owner_q[i].state == OwnerSpec) &&
+                       ((itlb_owner_q[i].state != OwnerSpec) || rob_first[Entries + i][i]);
+      for (int a = 0; a < 2; a++) begin
+        for (int b = 0; b < 2; b++) begin
+          for (int j = 0; j < Entries; j++) begin
+            owner_younger[i][j][a][b] = rob_first[a * Entries + i][b * Entries + j] ||
+                                        (rob_same[a * Entries + i][b * Entries + j] && (j < i));
+          end
+          owner_ins_first[i][a][b] = rob_first[InsItlbSlot + b][a * Entries + i];
         end
       end
     end
-  end
-
-  always_comb begin
-    any_free   = 1'b0;
-    free_idx   = '0;
-    any_victim = 1'b0;
-    victim_idx = '0;
-    victim_age = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        any_free = 1'b1;
-        free_idx = idx_t'(i);
+    for (int i = 0; i < Entries; i++) begin
+      for (int j = 0; j < Entries; j++) begin
+        younger_or_tie[i][j] = owner_younger[i][j][age_by_dtlb[i]][age_by_dtlb[j]];
       end
-      if (youngest[i]) begin
-        any_victim = 1'b1;
-        victim_idx = idx_t'(i);
-        victim_age = entry_age[i];
-      end
+      ins_first[i] = owner_ins_first[i][age_by_dtlb[i]];
     end
   end
 
-  logic ins_ok;
-  idx_t ins_idx;
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      itlb_spec[i]   = (itlb_owner_q[i].state == OwnerSpec) &&
+                       !rob_retired(itlb_owner_q[i].rob, retire_ptr_i);
+      dtlb_spec[i]   = (dtlb_owner_q[i].state == OwnerSpec) &&
+                       !rob_retired(dtlb_owner_q[i].rob, retire_ptr_i);
+      replaceable[i] = valid_q[i] && (itlb_spec[i] || dtlb_spec[i]) &&
+                       (itlb_spec[i] || itlb_owner_q[i].state == OwnerNone) &&
+                       (dtlb_spec[i] || dtlb_owner_q[i].state == OwnerNone);
+    end
 
-  assign ins_ok  = ins_valid_i && ins_live && !epoch_stale(ins_i.epoch, epoch_i) &&
-                   !(inv_valid_i && scope_match(inv_scope_i, ins_i.entry)) &&
-                   (any_free || (any_victim && (ins_any_retired || (victim_age > ins_age))));
-  assign ins_idx = any_free ? free_idx : victim_idx;
+    ins_age_by_dtlb = (ins_dtlb.state == OwnerSpec) &&
+                      ((ins_itlb.state != OwnerSpec) || rob_first[InsDtlbSlot][InsItlbSlot]);
+
+    for (int i = 0; i < Entries; i++) begin
+      youngest[i] = replaceable[i];
+      for (int j = 0; j < Entries; j++) begin
+        if (replaceable[j] && (j != i) && younger_or_tie[i][j]) begin
+          youngest[i] = 1'b0;
+        end
+      end
+      ins_beats[i] = ((ins_itlb.state == OwnerSpec) || (ins_dtlb.state == OwnerSpec)) &&
+                     ins_first[i][ins_age_by_dtlb];
+    end
+
+    any_free = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      first_free[i] = !valid_q[i] && !any_free;
+      any_free      = any_free || !valid_q[i];
+    end
+    any_victim    = |replaceable;
+    victim_beaten = |(youngest & ins_beats);
+  end
+
+  logic               ins_ok;
+  logic [Entries-1:0] ins_slot;
+
+  assign ins_ok   = ins_valid_i && ins_live && !epoch_stale(ins_i.epoch, epoch_i) &&
+                    !(inv_valid_i && scope_match(inv_scope_i, ins_i.entry)) &&
+                    (any_free || (any_victim && (ins_any_retired || victim_beaten)));
+  assign ins_slot = any_free ? first_free : youngest;
 
   // promotion streams
   logic [Entries-1:0]                  itlb_pending;
@@ -229,9 +290,6 @@ module gdt_shadow_buffer
   logic [Entries-1:0]                  itlb_push;
   logic [Entries-1:0]                  dtlb_push;
   logic [Entries-1:0]                  slice_push;
-  logic [Entries-1:0][RobIdxWidth-1:0] itlb_key;
-  logic [Entries-1:0][RobIdxWidth-1:0] dtlb_key;
-  logic [Entries-1:0][RobIdxWidth-1:0] slice_key;
   logic [Entries-1:0]                  itlb_head;
   logic [Entries-1:0]                  dtlb_head;
   logic [Entries-1:0]                  slice_head;
@@ -253,6 +311,9 @@ module gdt_shadow_buffer
   owner_t             dtlb_owner_d [Entries];
   logic [Entries-1:0] slice_done_d;
   epoch_t             epoch_d      [Entries];
+  logic [Entries-1:0] ins_here;
+
+  assign ins_here = ins_ok ? ins_slot : '0;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -282,11 +343,11 @@ module gdt_shadow_buffer
       end
 
       if (squash_valid_i && itlb.state == OwnerSpec &&
-          rob_squashed(itlb.rob, squash_idx_i, retire_ptr_i)) begin
+          squash_covers(itlb.rob, squash_idx_i, retire_ptr_i)) begin
         itlb.state = OwnerNone;
       end
       if (squash_valid_i && dtlb.state == OwnerSpec &&
-          rob_squashed(dtlb.rob, squash_idx_i, retire_ptr_i)) begin
+          squash_covers(dtlb.rob, squash_idx_i, retire_ptr_i)) begin
         dtlb.state = OwnerNone;
       end
 
@@ -299,18 +360,59 @@ module gdt_shadow_buffer
       epoch_d[i]      = inv_valid_i ? inv_epoch_i : epoch_q[i];
       itlb_owner_d[i] = itlb;
       dtlb_owner_d[i] = dtlb;
-    end
 
-    if (ins_ok) begin
-      valid_d[ins_idx]      = 1'b1;
-      itlb_owner_d[ins_idx] = ins_itlb;
-      dtlb_owner_d[ins_idx] = ins_dtlb;
-      slice_done_d[ins_idx] = 1'b0;
-      epoch_d[ins_idx]      = inv_valid_i ? inv_epoch_i : epoch_i;
+      if (ins_here[i]) begin
+        valid_d[i]      = 1'b1;
+        itlb_owner_d[i] = ins_itlb;
+        dtlb_owner_d[i] = ins_dtlb;
+        slice_done_d[i] = 1'b0;
+        epoch_d[i]      = inv_valid_i ? inv_epoch_i : epoch_i;
+      end
     end
   end
 
-  // stream triggers and their order keys
+  // Stream triggers and the order of slots pushed together. A pushed slot is
+  // ordered by the owner that retired in this cycle, which is a registered
+  // owner or an owner of the insert, never a claim.
+  typedef enum logic [1:0] {
+    KeyItlb    = 2'd0,
+    KeyDtlb    = 2'd1,
+    KeyInsItlb = 2'd2,
+    KeyInsDtlb = 2'd3
+  } key_source_e;
+
+  key_source_e [Entries-1:0]                         itlb_key;
+  key_source_e [Entries-1:0]                         dtlb_key;
+  key_source_e [Entries-1:0]                         slice_key;
+  logic        [Entries-1:0][Entries-1:0][3:0][3:0] key_first;
+  logic        [Entries-1:0][Entries-1:0]           itlb_order;
+  logic        [Entries-1:0][Entries-1:0]           dtlb_order;
+  logic        [Entries-1:0][Entries-1:0]           slice_order;
+
+  function automatic int unsigned key_slot(key_source_e source, int unsigned entry);
+    case (source)
+      KeyItlb:    return entry;
+      KeyDtlb:    return Entries + entry;
+      KeyInsItlb: return InsItlbSlot;
+      default:    return InsDtlbSlot;
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      for (int j = 0; j < Entries; j++) begin
+        for (int a = 0; a < 4; a++) begin
+          for (int b = 0; b < 4; b++) begin
+            key_first[i][j][a][b] =
+                rob_first[key_slot(key_source_e'(a), i)][key_slot(key_source_e'(b), j)] ||
+                (rob_same[key_slot(key_source_e'(a), i)][key_slot(key_source_e'(b), j)] &&
+                 (i < j));
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       logic itlb_first;
@@ -319,48 +421,53 @@ module gdt_shadow_buffer
       slice_push[i] = valid_d[i] && !slice_done_d[i] && !slice_pending[i] &&
                       (owner_retired(itlb_owner_d[i].state) ||
                        owner_retired(dtlb_owner_d[i].state));
-      itlb_key[i]   = itlb_owner_d[i].rob;
-      dtlb_key[i]   = dtlb_owner_d[i].rob;
       itlb_first    = owner_retired(itlb_owner_d[i].state) &&
                       (!owner_retired(dtlb_owner_d[i].state) ||
-                       rob_before(itlb_owner_d[i].rob, dtlb_owner_d[i].rob));
-      slice_key[i]  = itlb_first ? itlb_owner_d[i].rob : dtlb_owner_d[i].rob;
+                       (ins_here[i] ? rob_first[InsItlbSlot][InsDtlbSlot] :
+                                      rob_first[i][Entries + i]));
+      itlb_key[i]   = ins_here[i] ? KeyInsItlb : KeyItlb;
+      dtlb_key[i]   = ins_here[i] ? KeyInsDtlb : KeyDtlb;
+      slice_key[i]  = itlb_first ? itlb_key[i] : dtlb_key[i];
+    end
+    for (int i = 0; i < Entries; i++) begin
+      for (int j = 0; j < Entries; j++) begin
+        itlb_order[i][j]  = key_first[i][j][itlb_key[i]][itlb_key[j]];
+        dtlb_order[i][j]  = key_first[i][j][dtlb_key[i]][dtlb_key[j]];
+        slice_order[i][j] = key_first[i][j][slice_key[i]][slice_key[j]];
+      end
     end
   end
 
   gdt_order_matrix #(
-    .Entries (Entries),
-    .KeyWidth(RobIdxWidth)
+    .Entries(Entries)
   ) u_itlb_order (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .pending_i(itlb_pending),
     .push_i   (itlb_push),
-    .key_i    (itlb_key),
+    .order_i  (itlb_order),
     .head_o   (itlb_head)
   );
 
   gdt_order_matrix #(
-    .Entries (Entries),
-    .KeyWidth(RobIdxWidth)
+    .Entries(Entries)
   ) u_dtlb_order (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .pending_i(dtlb_pending),
     .push_i   (dtlb_push),
-    .key_i    (dtlb_key),
+    .order_i  (dtlb_order),
     .head_o   (dtlb_head)
   );
 
   gdt_order_matrix #(
-    .Entries (Entries),
-    .KeyWidth(RobIdxWidth)
+    .Entries(Entries)
   ) u_slice_order (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .pending_i(slice_pending),
     .push_i   (slice_push),
-    .key_i    (slice_key),
+    .order_i  (slice_order),
     .head_o   (slice_head)
   );
 
@@ -396,7 +503,7 @@ module gdt_shadow_buffer
         prm_next.entry   = entry_q[i];
         prm_next.set     = set_q[i];
         prm_next.way     = way_q[i];
-        prm_next.epoch   = epoch_d[i];
+        prm_next.epoch   = inv_valid_i ? inv_epoch_i : epoch_q[i];
         slice_head_clean = inv_hit[i];
       end
     end
@@ -444,75 +551,63 @@ module gdt_shadow_buffer
     for (int i = 0; i < Entries; i++) begin
       epoch_q[i] <= epoch_d[i];
     end
-    if (ins_ok) begin
-      entry_q[ins_idx]     <= ins_i.entry;
-      from_walk_q[ins_idx] <= ins_i.from_walk;
-      slice_q[ins_idx]     <= ins_i.slice;
-      set_q[ins_idx]       <= ins_i.set;
-      way_q[ins_idx]       <= ins_i.way;
+    for (int i = 0; i < Entries; i++) begin
+      if (ins_here[i]) begin
+        entry_q[i]     <= ins_i.entry;
+        from_walk_q[i] <= ins_i.from_walk;
+        slice_q[i]     <= ins_i.slice;
+        set_q[i]       <= ins_i.set;
+        way_q[i]       <= ins_i.way;
+      end
     end
   end
 
-  // old contents of the slot written in T+1, as in the L1
-  logic       saved_q;
-  idx_t       saved_idx_q;
-  tlb_entry_t saved_entry_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      saved_q <= 1'b0;
-    end else begin
-      saved_q <= ins_ok;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ins_ok) begin
-      saved_idx_q   <= ins_idx;
-      saved_entry_q <= entry_q[ins_idx];
-    end
-  end
-
-  // registered hit vector
-  logic [Entries-1:0] usable_q;
-  logic [Entries-1:0] perm_good_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      usable_q <= '0;
-    end else begin
-      usable_q <= match & ~inv_hit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    perm_good_q <= perm_good;
-  end
-
-  // T+2 select
+  // T+1 select of the lowest usable hit
+  logic [Entries-1:0] usable;
   logic [Entries-1:0] select;
-  tlb_entry_t         select_entry;
+  logic [Entries-1:0] select_q;
+  logic               hit_perm_ok_q;
+
+  assign usable = match & ~inv_hit;
 
   always_comb begin
     logic found;
     found = 1'b0;
     for (int i = 0; i < Entries; i++) begin
-      select[i] = usable_q[i] && !found;
-      found     = found || usable_q[i];
+      select[i] = usable[i] && !found;
+      found     = found || usable[i];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q      <= '0;
+      hit_perm_ok_q <= 1'b0;
+    end else begin
+      select_q      <= select;
+      hit_perm_ok_q <= |(select & perm_good);
+    end
+  end
+
+  // The entry is read out in T+1 as well, so a promotion written at the end
+  // of T+1 cannot change the answer of a lookup compared in that cycle.
+  tlb_entry_t select_entry;
+  tlb_entry_t hit_entry_q;
 
   always_comb begin
     select_entry = '0;
     for (int i = 0; i < Entries; i++) begin
       select_entry = select_entry | (select[i] ? entry_q[i] : '0);
     end
-    if (saved_q && select[saved_idx_q]) select_entry = saved_entry_q;
   end
 
-  assign hit_o         = |usable_q;
-  assign hit_perm_ok_o = |(select & perm_good_q);
-  assign hit_entry_o   = select_entry;
+  always_ff @(posedge clk_i) begin
+    hit_entry_q <= select_entry;
+  end
+
+  assign hit_o         = |select_q;
+  assign hit_perm_ok_o = hit_perm_ok_q;
+  assign hit_entry_o   = hit_entry_q;
 
 `ifndef SYNTHESIS
   logic [Entries-1:0] promote_unretired;
@@ -531,13 +626,13 @@ module gdt_shadow_buffer
   end
 
   a_select_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(select));
+    $onehot0(select_q));
   a_no_unretired_promotion : assert property (@(posedge clk_i) disable iff (!rst_ni)
     promote_unretired == '0);
   a_entry_has_owner : assert property (@(posedge clk_i) disable iff (!rst_ni)
     stale_entry == '0);
   a_insert_slot_free_or_speculative : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ins_ok |-> !valid_q[ins_idx] || replaceable[ins_idx]);
+    ins_ok |-> $onehot(ins_slot) && ((ins_slot & valid_q & ~replaceable) == '0));
   a_prm_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(prm_o));
 `endif

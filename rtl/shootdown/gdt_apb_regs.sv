@@ -102,8 +102,11 @@ module gdt_apb_regs
   logic [NumErrors-1:0] err_q;
   data_t fence_count_q;
   data_t event_count[Cfg.NumCores][NumEvents];
+  logic  event_held[Cfg.NumCores][NumEvents];
+  logic  fence_pulse_q;
   logic [MaxSwitches-1:0][NumOutputs-1:0][CountWidth-1:0] load;
   data_t rdata_q;
+  logic rdata_held_q;
   logic slverr_q;
 
   // Write strobes
@@ -193,14 +196,21 @@ module gdt_apb_regs
   end
 
   // Event counters, 32-bit and wrapping. A clear wins over an event in the
-  // same cycle.
+  // same cycle. Every event is registered before it counts, which keeps the
+  // event logic of the other units off the counter carry chain. A clear also
+  // drops the event it meets in the register, and a read adds the registered
+  // event, so software sees exactly the count of an unregistered event.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fence_pulse_q <= 1'b0;
       fence_count_q <= '0;
-    end else if (clear_events) begin
-      fence_count_q <= '0;
-    end else if (fence_event_i) begin
-      fence_count_q <= fence_count_q + 1'b1;
+    end else begin
+      fence_pulse_q <= fence_event_i && !clear_events;
+      if (clear_events) begin
+        fence_count_q <= '0;
+      end else if (fence_pulse_q) begin
+        fence_count_q <= fence_count_q + 1'b1;
+      end
     end
   end
 
@@ -217,29 +227,37 @@ module gdt_apb_regs
     };
 
     for (genvar e = 0; e < NumEvents; e++) begin : g_event
+      logic  pulse_q;
       data_t count_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
+          pulse_q <= 1'b0;
           count_q <= '0;
-        end else if (clear_events) begin
-          count_q <= '0;
-        end else if (pulse[e]) begin
-          count_q <= count_q + 1'b1;
+        end else begin
+          pulse_q <= pulse[e] && !clear_events;
+          if (clear_events) begin
+            count_q <= '0;
+          end else if (pulse_q) begin
+            count_q <= count_q + 1'b1;
+          end
         end
       end
 
       assign event_count[c][e] = count_q;
+      assign event_held[c][e]  = pulse_q;
     end
   end
 
   // Read decode
   data_t rdata;
+  logic  rdata_held;
   logic  mapped;
 
   always_comb begin
-    rdata  = '0;
-    mapped = 1'b1;
+    rdata      = '0;
+    rdata_held = 1'b0;
+    mapped     = 1'b1;
     case (word)
       WordId: rdata = IdValue;
       WordConfig: begin
@@ -255,7 +273,10 @@ module gdt_apb_regs
       end
       WordClusterMask: rdata[MaskWidth-1:0] = cluster_mask_q;
       WordErrStatus: rdata[NumErrors-1:0] = err_q;
-      WordFenceCount: rdata = fence_count_q;
+      WordFenceCount: begin
+        rdata      = fence_count_q;
+        rdata_held = fence_pulse_q;
+      end
       default: begin
         mapped = 1'b0;
         for (int s = 0; s < Cfg.NumSwitches; s++) begin
@@ -269,8 +290,9 @@ module gdt_apb_regs
         for (int c = 0; c < Cfg.NumCores; c++) begin
           for (int e = 0; e < NumEvents; e++) begin
             if (word == WordEventBase + word_t'(c * EventStride + e)) begin
-              mapped = 1'b1;
-              rdata  = event_count[c][e];
+              mapped     = 1'b1;
+              rdata      = event_count[c][e];
+              rdata_held = event_held[c][e];
             end
           end
         end
@@ -288,7 +310,16 @@ module gdt_apb_regs
     end
   end
 
-  assign prdata_o  = rdata_q;
+  // The held event is added after the register, off the address decode path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_held_q <= 1'b0;
+    end else if (setup) begin
+      rdata_held_q <= rdata_held;
+    end
+  end
+
+  assign prdata_o  = rdata_q + data_t'(rdata_held_q);
   assign pslverr_o = access && slverr_q;
 
   // Control outputs
