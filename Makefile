@@ -1,6 +1,7 @@
 # Gooding-TLB build entry points. Tool commands come from tools/tools.mk.
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 BUILD_DIR ?= build
 TOP_F     := rtl/gdt_cluster.f

@@ -1,0 +1,57 @@
+# Core TLB at the formal configuration: one answer per request, answers on
+# the hit lane exactly at T+2, every lookup answered by T+18 when
+# the environment answers promptly, and nothing of a squashed instruction
+# promoted. The hit, answer and bound tasks cut the L1s and the shadow buffer
+# loose (their outputs become free), which only widens what the miss path
+# may see.
+[tasks]
+hit    bmc cut full
+answer bmc cut narrow
+bound  bmc cut prompt
+squash bmc narrow
+cover  narrow
+
+[options]
+hit: mode bmc
+hit: depth 20
+answer: mode bmc
+answer: depth 13
+bound: mode bmc
+bound: depth 40
+squash: mode bmc
+squash: depth 14
+cover: mode cover
+cover: depth 16
+timeout 900
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+full: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_l1_tlb.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv
+narrow: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_l1_tlb.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1
+prompt: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_l1_tlb.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1 -G Prompt=1 -G AnswerBound=18
+prep -top gdt_core_tlb_fv
+memory_map
+opt -fast
+hit: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer* c:*f_ack_kind*
+answer: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_hit_at_two*
+squash: chformal -assert -remove c:*f_answer* c:*f_hit_at_two* c:*f_ack_kind*
+bound: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind*
+cut: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o w:u_dut.u_shadow.hit_o w:u_dut.u_shadow.hit_perm_ok_o w:u_dut.u_shadow.hit_entry_o w:u_dut.u_shadow.prm_valid_o w:u_dut.u_shadow.prm_o w:u_dut.u_shadow.itlb_ins_valid_o w:u_dut.u_shadow.dtlb_ins_valid_o w:u_dut.u_shadow.itlb_ins_entry_o w:u_dut.u_shadow.dtlb_ins_entry_o
+cut: opt_clean
+
+[files]
+../../rtl/pkg/gdt_pkg.sv
+../../rtl/pkg/gdt_tree_table.svh
+../../rtl/core/gdt_order_matrix.sv
+../../rtl/core/gdt_l1_tlb.sv
+../../rtl/core/gdt_shadow_buffer.sv
+../../rtl/core/gdt_fence_slot.sv
+../../rtl/core/gdt_miss_oldest.sv
+../../rtl/core/gdt_miss_insert.sv
+../../rtl/core/gdt_miss_refill.sv
+../../rtl/core/gdt_miss_handler.sv
+../../rtl/core/gdt_core_tlb.sv
+gdt_core_tlb_fv.sv

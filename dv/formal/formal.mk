@@ -1,0 +1,18 @@
+# Formal proofs with SymbiYosys, one work folder per task under FORMAL_DIR.
+# A task that fails, errors or times out fails the target. The unbounded
+# shadow buffer task (shadow_buffer.sby prove) does not converge in the time
+# allowed and is left out.
+FORMAL_DIR  ?= $(BUILD_DIR)/formal
+FORMAL_JOBS ?= 4
+SBY         ?= sby
+SBY_RUN      = cd dv/formal && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; \
+	($(SBY_RUN)/inv_switch inv_switch.sby) || status=1; \
+	($(SBY_RUN)/core_tlb core_tlb.sby) || status=1; \
+	($(SBY_RUN)/shadow_buffer shadow_buffer.sby bmc cover) || status=1; \
+	exit $$status

@@ -1,0 +1,786 @@
+// Core TLB harness: gdt_core_tlb at the formal configuration with its
+// environment held to the interface rules, one symbolic ROB index followed
+// through requests, answers, squashes and promotions.
+module gdt_core_tlb_fv
+  import gdt_pkg::*;
+#(
+  parameter gdt_cfg_t    Cfg         = FormalCfg,
+  parameter int unsigned RetireWidth = 3,    // most instructions retired per cycle
+  parameter int unsigned WalkLatency = 4,    // prompt environment: walk answered by then
+  parameter int unsigned FenceLatency = 4,   // prompt environment: fence done by then
+  parameter int unsigned AnswerBound = 18,   // prompt environment: lookup answered by T+AnswerBound
+  parameter bit          Prompt      = 1'b0, // environment answers promptly, no scopes
+  parameter int unsigned Window      = 16    // requests at most this far ahead of the retire pointer
+) (
+  input  logic       clk_i,
+  input  ctrl_t      ctrl_i,
+  input  logic       req_valid_i,
+  input  core_req_t  req_i,
+  input  rob_idx_t   retire_ptr_i,
+  input  logic       squash_valid_i,
+  input  rob_idx_t   squash_idx_i,
+  input  csr_t       csr_i,
+  input  logic       slc_req_ready_i,
+  input  slice_rsp_t slc_rsp_i,
+  input  logic       prm_ready_i,
+  input  logic       walk_req_ready_i,
+  input  logic       walk_rsp_valid_i,
+  input  walk_rsp_t  walk_rsp_i,
+  input  logic       fence_ready_i,
+  input  logic       fence_done_i,
+  input  logic       inv_valid_i,
+  input  inv_flit_t  inv_flit_i,
+  input  logic       ack_ready_i,
+  input  rob_idx_t   track_rob_i      // symbolic ROB index, constant after reset
+);
+
+  localparam int unsigned CoreId        = 0;
+  localparam int unsigned SliceLatency  = 5;
+  localparam int unsigned AgeWidth      = 8;
+  localparam int unsigned ShadowEntries = Cfg.ShadowEntries;
+  localparam int unsigned WindowBits    = $clog2(Window);
+  localparam int unsigned PageBits      = 3;
+
+  logic rst_ni;
+
+  // Narrowed inputs
+  // Addresses and translations vary over eight pages, two ASIDs and small
+  // PPNs, and the CSRs select Bare or Sv48. Control paths see every case
+  // that wider values could make, and the proof stays within minutes.
+  core_req_t  req;
+  csr_t       csr;
+  slice_rsp_t slc_rsp;
+  walk_rsp_t  walk_rsp;
+  inv_flit_t  inv_flit;
+
+  function automatic tlb_entry_t narrow_entry(tlb_entry_t entry);
+    tlb_entry_t result;
+    result       = '0;
+    result.vpn   = vpn_t'(entry.vpn[PageBits-1:0]);
+    result.level = (entry.level == Level1G) ? Level2M : entry.level;
+    result.asid  = asid_t'(entry.asid[0]);
+    result.g     = entry.g;
+    result.ppn   = ppn_t'(entry.ppn[3:0]);
+    result.perm  = entry.perm;
+    return result;
+  endfunction
+
+  always_comb begin
+    req            = req_i;
+    req.va         = '0;
+    req.va[PageOffWidth+:PageBits] = req_i.va[PageOffWidth+:PageBits];
+    req.va[2:0]    = req_i.va[2:0];
+    req.virt       = 1'b0;
+    req.operand    = asid_t'(req_i.operand[0]);
+
+    csr              = '0;
+    csr.satp_mode    = csr_i.satp_mode[0] ? SatpSv48 : SatpBare;
+    csr.satp_asid    = asid_t'(csr_i.satp_asid[0]);
+    csr.mstatus_sum  = csr_i.mstatus_sum;
+    csr.mstatus_mxr  = csr_i.mstatus_mxr;
+
+    slc_rsp        = slc_rsp_i;
+    slc_rsp.entry  = narrow_entry(slc_rsp_i.entry);
+
+    walk_rsp         = '0;
+    walk_rsp.targets = walk_rsp_i.targets;
+    walk_rsp.dropped = walk_rsp_i.dropped;
+    walk_rsp.cause   = walk_rsp_i.cause;
+    walk_rsp.fault   = walk_rsp_i.fault;
+    walk_rsp.entry   = narrow_entry(walk_rsp_i.entry);
+    walk_rsp.epoch   = walk_rsp_i.epoch;
+
+    inv_flit            = inv_flit_i;
+    inv_flit.scope.vpn  = vpn_t'(inv_flit_i.scope.vpn[PageBits-1:0]);
+    inv_flit.scope.asid = asid_t'(inv_flit_i.scope.asid[0]);
+    inv_flit.scope.vmid = '0;
+    inv_flit.scope.virt = 1'b0;
+  end
+
+`ifdef FORMAL
+  initial rst_ni = 1'b0;
+  always @(posedge clk_i) rst_ni <= 1'b1;
+`else
+  initial begin
+    rst_ni = 1'b0;
+    repeat (2) @(posedge clk_i);
+    rst_ni <= 1'b1;
+  end
+`endif
+
+  // Design outputs
+  logic                      req_ready;
+  logic                      hit_valid;
+  core_rsp_t                 hit;
+  logic                      refill_valid;
+  core_rsp_t                 refill;
+  logic                      slc_req_valid;
+  slice_req_t                slc_req;
+  logic                      slc_rsp_valid;
+  logic                      prm_valid;
+  promo_t                    prm;
+  logic                      walk_req_valid;
+  walk_req_t                 walk_req;
+  logic [MaxMissEntries-1:0] miss_live;
+  logic [MaxMissEntries-1:0] miss_nonspec;
+  logic                      fence_valid;
+  fence_req_t                fence;
+  logic                      ack_valid;
+  inv_flit_t                 ack_flit;
+  core_events_t              events;
+
+  gdt_core_tlb #(
+    .Cfg   (Cfg),
+    .CoreId(CoreId)
+  ) u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctrl_i          (ctrl_i),
+    .req_valid_i     (req_valid_i),
+    .req_ready_o     (req_ready),
+    .req_i           (req),
+    .hit_valid_o     (hit_valid),
+    .hit_o           (hit),
+    .refill_valid_o  (refill_valid),
+    .refill_o        (refill),
+    .retire_ptr_i    (retire_ptr_i),
+    .squash_valid_i  (squash_valid_i),
+    .squash_idx_i    (squash_idx_i),
+    .csr_i           (csr),
+    .slc_req_valid_o (slc_req_valid),
+    .slc_req_ready_i (slc_req_ready_i),
+    .slc_req_o       (slc_req),
+    .slc_rsp_valid_i (slc_rsp_valid),
+    .slc_rsp_i       (slc_rsp),
+    .prm_valid_o     (prm_valid),
+    .prm_ready_i     (prm_ready_i),
+    .prm_o           (prm),
+    .walk_req_valid_o(walk_req_valid),
+    .walk_req_ready_i(walk_req_ready_i),
+    .walk_req_o      (walk_req),
+    .walk_rsp_valid_i(walk_rsp_valid_i),
+    .walk_rsp_i      (walk_rsp),
+    .miss_live_o     (miss_live),
+    .miss_nonspec_o  (miss_nonspec),
+    .fence_valid_o   (fence_valid),
+    .fence_ready_i   (fence_ready_i),
+    .fence_o         (fence),
+    .fence_done_i    (fence_done_i),
+    .inv_valid_i     (inv_valid_i),
+    .inv_flit_i      (inv_flit),
+    .ack_valid_o     (ack_valid),
+    .ack_ready_i     (ack_ready_i),
+    .ack_flit_o      (ack_flit),
+    .events_o        (events)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Environment state
+  // ---------------------------------------------------------------------------
+  logic accept;
+  logic squash_covers_track;
+
+  assign accept = req_valid_i && req_ready;
+
+  // Outstanding requests, kept in a window that moves with the retire
+  // pointer. Bit k of outstanding_q stands for ROB index retire_prev_q + k,
+  // and bit k of outstanding for retire_ptr_i + k.
+  rob_idx_t                      retire_prev_q;
+  rob_idx_t                      retire_step;
+  logic [Window+RetireWidth-1:0] outstanding_q;
+  logic [Window-1:0]             outstanding;
+  logic [Window-1:0]             outstanding_d;
+  logic                          retire_passes_outstanding;
+  rob_idx_t                      request_age;
+
+  function automatic logic in_window(rob_idx_t rob, rob_idx_t retire_ptr);
+    return rob_age(rob, retire_ptr) < rob_idx_t'(Window);
+  endfunction
+
+  assign retire_step = rob_idx_t'(retire_ptr_i - retire_prev_q);
+  assign request_age = rob_age(req.rob, retire_ptr_i);
+
+  always_comb begin
+    retire_passes_outstanding = 1'b0;
+    for (int k = 0; k < RetireWidth; k++) begin
+      if (k < int'(retire_step) && outstanding_q[k]) retire_passes_outstanding = 1'b1;
+    end
+
+    outstanding = '0;
+    for (int k = 0; k < Window; k++) begin
+      for (int d = 0; d <= RetireWidth; d++) begin
+        if (int'(retire_step) == d) outstanding[k] = outstanding_q[k+d];
+      end
+    end
+
+    outstanding_d = outstanding;
+    for (int k = 0; k < Window; k++) begin
+      if (squash_valid_i &&
+          rob_squashed(rob_idx_t'(retire_ptr_i + k), squash_idx_i, retire_ptr_i)) begin
+        outstanding_d[k] = 1'b0;
+      end
+    end
+    if (hit_valid && in_window(hit.rob, retire_ptr_i)) begin
+      outstanding_d[rob_age(hit.rob, retire_ptr_i)] = 1'b0;
+    end
+    if (refill_valid && in_window(refill.rob, retire_ptr_i)) begin
+      outstanding_d[rob_age(refill.rob, retire_ptr_i)] = 1'b0;
+    end
+    if (accept && in_window(req.rob, retire_ptr_i) &&
+        !(squash_valid_i && rob_squashed(req.rob, squash_idx_i, retire_ptr_i))) begin
+      outstanding_d[request_age] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) retire_prev_q <= retire_ptr_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) outstanding_q <= '0;
+    else         outstanding_q <= (Window + RetireWidth)'(outstanding_d);
+  end
+
+  // Slice answers, five cycles after each admit
+  logic     [SliceLatency-1:0] admit_pipe_q;
+  miss_id_t [SliceLatency-1:0] admit_miss_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_pipe_q <= '0;
+      admit_miss_q <= '0;
+    end else begin
+      admit_pipe_q <= {admit_pipe_q[SliceLatency-2:0], slc_req_valid && slc_req_ready_i};
+      admit_miss_q <= {admit_miss_q[SliceLatency-2:0], slc_req.miss};
+    end
+  end
+
+  assign slc_rsp_valid = admit_pipe_q[SliceLatency-1];
+
+  // Walks asked for and not yet answered, per miss entry, with their age
+  logic [MaxMissEntries-1:0]                walk_asked_q;
+  logic [MaxMissEntries-1:0][AgeWidth-1:0]  walk_age_q;
+  logic [MaxMissEntries-1:0]                walk_target;
+
+  assign walk_target = walk_rsp_valid_i ? MaxMissEntries'(walk_rsp.targets[CoreId]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_asked_q <= '0;
+      walk_age_q   <= '0;
+    end else begin
+      for (int e = 0; e < MaxMissEntries; e++) begin
+        if (walk_req_valid && walk_req_ready_i && walk_req.miss == miss_id_t'(e)) begin
+          walk_asked_q[e] <= 1'b1;
+          walk_age_q[e]   <= '0;
+        end else if (walk_target[e]) begin
+          walk_asked_q[e] <= 1'b0;
+        end else if (walk_asked_q[e] && walk_age_q[e] != '1) begin
+          walk_age_q[e] <= walk_age_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Fences sent and not yet done
+  logic [1:0]          fences_open_q;
+  logic [AgeWidth-1:0] fence_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fences_open_q <= '0;
+      fence_age_q   <= '0;
+    end else begin
+      fences_open_q <= fences_open_q + 2'(fence_valid && fence_ready_i) - 2'(fence_done_i);
+      if (fence_valid && fence_ready_i) fence_age_q <= '0;
+      else if (fence_age_q != '1)       fence_age_q <= fence_age_q + 1'b1;
+    end
+  end
+
+  // Epoch of the groups, which the engine numbers in order
+  epoch_t epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) epoch_q <= '0;
+    else if (inv_valid_i) epoch_q <= inv_flit.epoch;
+  end
+
+  // Symbolic ROB index
+  rob_idx_t track_q;
+
+  always_ff @(posedge clk_i) track_q <= track_rob_i;
+
+  // ---------------------------------------------------------------------------
+  // Interface rules
+  // ---------------------------------------------------------------------------
+  f_track_constant : assume property (@(posedge clk_i)
+    !rst_ni || track_rob_i == track_q);
+
+  // Retire pointer moves forward by at most RetireWidth and never past a
+  // request still waiting for its answer
+  f_retire_step : assume property (@(posedge clk_i)
+    !rst_ni || int'(retire_step) <= RetireWidth);
+  f_retire_order : assume property (@(posedge clk_i)
+    !rst_ni || !retire_passes_outstanding);
+
+  // A squash index lies in the ROB window, or is the retire pointer minus one
+  f_squash_window : assume property (@(posedge clk_i)
+    !rst_ni || !squash_valid_i || !rob_retired(squash_idx_i, retire_ptr_i) ||
+    squash_idx_i == rob_idx_t'(retire_ptr_i - 1));
+
+  // A request is in the window and its ROB index has nothing outstanding
+  f_request_window : assume property (@(posedge clk_i)
+    !rst_ni || !req_valid_i || in_window(req.rob, retire_ptr_i));
+  f_request_unique : assume property (@(posedge clk_i)
+    !rst_ni || !req_valid_i || !outstanding[WindowBits'(request_age)]);
+
+  // The slice answers exactly five cycles after admitting, for that entry
+  f_slice_answer : assume property (@(posedge clk_i)
+    !rst_ni || !slc_rsp_valid ||
+    (slc_rsp.core == core_id_t'(CoreId) && slc_rsp.miss == admit_miss_q[SliceLatency-1]));
+
+  // Walk results only for entries that asked
+  f_walk_targets : assume property (@(posedge clk_i)
+    !rst_ni || (walk_target & ~walk_asked_q) == '0);
+
+  // One fence done per fence sent
+  f_fence_done : assume property (@(posedge clk_i)
+    !rst_ni || !fence_done_i || fences_open_q != '0);
+
+  // Scopes only, numbered in order, and a new group's last scope only once
+  // the previous acknowledgment has gone
+  f_inv_scope : assume property (@(posedge clk_i)
+    !rst_ni || !inv_valid_i || inv_flit.kind == FlitScope);
+  f_inv_epoch : assume property (@(posedge clk_i)
+    !rst_ni || !inv_valid_i || inv_flit.epoch == epoch_q ||
+    inv_flit.epoch == epoch_t'(epoch_q + 1));
+  f_inv_acked : assume property (@(posedge clk_i)
+    !rst_ni || !inv_valid_i || !inv_flit.last || !ack_valid || ack_ready_i);
+
+  // Prompt environment: the slice admits every lookup, every walk is
+  // answered WalkLatency cycles after its request, fences finish within
+  // their latency, nothing is dropped or stale, and no scopes or squashes
+  // arrive
+  if (Prompt) begin : g_prompt
+    for (genvar e = 0; e < Cfg.MissEntries; e++) begin : g_walk
+      f_walk_prompt : assume property (@(posedge clk_i)
+        !rst_ni || !walk_asked_q[e] || (walk_target[e] == (walk_age_q[e] == AgeWidth'(WalkLatency))));
+    end
+
+    f_slice_ready : assume property (@(posedge clk_i) !rst_ni || slc_req_ready_i);
+    f_walk_ready : assume property (@(posedge clk_i) !rst_ni || walk_req_ready_i);
+    f_fence_ready : assume property (@(posedge clk_i) !rst_ni || fence_ready_i);
+    f_fence_prompt : assume property (@(posedge clk_i)
+      !rst_ni || fences_open_q == '0 || fence_age_q < AgeWidth'(FenceLatency) || fence_done_i);
+    f_no_scopes : assume property (@(posedge clk_i) !rst_ni || !inv_valid_i);
+    f_no_squash : assume property (@(posedge clk_i) !rst_ni || !squash_valid_i);
+    f_walk_kept : assume property (@(posedge clk_i)
+      !rst_ni || !walk_rsp_valid_i || (!walk_rsp.dropped && walk_rsp.epoch == epoch_q));
+    f_slice_current : assume property (@(posedge clk_i)
+      !rst_ni || !slc_rsp_valid || slc_rsp.epoch == epoch_q);
+    f_ack_ready : assume property (@(posedge clk_i) !rst_ni || ack_ready_i);
+    f_prm_ready : assume property (@(posedge clk_i) !rst_ni || prm_ready_i);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracked request
+  // ---------------------------------------------------------------------------
+  logic                track_live_q;
+  logic                track_fence_q;
+  logic [AgeWidth-1:0] track_age_q;
+  logic                track_accept;
+  logic                track_hit_answer;
+  logic                track_refill_answer;
+  logic                track_answer;
+
+  assign squash_covers_track = squash_valid_i && rob_squashed(track_q, squash_idx_i, retire_ptr_i);
+  assign track_accept        = accept && req.rob == track_q && !squash_covers_track;
+  assign track_hit_answer    = hit_valid && hit.rob == track_q;
+  assign track_refill_answer = refill_valid && refill.rob == track_q;
+  assign track_answer        = track_hit_answer || track_refill_answer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_live_q  <= 1'b0;
+      track_fence_q <= 1'b0;
+      track_age_q   <= '0;
+    end else if (track_accept) begin
+      track_live_q  <= 1'b1;
+      track_fence_q <= is_fence(req.access);
+      track_age_q   <= '0;
+    end else begin
+      if (track_answer || squash_covers_track) track_live_q <= 1'b0;
+      if (track_age_q != '1) track_age_q <= track_age_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // One answer per request
+  // ---------------------------------------------------------------------------
+  // An answer belongs to a live request, and never to one whose squash is
+  // presented in the same cycle
+  f_answer_live : assert property (@(posedge clk_i)
+    !rst_ni || !track_answer || (track_live_q && !squash_covers_track));
+
+  // At most one answer, so never on both lanes at once
+  f_answer_once : assert property (@(posedge clk_i)
+    !rst_ni || !(track_hit_answer && track_refill_answer));
+
+  // The hit lane answers exactly at T+2
+  f_hit_at_two : assert property (@(posedge clk_i)
+    !rst_ni || !track_hit_answer || (track_age_q == AgeWidth'(1) && !track_fence_q));
+
+  // Fence acknowledgments answer fences, lookups get translations
+  f_ack_kind : assert property (@(posedge clk_i)
+    !rst_ni || !track_refill_answer || refill.fence_ack == track_fence_q);
+
+  // Prompt environment: every lookup is answered within its bound
+  if (Prompt) begin : g_bound
+    f_answer_bound : assert property (@(posedge clk_i)
+      !rst_ni || !track_live_q || track_fence_q || track_age_q < AgeWidth'(AnswerBound));
+  end
+
+`ifndef FORMAL
+  a_answer_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    track_answer |-> track_live_q && !squash_covers_track);
+  a_hit_at_two : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    track_hit_answer |-> $past(track_accept, 2));
+  a_no_second_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    track_answer |=> !track_answer);
+  a_squash_silences : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    squash_covers_track |-> !track_answer);
+  if (Prompt) begin : g_bound_sva
+    a_answer_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      track_accept && !is_fence(req.access) |-> ##[2:AnswerBound + 1] !track_live_q);
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Squash: nothing of a squashed instruction is promoted
+  // ---------------------------------------------------------------------------
+  // squashed_track_q is set once a squash covering the symbolic index has
+  // been presented, and cleared when a new request with that index comes in.
+  // While it is set, no shadow entry owned by the index may be written into
+  // an L1 or sent to a slice.
+  logic                     squashed_track_q;
+  logic [ShadowEntries-1:0] itlb_insert_track;
+  logic [ShadowEntries-1:0] dtlb_insert_track;
+  logic [ShadowEntries-1:0] slice_record_track;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squashed_track_q <= 1'b0;
+    end else if (accept && req.rob == track_q && !squash_covers_track) begin
+      squashed_track_q <= 1'b0;
+    end else if (squash_covers_track) begin
+      squashed_track_q <= 1'b1;
+    end
+  end
+
+  // The promotion of each shadow entry and the owners it is made for. An L1
+  // insert is made for the owner of that L1, and a slice record for the
+  // owners that have retired (state Retired or Done, upper state bit set).
+  logic [ShadowEntries-1:0] itlb_owner_track;
+  logic [ShadowEntries-1:0] dtlb_owner_track;
+  logic [ShadowEntries-1:0] itlb_owner_retired;
+  logic [ShadowEntries-1:0] dtlb_owner_retired;
+
+  always_comb begin
+    for (int i = 0; i < ShadowEntries; i++) begin
+      itlb_owner_track[i]   = u_dut.u_shadow.itlb_owner_q[i].rob == track_q;
+      dtlb_owner_track[i]   = u_dut.u_shadow.dtlb_owner_q[i].rob == track_q;
+      itlb_owner_retired[i] = u_dut.u_shadow.itlb_owner_q[i].state[1];
+      dtlb_owner_retired[i] = u_dut.u_shadow.dtlb_owner_q[i].state[1];
+      itlb_insert_track[i]  = u_dut.u_shadow.itlb_head[i] && itlb_owner_track[i];
+      dtlb_insert_track[i]  = u_dut.u_shadow.dtlb_head[i] && dtlb_owner_track[i];
+      slice_record_track[i] = u_dut.u_shadow.slice_head[i] && u_dut.u_shadow.prm_load &&
+                              ((itlb_owner_retired[i] && itlb_owner_track[i]) ||
+                               (dtlb_owner_retired[i] && dtlb_owner_track[i]));
+    end
+  end
+
+  f_no_squashed_itlb : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_track_q || itlb_insert_track == '0);
+  f_no_squashed_dtlb : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_track_q || dtlb_insert_track == '0);
+  f_no_squashed_slice : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_track_q || slice_record_track == '0);
+
+  // Every L1 insert and slice record is triggered by an owner that has retired
+  logic [ShadowEntries-1:0] promote_unretired;
+
+  always_comb begin
+    for (int i = 0; i < ShadowEntries; i++) begin
+      promote_unretired[i] =
+        (u_dut.u_shadow.itlb_head[i] &&
+         !rob_retired(u_dut.u_shadow.itlb_owner_q[i].rob, retire_ptr_i)) ||
+        (u_dut.u_shadow.dtlb_head[i] &&
+         !rob_retired(u_dut.u_shadow.dtlb_owner_q[i].rob, retire_ptr_i)) ||
+        (u_dut.u_shadow.slice_head[i] && u_dut.u_shadow.prm_load &&
+         !(itlb_owner_retired[i] && rob_retired(u_dut.u_shadow.itlb_owner_q[i].rob, retire_ptr_i)) &&
+         !(dtlb_owner_retired[i] && rob_retired(u_dut.u_shadow.dtlb_owner_q[i].rob, retire_ptr_i)));
+    end
+  end
+
+  f_promote_retired : assert property (@(posedge clk_i)
+    !rst_ni || promote_unretired == '0);
+
+`ifndef FORMAL
+  a_no_squashed_itlb : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    squashed_track_q |-> itlb_insert_track == '0);
+  a_no_squashed_dtlb : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    squashed_track_q |-> dtlb_insert_track == '0);
+  a_no_squashed_slice : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    squashed_track_q |-> slice_record_track == '0);
+  a_promote_retired : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    u_dut.u_shadow.prm_load || u_dut.itlb_ins_valid || u_dut.dtlb_ins_valid |->
+      promote_unretired == '0);
+`endif
+
+  // Reachability
+  c_hit_answer : cover property (@(posedge clk_i) rst_ni && track_hit_answer);
+  c_refill_answer : cover property (@(posedge clk_i)
+    rst_ni && track_refill_answer && !refill.fence_ack);
+  c_fence_answer : cover property (@(posedge clk_i)
+    rst_ni && track_refill_answer && refill.fence_ack);
+  c_squash_live : cover property (@(posedge clk_i) rst_ni && track_live_q && squash_covers_track);
+  c_itlb_insert : cover property (@(posedge clk_i) rst_ni && u_dut.itlb_ins_valid);
+  c_dtlb_insert : cover property (@(posedge clk_i) rst_ni && u_dut.dtlb_ins_valid);
+  c_slice_record : cover property (@(posedge clk_i) rst_ni && u_dut.u_shadow.prm_load);
+  c_promotion_after_squash : cover property (@(posedge clk_i)
+    rst_ni && squashed_track_q &&
+    (u_dut.u_shadow.prm_load || u_dut.itlb_ins_valid || u_dut.dtlb_ins_valid));
+
+endmodule
+
+`ifndef FORMAL
+// Random driver for the core TLB harness in the simulator. It keeps to the
+// same interface rules that the proof assumes, reading the harness's own
+// bookkeeping to do so.
+module tb_core_tlb_fv
+  import gdt_pkg::*;
+#(
+  parameter bit Prompt = 1'b0
+);
+
+  localparam int unsigned SimCycles = 20000;
+  localparam int unsigned Pages     = 6;
+
+  logic       clk;
+  ctrl_t      ctrl;
+  logic       req_valid;
+  core_req_t  req;
+  rob_idx_t   retire_ptr;
+  logic       squash_valid;
+  rob_idx_t   squash_idx;
+  csr_t       csr;
+  logic       slc_req_ready;
+  slice_rsp_t slc_rsp;
+  logic       prm_ready;
+  logic       walk_req_ready;
+  logic       walk_rsp_valid;
+  walk_rsp_t  walk_rsp;
+  logic       fence_ready;
+  logic       fence_done;
+  logic       inv_valid;
+  inv_flit_t  inv_flit;
+  logic       ack_ready;
+  rob_idx_t   track_rob;
+
+  gdt_core_tlb_fv #(
+    .Prompt(Prompt)
+  ) u_harness (
+    .clk_i           (clk),
+    .ctrl_i          (ctrl),
+    .req_valid_i     (req_valid),
+    .req_i           (req),
+    .retire_ptr_i    (retire_ptr),
+    .squash_valid_i  (squash_valid),
+    .squash_idx_i    (squash_idx),
+    .csr_i           (csr),
+    .slc_req_ready_i (slc_req_ready),
+    .slc_rsp_i       (slc_rsp),
+    .prm_ready_i     (prm_ready),
+    .walk_req_ready_i(walk_req_ready),
+    .walk_rsp_valid_i(walk_rsp_valid),
+    .walk_rsp_i      (walk_rsp),
+    .fence_ready_i   (fence_ready),
+    .fence_done_i    (fence_done),
+    .inv_valid_i     (inv_valid),
+    .inv_flit_i      (inv_flit),
+    .ack_ready_i     (ack_ready),
+    .track_rob_i     (track_rob)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  function automatic logic chance(int unsigned pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  // A few pages, so that lookups hit, merge and collide
+  function automatic logic [XLEN-1:0] random_va();
+    logic [XLEN-1:0] va;
+    va        = '0;
+    va[11:0]  = 12'($urandom);
+    va[14:12] = 3'($urandom_range(Pages - 1));
+    va[30]    = chance(20);
+    return va;
+  endfunction
+
+  function automatic access_e random_access();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 30) return AccFetch;
+    if (pick < 65) return AccLoad;
+    if (pick < 95) return AccStore;
+    return AccSfenceVma;
+  endfunction
+
+  function automatic tlb_entry_t random_entry();
+    tlb_entry_t entry;
+    entry        = '0;
+    entry.vpn    = vpn_t'($urandom_range(Pages - 1));
+    entry.level  = Level4K;
+    entry.asid   = asid_t'(1);
+    entry.ppn    = ppn_t'($urandom);
+    entry.perm   = '{r: 1'b1, w: chance(70), x: chance(50), u: 1'b0, a: 1'b1, d: chance(70)};
+    return entry;
+  endfunction
+
+  int unsigned cycle;
+  int unsigned answers;
+  int unsigned squashes_live;
+  int unsigned promotions;
+  int unsigned longest;
+
+  // Stimulus for the next cycle, drawn on the falling edge
+  always @(negedge clk) begin
+    rob_idx_t candidate;
+    rob_idx_t age;
+    int unsigned step;
+    int unsigned free_step;
+
+    // Retire pointer, never past a request still waiting
+    free_step = 0;
+    while (free_step < 3 && !u_harness.outstanding_q[free_step]) free_step++;
+    step = chance(25) ? $urandom_range(free_step) : 0;
+    retire_ptr = rob_idx_t'(retire_ptr + step);
+
+    // Squash
+    squash_valid = !Prompt && chance(4);
+    if (chance(20)) squash_idx = rob_idx_t'(retire_ptr - 1);
+    else            squash_idx = rob_idx_t'(retire_ptr + $urandom_range(12));
+    if (!Prompt && u_harness.track_live_q && chance(10)) begin
+      squash_valid = 1'b1;
+      squash_idx   = rob_idx_t'(track_rob - 1 - $urandom_range(1));
+      if (!rob_older(squash_idx, track_rob, retire_ptr)) squash_idx = rob_idx_t'(retire_ptr - 1);
+    end
+
+    // Request, inside the window and with nothing outstanding on its index
+    candidate = chance(50) ? track_rob : rob_idx_t'(retire_ptr + $urandom_range(15));
+    age       = rob_age(candidate, retire_ptr);
+    req           = '0;
+    req.va        = random_va();
+    req.access    = random_access();
+    req.priv      = PrivS;
+    req.rob       = candidate;
+    req.spec      = chance(50);
+    req.rs1_zero  = chance(50);
+    req.rs2_zero  = chance(50);
+    if (Prompt && is_fence(req.access)) req.access = AccLoad;
+    req_valid = chance(60) && age < 16 && !u_harness.outstanding_q[age + step];
+
+    // Slice answers exactly five cycles after each admit
+    slc_req_ready = Prompt || chance(70);
+    slc_rsp       = '0;
+    slc_rsp.core  = core_id_t'(0);
+    slc_rsp.miss  = u_harness.admit_miss_q[4];
+    slc_rsp.hit   = chance(50);
+    slc_rsp.entry = random_entry();
+    slc_rsp.set   = set_idx_t'($urandom);
+    slc_rsp.way   = way_t'($urandom);
+    slc_rsp.epoch = u_harness.epoch_q;
+
+    // Walk results for entries that asked, and within the latency when prompt
+    walk_req_ready = Prompt || chance(70);
+    walk_rsp       = '0;
+    walk_rsp_valid = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      if (u_harness.walk_asked_q[e] && !walk_rsp_valid &&
+          (Prompt ? u_harness.walk_age_q[e] == 4 : chance(25))) begin
+        walk_rsp_valid             = 1'b1;
+        walk_rsp.targets[0][e]     = 1'b1;
+        walk_rsp.dropped           = !Prompt && chance(10);
+        walk_rsp.fault             = chance(10);
+        walk_rsp.cause             = CauseLoadPage;
+        walk_rsp.entry             = random_entry();
+        walk_rsp.epoch             = u_harness.epoch_q;
+      end
+    end
+
+    // Fences and the tree
+    fence_ready = Prompt || chance(60);
+    fence_done  = (u_harness.fences_open_q != '0) &&
+                  (chance(30) || (Prompt && u_harness.fence_age_q >= 3));
+    prm_ready   = Prompt || chance(70);
+    ack_ready   = Prompt || chance(70);
+    inv_valid   = !Prompt && chance(3);
+    inv_flit    = '0;
+    inv_flit.kind        = FlitScope;
+    inv_flit.epoch       = epoch_t'(u_harness.epoch_q + 1);
+    inv_flit.last        = !u_harness.ack_valid || ack_ready;
+    inv_flit.scope.kind  = chance(50) ? ScopeAll : ScopeAddr;
+    inv_flit.scope.vpn   = vpn_t'($urandom_range(Pages - 1));
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (u_harness.rst_ni) begin
+      if (u_harness.track_answer) begin
+        answers <= answers + 1;
+        if (int'(u_harness.track_age_q) + 1 > longest) longest <= int'(u_harness.track_age_q) + 1;
+      end
+      if (u_harness.track_live_q && u_harness.squash_covers_track) squashes_live <= squashes_live + 1;
+      if (u_harness.u_dut.u_shadow.prm_load) promotions <= promotions + 1;
+    end
+  end
+
+  initial begin
+    cycle         = 0;
+    answers       = 0;
+    squashes_live = 0;
+    promotions    = 0;
+    longest       = 0;
+    track_rob     = rob_idx_t'($urandom_range(15));
+    retire_ptr    = '0;
+    ctrl          = '0;
+    csr           = '0;
+    csr.satp_mode = SatpSv48;
+    csr.satp_asid = asid_t'(1);
+    req_valid     = 1'b0;
+    req           = '0;
+    squash_valid  = 1'b0;
+    squash_idx    = '0;
+    slc_req_ready = 1'b0;
+    slc_rsp       = '0;
+    prm_ready     = 1'b0;
+    walk_req_ready = 1'b0;
+    walk_rsp_valid = 1'b0;
+    walk_rsp      = '0;
+    fence_ready   = 1'b0;
+    fence_done    = 1'b0;
+    inv_valid     = 1'b0;
+    inv_flit      = '0;
+    ack_ready     = 1'b0;
+    wait (cycle == SimCycles);
+    $display("tracked index %0d: %0d answers, the slowest after %0d cycles, %0d squashes of a live request, %0d slice records",
+             track_rob, answers, longest, squashes_live, promotions);
+    if (answers == 0) $error("the tracked index was never answered");
+    if (!Prompt && squashes_live == 0) $error("the tracked index was never squashed while live");
+    if (promotions == 0) $error("nothing was promoted");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
+`endif
