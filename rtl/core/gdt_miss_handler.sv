@@ -522,6 +522,7 @@ module gdt_miss_handler
     .Width      (Waiters),
     .IndexWidth (WaiterIdWidth)
   ) u_walk_oldest (
+    .rst_ni       (rst_ni),
     .mask_i       (walk_waiters_ready),
     .older_i      (wt_older_q),
     .found_o      (walk_oldest.found),

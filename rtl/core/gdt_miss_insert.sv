@@ -57,6 +57,7 @@ module gdt_miss_insert
     .Width      (Waiters),
     .IndexWidth (WaiterIdWidth)
   ) u_slice_fetch (
+    .rst_ni       (rst_ni),
     .mask_i       (slice_waiters_i & waiter_fetch_i),
     .older_i      (waiter_older_i),
     .found_o      (slice_fetch_found),
@@ -67,6 +68,7 @@ module gdt_miss_insert
     .Width      (Waiters),
     .IndexWidth (WaiterIdWidth)
   ) u_slice_data (
+    .rst_ni       (rst_ni),
     .mask_i       (slice_waiters_i & ~waiter_fetch_i),
     .older_i      (waiter_older_i),
     .found_o      (slice_data_found),
@@ -77,6 +79,7 @@ module gdt_miss_insert
     .Width      (Waiters),
     .IndexWidth (WaiterIdWidth)
   ) u_walk_fetch (
+    .rst_ni       (rst_ni),
     .mask_i       (walk_waiters_i & waiter_fetch_i),
     .older_i      (waiter_older_i),
     .found_o      (walk_fetch_found),
@@ -87,6 +90,7 @@ module gdt_miss_insert
     .Width      (Waiters),
     .IndexWidth (WaiterIdWidth)
   ) u_walk_data (
+    .rst_ni       (rst_ni),
     .mask_i       (walk_waiters_i & ~waiter_fetch_i),
     .older_i      (waiter_older_i),
     .found_o      (walk_data_found),

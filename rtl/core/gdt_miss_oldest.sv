@@ -3,6 +3,7 @@ module gdt_miss_oldest #(
   parameter int unsigned Width      = 16,
   parameter int unsigned IndexWidth = (Width > 1) ? $clog2(Width) : 1
 ) (
+  input  logic                          rst_ni,    // for the check only
   input  logic [Width-1:0]              mask_i,
   input  logic [Width-1:0][Width-1:0]   older_i,   // [i][j]: slot i is older than slot j
   output logic                          found_o,
@@ -29,8 +30,8 @@ module gdt_miss_oldest #(
   assign found_o = |mask_i;
 
 `ifndef SYNTHESIS
-  // Inputs are unknown before the first reset, so the check waits for them.
-  a_one_oldest : assert final ($isunknown({mask_i, older_i}) ||
+  // Inputs hold any value until the first reset, so the check waits for it.
+  a_one_oldest : assert final (!rst_ni || $isunknown({rst_ni, mask_i, older_i}) ||
                                ($onehot0(oldest) && ((mask_i == '0) || $onehot(oldest))));
 `endif
 
