@@ -2,6 +2,7 @@
 include tools/tools.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 BUILD_DIR ?= build
 TOP_F     := rtl/gdt_cluster.f

@@ -25,7 +25,7 @@ module tb_apb_regs;
   localparam int unsigned OffEvent = 'h100;
   localparam int unsigned EventStride = 'h20;
 
-  logic                              clk;
+  logic                              clk = 1'b0;
   logic                              rst_n;
 
   logic                              psel;
@@ -69,7 +69,6 @@ module tb_apb_regs;
       .err_fabric_malformed_i (err_malformed)
   );
 
-  initial clk = 1'b0;
   always #5 clk = !clk;
 
   // ---------------------------------------------------------------------------
