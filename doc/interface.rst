@@ -161,7 +161,8 @@ so it too answers at its own T+8+2k.
 A request that misses the slice waits for a walk (or joins a walk already in
 flight for the same 4 KiB page, context and need for D) and is answered on
 the refill lane when the walk returns, in a cycle that carries no L2-hit
-answer. Waiters of one walk are answered one per cycle, in an order that is
+answer. A walk answer has no fixed latency, because it depends on the memory
+behind AXI and on the other walks. Waiters of one walk are answered one per cycle, in an order that is
 free.
 
 Translation
