@@ -36,8 +36,45 @@ Features not built (later releases)
   has no input for the present-cluster mask yet, so release 3 adds one
   internal port to it.
 
+Checks not in CI yet
+--------------------
+
+- ``make coverage`` (99.3% of lines, 97.5% of branches) took 25 minutes on a
+  loaded machine and ``make formal`` about 11 minutes, so CI runs lint,
+  elab, mutants and test only. Both run from make and their figures are in
+  the README.
+- ``make synth`` gives the layout estimate of synthesis only. No layout,
+  equivalence check or gate-level simulation has been run (``make pnr``
+  belongs to release 3).
+
 Weaknesses
 ----------
+
+- No core-level property is proved unbounded. The core TLB proofs are
+  bounded at depths 13 to 20 and the squash property at depth 14, which
+  covers only the earliest promotions after a squash; the shadow buffer's
+  unbounded attempt did not converge in 30 minutes.
+- Paths that cross units still miss the clock before buffering repair (slice
+  admission from the core's retire pointer by 221 ps, the AXI request by
+  184 ps, the event counters by 175 ps); the layout estimate meets the clock
+  by 42 ps overall. Registering the slice and walk requests in the miss
+  handler would give margin at the cost of a cycle that the L2 latency
+  cannot spare for the slice request.
+- When the shadow buffer is full, a correct-path translation replaces a
+  wrong-path entry, where without the wrong-path work it would have taken a
+  free slot. The buffer then holds the same translations in different slots
+  after the squash. Promotion follows retire order, so the L1s and slices
+  end the same, but a slot-by-slot comparison of the shadow buffer would
+  differ. No test reaches a full buffer with a wrong-path burst.
+- The top-level shootdown test fills the shadow buffers of cores 1 to 3
+  only, because the fencing core must retire its own work first, and does
+  not confirm the fill through the state probe.
+- The top-level testbench classifies an answer as an L2 hit only when no walk
+  of the same page is near it, so some L2 answers are not checked against
+  8 + 2k.
+- Coverage misses the guest-request paths, the HFENCE decodes of the fence
+  slot and the guest-page fault causes of the refill lane, which belong to
+  release 2 and 3 features.
 
 - Four fences from four cores in the same cycle are acknowledged at exactly
   the 24-cycle bound measured at the core (``engine_latency_1`` gives 20
