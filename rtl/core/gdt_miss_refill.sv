@@ -36,24 +36,6 @@ module gdt_miss_refill
     return CauseLoadGuestPage;
   endfunction
 
-  // Same result as rob_squashed for every input, with the three subtractions
-  // side by side instead of in series, because the squash index and the
-  // retire pointer arrive late. An unretired index lies less than half the
-  // range ahead of the retire pointer, so its difference to a squash index
-  // that does too orders the two.
-  function automatic logic squash_covers(rob_idx_t idx, rob_idx_t squash_idx,
-                                         rob_idx_t retire_ptr);
-    rob_idx_t age_idx;
-    rob_idx_t age_squash;
-    rob_idx_t ahead;
-    age_idx    = idx - retire_ptr;
-    age_squash = squash_idx - retire_ptr;
-    ahead      = idx - squash_idx;
-    return !age_idx[RobIdxWidth-1] &&
-           ((age_squash == '1) ||
-            (!age_squash[RobIdxWidth-1] && !ahead[RobIdxWidth-1] && (ahead != '0)));
-  endfunction
-
   logic refill_valid_q;
   rsp_t refill_q;
   rsp_t refill_d;
@@ -101,7 +83,7 @@ module gdt_miss_refill
   // for. Its waiter is already free.
   assign refill_valid_o = refill_valid_q &&
                           !(squash_valid_i &&
-                            squash_covers(refill_q.rob, squash_idx_i, retire_ptr_i));
+                            rob_squashed(refill_q.rob, squash_idx_i, retire_ptr_i));
   assign refill_o = refill_q;
 
 `ifndef SYNTHESIS

@@ -79,24 +79,6 @@ module gdt_shadow_buffer
            (!slice_done && (owner_retired(itlb) || owner_retired(dtlb)));
   endfunction
 
-  // Same result as rob_squashed for every input, with the three subtractions
-  // side by side instead of in series, because the squash index and the
-  // retire pointer arrive late. An unretired index lies less than half the
-  // range ahead of the retire pointer, so its difference to a squash index
-  // that does too orders the two.
-  function automatic logic squash_covers(rob_idx_t idx, rob_idx_t squash_idx,
-                                         rob_idx_t retire_ptr);
-    rob_idx_t age_idx;
-    rob_idx_t age_squash;
-    rob_idx_t ahead;
-    age_idx    = idx - retire_ptr;
-    age_squash = squash_idx - retire_ptr;
-    ahead      = idx - squash_idx;
-    return !age_idx[RobIdxWidth-1] &&
-           ((age_squash == '1) ||
-            (!age_squash[RobIdxWidth-1] && !ahead[RobIdxWidth-1] && (ahead != '0)));
-  endfunction
-
   // state
   logic [Entries-1:0] valid_q;
   tlb_entry_t         entry_q      [Entries];
@@ -142,13 +124,13 @@ module gdt_shadow_buffer
     if (ins_itlb.state == OwnerSpec && rob_retired(ins_itlb.rob, retire_ptr_i)) begin
       ins_itlb.state = OwnerRetired;
     end else if (ins_itlb.state == OwnerSpec && squash_valid_i &&
-                 squash_covers(ins_itlb.rob, squash_idx_i, retire_ptr_i)) begin
+                 rob_squashed(ins_itlb.rob, squash_idx_i, retire_ptr_i)) begin
       ins_itlb.state = OwnerNone;
     end
     if (ins_dtlb.state == OwnerSpec && rob_retired(ins_dtlb.rob, retire_ptr_i)) begin
       ins_dtlb.state = OwnerRetired;
     end else if (ins_dtlb.state == OwnerSpec && squash_valid_i &&
-                 squash_covers(ins_dtlb.rob, squash_idx_i, retire_ptr_i)) begin
+                 rob_squashed(ins_dtlb.rob, squash_idx_i, retire_ptr_i)) begin
       ins_dtlb.state = OwnerNone;
     end
     ins_live        = owner_live(ins_itlb.state) || owner_live(ins_dtlb.state);
@@ -343,11 +325,11 @@ module gdt_shadow_buffer
       end
 
       if (squash_valid_i && itlb.state == OwnerSpec &&
-          squash_covers(itlb.rob, squash_idx_i, retire_ptr_i)) begin
+          rob_squashed(itlb.rob, squash_idx_i, retire_ptr_i)) begin
         itlb.state = OwnerNone;
       end
       if (squash_valid_i && dtlb.state == OwnerSpec &&
-          squash_covers(dtlb.rob, squash_idx_i, retire_ptr_i)) begin
+          rob_squashed(dtlb.rob, squash_idx_i, retire_ptr_i)) begin
         dtlb.state = OwnerNone;
       end
 

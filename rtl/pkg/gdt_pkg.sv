@@ -516,16 +516,22 @@ package gdt_pkg;
   endfunction
 
   // Squash index S covers X when X is younger than S. S may be the retire
-  // pointer minus one, which squashes everything not yet retired.
+  // pointer minus one, which squashes everything not yet retired. The three
+  // differences are taken side by side rather than in series, because the
+  // squash index and the retire pointer arrive late: an unretired index lies
+  // less than half the range ahead of the retire pointer, so its difference
+  // to a squash index that does too orders the two.
   function automatic logic rob_squashed(rob_idx_t idx, rob_idx_t squash_idx,
                                         rob_idx_t retire_ptr);
-    rob_idx_t age_x;
-    rob_idx_t age_s;
-    age_x = rob_age(idx, retire_ptr);
-    age_s = rob_age(squash_idx, retire_ptr);
-    if (rob_retired(idx, retire_ptr)) return 1'b0;
-    if (age_s == {RobIdxWidth{1'b1}}) return 1'b1;
-    return age_x > age_s;
+    rob_idx_t age_idx;
+    rob_idx_t age_squash;
+    rob_idx_t ahead;
+    age_idx    = idx - retire_ptr;
+    age_squash = squash_idx - retire_ptr;
+    ahead      = idx - squash_idx;
+    return !age_idx[RobIdxWidth-1] &&
+           ((age_squash == '1) ||
+            (!age_squash[RobIdxWidth-1] && !ahead[RobIdxWidth-1] && (ahead != '0)));
   endfunction
 
   function automatic logic rob_older(rob_idx_t a, rob_idx_t b, rob_idx_t retire_ptr);
