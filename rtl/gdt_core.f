@@ -1,4 +1,5 @@
 rtl/core/gdt_order_matrix.sv
+rtl/core/gdt_hit_pick.sv
 rtl/core/gdt_l1_tlb.sv
 rtl/core/gdt_shadow_buffer.sv
 rtl/core/gdt_fence_slot.sv

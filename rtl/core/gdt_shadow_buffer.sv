@@ -546,50 +546,21 @@ module gdt_shadow_buffer
 
   // T+1 select of the lowest usable hit
   logic [Entries-1:0] usable;
-  logic [Entries-1:0] select;
-  logic [Entries-1:0] select_q;
-  logic               hit_perm_ok_q;
 
   assign usable = match & ~inv_hit;
 
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    for (int i = 0; i < Entries; i++) begin
-      select[i] = usable[i] && !found;
-      found     = found || usable[i];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      select_q      <= '0;
-      hit_perm_ok_q <= 1'b0;
-    end else begin
-      select_q      <= select;
-      hit_perm_ok_q <= |(select & perm_good);
-    end
-  end
-
-  // The entry is read out in T+1 as well, so a promotion written at the end
-  // of T+1 cannot change the answer of a lookup compared in that cycle.
-  tlb_entry_t select_entry;
-  tlb_entry_t hit_entry_q;
-
-  always_comb begin
-    select_entry = '0;
-    for (int i = 0; i < Entries; i++) begin
-      select_entry = select_entry | (select[i] ? entry_q[i] : '0);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    hit_entry_q <= select_entry;
-  end
-
-  assign hit_o         = |select_q;
-  assign hit_perm_ok_o = hit_perm_ok_q;
-  assign hit_entry_o   = hit_entry_q;
+  gdt_hit_pick #(
+    .Entries(Entries)
+  ) u_hit_pick (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .usable_i     (usable),
+    .perm_good_i  (perm_good),
+    .entry_i      (entry_q),
+    .hit_o        (hit_o),
+    .hit_perm_ok_o(hit_perm_ok_o),
+    .hit_entry_o  (hit_entry_o)
+  );
 
 `ifndef SYNTHESIS
   logic [Entries-1:0] promote_unretired;
@@ -607,8 +578,6 @@ module gdt_shadow_buffer
     end
   end
 
-  a_select_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(select_q));
   a_no_unretired_promotion : assert property (@(posedge clk_i) disable iff (!rst_ni)
     promote_unretired == '0);
   a_entry_has_owner : assert property (@(posedge clk_i) disable iff (!rst_ni)
