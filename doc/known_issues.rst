@@ -72,6 +72,11 @@ Weaknesses
 - The top-level testbench classifies an answer as an L2 hit only when no walk
   of the same page is near it, so some L2 answers are not checked against
   8 + 2k.
+- The two counterexamples of the epoch-path model are covered by
+  ``walk_fence_1`` (a two-scope group landing on finished walk results),
+  ``miss_fence_1`` and ``top_epoch_window`` (a fence swept across the cycle a
+  walk result arrives), but no top-level test remaps pages under a group of
+  several scopes that reach the walker and a core in different cycles.
 - Coverage misses the guest-request paths, the HFENCE decodes of the fence
   slot and the guest-page fault causes of the refill lane, which belong to
   release 2 and 3 features.
