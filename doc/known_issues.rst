@@ -59,7 +59,8 @@ Weaknesses
   184 ps, the event counters by 175 ps); the layout estimate meets the clock
   by 42 ps overall. Registering the slice and walk requests in the miss
   handler would give margin at the cost of a cycle that the L2 latency
-  cannot spare for the slice request.
+  cannot spare for the slice request. The whole cluster is 740 ps short
+  before repair, on the retire pointer into the shadow buffer's slice order.
 - When the shadow buffer is full, a correct-path translation replaces a
   wrong-path entry, where without the wrong-path work it would have taken a
   free slot. The buffer then holds the same translations in different slots
