@@ -314,6 +314,34 @@ acknowledged. Counting them as acknowledged would let an acknowledgment from
 before the reset complete a later fence that reuses its tag, while the
 restarted cluster could already hold a translation the fence must remove.
 
+Verification hooks
+------------------
+
+The squash comparison of the top-level testbench reads the arrays below
+through hierarchical references, so no debug port is needed. These names are
+fixed, and a change to one of them must be made in the testbench too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - state read
+   * - ``g_core[c].u_core_tlb``
+     - ``epoch_q``
+   * - ``g_core[c].u_core_tlb.u_itlb``, ``.u_dtlb``
+     - ``valid_q``, ``entry_q``, ``rr_ptr_q``
+   * - ``g_core[c].u_core_tlb.u_shadow``
+     - ``valid_q``, ``entry_q``, ``itlb_owner_q``, ``dtlb_owner_q``
+   * - ``g_slice[s].u_slice``
+     - ``valid_q`` (set, way), ``plru_q`` (set), and the bank RAMs
+       ``g_bank[b].u_ram.mem_q``; way w of set s is bits w * 128 and up of
+       row s / 4 in bank s % 4
+   * - ``u_walk_scheduler``
+     - ``ctx_valid_q``
+
+PLRU bit 0 picks the half (0 means ways 0 and 1), bits 1 and 2 pick the way
+within each half, and a touch points the bits away from the touched way.
+
 Release 1 limits
 ----------------
 
