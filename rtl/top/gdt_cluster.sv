@@ -4,8 +4,8 @@
 module gdt_cluster
   import gdt_pkg::*;
 #(
-  parameter gdt_cfg_t Cfg        = ReleaseCfg,
-  parameter type      req_t        = core_req_t,
+  parameter gdt_cfg_t Cfg   = ReleaseCfg,
+  parameter type      req_t = core_req_t,
   parameter type      rsp_t = core_rsp_t
 ) (
   input  logic                                  clk_i,
