@@ -51,7 +51,7 @@ Weaknesses
 ----------
 
 - No core-level property is proved unbounded. The core TLB proofs are
-  bounded at depths 13 to 20 and the squash property at depth 14, which
+  bounded at depths 11 to 20 and the squash property at depth 14, which
   covers only the earliest promotions after a squash; the shadow buffer's
   unbounded attempt did not converge in 30 minutes.
 - Paths that cross units still miss the clock before buffering repair (slice

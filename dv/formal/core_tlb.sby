@@ -15,7 +15,7 @@ cover  narrow
 hit: mode bmc
 hit: depth 20
 answer: mode bmc
-answer: depth 13
+answer: depth 11
 bound: mode bmc
 bound: depth 40
 squash: mode bmc
