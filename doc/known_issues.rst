@@ -40,7 +40,7 @@ Checks not in CI yet
 --------------------
 
 - ``make coverage`` (99.3% of lines, 97.5% of branches) took 25 minutes on a
-  loaded machine and ``make formal`` about 11 minutes, so CI runs lint,
+  loaded machine and ``make formal`` about 15 minutes, so CI runs lint,
   elab, mutants and test only. Both run from make and their figures are in
   the README.
 - ``make synth`` gives the layout estimate of synthesis only. No layout,
