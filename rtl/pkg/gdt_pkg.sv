@@ -7,7 +7,9 @@ package gdt_pkg;
   localparam int unsigned XLEN           = 64;
   localparam int unsigned PaWidth        = 56;
   localparam int unsigned PpnWidth       = 44;
-  localparam int unsigned VpnWidth       = 36;   // Sv48 VA[47:12]
+  // VA[49:12]. Sv48 copies bit 47 into 49:48, and a guest physical page of
+  // Sv48x4 (or a guest VA under vsatp Bare) uses every bit.
+  localparam int unsigned VpnWidth       = 38;
   localparam int unsigned GpaWidth       = 50;   // Sv48x4 guest physical address
   localparam int unsigned AsidWidth      = 16;
   localparam int unsigned VmidWidth      = 14;
@@ -227,6 +229,7 @@ package gdt_pkg;
   localparam logic [3:0] SatpBare = 4'd0;
   localparam logic [3:0] SatpSv39 = 4'd8;
   localparam logic [3:0] SatpSv48 = 4'd9;
+  localparam logic [3:0] HgatpSv48x4 = 4'd9;
 
   // ---------------------------------------------------------------------------
   // Core port structs
@@ -248,7 +251,8 @@ package gdt_pkg;
     logic             fence_ack;
     cause_e           cause;     // CauseNone when the translation succeeded
     pa_t              pa;
-    logic [GpaWidth-1:0] gpa;    // guest-page faults only
+    logic [XLEN-1:0]  gpa;       // guest-page faults only
+    logic             implicit;  // the guest-page fault hit a VS-stage page-table access
   } core_rsp_t;
 
   typedef struct packed {
@@ -269,7 +273,10 @@ package gdt_pkg;
 
   // ---------------------------------------------------------------------------
   // Translation entry, shared by L1, shadow, slice and walk results.
-  // It packs into 128 bits with room to spare (see SliceEntryWidth).
+  // It packs into exactly the 128 bits of a slice way (see SliceEntryWidth).
+  // A guest entry combines both stages: its page is the smaller of the two,
+  // perm holds the VS-stage leaf with D the AND of both stages' D, and
+  // gperm the G-stage leaf.
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic r;
@@ -281,6 +288,12 @@ package gdt_pkg;
   } perm_t;
 
   typedef struct packed {
+    logic r;
+    logic w;
+    logic x;
+  } gperm_t;
+
+  typedef struct packed {
     vpn_t     vpn;        // bits below the page size are zero
     level_e   level;
     logic     virt;       // guest translation (VS+G combined)
@@ -290,7 +303,8 @@ package gdt_pkg;
     core_id_t core;       // owning core unless ASIDs are cluster-wide
     ppn_t     ppn;
     perm_t    perm;
-    logic [2:0] gperm;    // G-stage R, W, X of a combined entry
+    gperm_t   gperm;      // all set for hgatp Bare
+    logic     vs_bare;    // vsatp Bare: no VS-stage permission check
   } tlb_entry_t;
 
   localparam int unsigned TlbEntryWidth   = $bits(tlb_entry_t);
@@ -373,12 +387,43 @@ package gdt_pkg;
     logic      nonspec;     // oldest waiter is at the ROB head or not speculative
   } walk_req_t;
 
+  // Where a walk stands between two PTE reads. The scheduler holds one per
+  // context and the walker advances it by one PTE per step. A nested walk
+  // translates each VS-stage table address through the G-stage before it
+  // reads the VS-stage PTE, and the final GPA last.
+  typedef struct packed {
+    logic                  g_stage;     // the next read is a G-stage PTE
+    logic                  g_final;     // the G-stage translates the final GPA
+    logic [LevelWidth-1:0] vs_level;    // next VS-stage level, or the VS leaf's
+    logic [LevelWidth-1:0] g_level;     // next G-stage level
+    pa_t                   gpa;         // guest physical address under G-stage translation
+    pa_t                   addr;        // host physical address of the next read
+    logic                  any_global;
+    perm_t                 vs_perm;     // VS-stage leaf, kept for the final G-stage walk
+  } walk_state_t;
+
+  // What a walk needs besides its state, fixed for its lifetime
+  typedef struct packed {
+    vpn_t       vpn;
+    logic       virt;
+    logic       needs_d;
+    logic [3:0] mode;        // satp or vsatp MODE
+    logic [3:0] g_mode;      // hgatp MODE, used when virt
+    ppn_t       g_root_ppn;
+  } walk_info_t;
+
+  // A walk's cause is a kind only (CauseLoadPage, CauseLoadGuestPage or
+  // CauseLoadAccess); the miss handler turns it into each waiter's own code.
+  // gpa is the faulting guest physical address of a guest-page fault, and
+  // for a guest translation the GPA of the walk's 4 KiB page, which a waiter
+  // that fails the G-stage permission check reports.
   typedef struct packed {
     logic [MaxCores-1:0][MaxMissEntries-1:0] targets;
     logic       dropped;     // abandoned or restarted, repeat the lookup
     cause_e     cause;       // page or access fault of the walk itself
     logic       fault;
-    logic [GpaWidth-1:0] gpa;
+    logic       implicit;    // guest-page fault on a VS-stage page-table access
+    pa_t        gpa;
     tlb_entry_t entry;
     epoch_t     epoch;
   } walk_rsp_t;
@@ -678,8 +723,40 @@ package gdt_pkg;
     return perm.a && (!is_write(access) || perm.d);
   endfunction
 
+  // G-stage check of a guest access. Every G-stage access counts as a user
+  // access (U is checked at the walk), and only mstatus.MXR applies.
+  function automatic logic gperm_ok(gperm_t gperm, access_e access, logic mxr);
+    if (is_fetch(access) || (access == AccHlvx)) return gperm.x;
+    if (is_write(access)) return gperm.w;
+    return gperm.r || (mxr && gperm.x);
+  endfunction
+
+  function automatic cause_e guest_page_fault_cause(access_e access);
+    if (is_fetch(access)) return CauseFetchGuestPage;
+    if (is_write(access)) return CauseStoreGuestPage;
+    return CauseLoadGuestPage;
+  endfunction
+
+  // VS-stage (or single-stage) check of an entry
+  function automatic logic entry_perm_ok(tlb_entry_t entry, access_e access, priv_e priv,
+                                         logic sum, logic mxr);
+    return entry.vs_bare || perm_ok(entry.perm, access, priv, sum, mxr);
+  endfunction
+
+  // An entry can answer an access when A is set, D is set for a write, and
+  // for a guest entry the G-stage allows it. A guest entry that fails the
+  // G-stage check is passed over, so the access walks and gets its
+  // guest-page fault with the guest physical address, which no entry holds.
+  function automatic logic entry_usable(tlb_entry_t entry, access_e access, logic gmxr);
+    return ad_ok(entry.perm, access) && (!entry.virt || gperm_ok(entry.gperm, access, gmxr));
+  endfunction
+
   function automatic logic va_canonical_sv48(logic [XLEN-1:0] va);
     return (va[XLEN-1:47] == '0) || (va[XLEN-1:47] == '1);
+  endfunction
+
+  function automatic logic va_canonical_sv39(logic [XLEN-1:0] va);
+    return (va[XLEN-1:38] == '0) || (va[XLEN-1:38] == '1);
   endfunction
 
   function automatic pa_t make_pa(tlb_entry_t entry, logic [XLEN-1:0] va);
