@@ -16,9 +16,10 @@ _start:
 
   .text
 
-# xc_run(va, marker, stub_va) drops to the mode in mstatus.MPP at stub_va and
-# comes back through the trap. It returns mcause in a0 and the loaded value
-# in a1, so C sees a two-word struct.
+# xc_run(va, marker, entry) drops to the mode in mstatus.MPP at entry and
+# comes back through the trap. The entry is an access stub for loads and
+# stores, and the VA itself for fetches. It returns mcause in a0 and a1 as the
+# access left it, so C sees a two-word struct.
   .globl xc_run
 xc_run:
   addi  sp, sp, -128

@@ -1,9 +1,9 @@
 // Cross-check of cluster translations against the emulator's results
 //
-// We load the case's page tables into an AXI read memory, send the case's
-// accesses on core 0 one at a time and compare each answer with the line the
-// emulator printed for the same access. The list is sent twice, so the second
-// pass also checks answers from the TLBs after the first pass retired.
+// We load the cases' page tables into an AXI read memory, send the accesses
+// one at a time and compare each answer with the line the emulator printed
+// for the same access. The list is sent three times, so later passes also
+// check answers from the L1 TLBs and the slices after earlier ones retired.
 
 module tb_xcheck;
   import gdt_pkg::*;
@@ -20,10 +20,24 @@ module tb_xcheck;
   localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h008;
   localparam logic [ApbAddrWidth-1:0] RegErrStatus = 12'h010;
   localparam logic [ApbDataWidth-1:0] CtrlSharedIds = 32'h1;
+  localparam logic [ApbDataWidth-1:0] ErrAxiResponse = 32'h2;
+
+  typedef enum int {
+    KindLoad  = 0,
+    KindStore = 1,
+    KindFetch = 2
+  } kind_e;
 
   typedef struct {
+    logic [3:0] mode;
+    ppn_t       root_ppn;
+    asid_t      asid;
+  } space_t;
+
+  typedef struct {
+    int unsigned     space;
     logic [XLEN-1:0] va;
-    bit              store;
+    kind_e           kind;
     bit              user;
     bit              sum;
     bit              mxr;
@@ -159,6 +173,7 @@ module tb_xcheck;
   read_t reads[$];
   bit [(1 << AxiIdWidth)-1:0] id_busy;
   int unsigned read_count;
+  int unsigned error_response_count;
 
   assign axi_ar_ready = rst_ni;
 
@@ -205,6 +220,7 @@ module tb_xcheck;
         if (reads[0].addr < RamBase || reads[0].addr >= RamEnd) begin
           axi_r.resp <= AxiRespDecErr;
           axi_r.data <= '0;
+          error_response_count++;
         end else begin
           axi_r.resp <= AxiRespOkay;
           axi_r.data <= memory.exists(reads[0].addr) ? memory[reads[0].addr] : 64'd0;
@@ -224,13 +240,13 @@ module tb_xcheck;
   // ---------------------------------------------------------------------------
   // Case inputs
   // ---------------------------------------------------------------------------
+  space_t  spaces[$];
   access_t accesses[$];
   result_t expected[$];
-  ppn_t    root_ppn;
-  asid_t   asid;
 
   function automatic void load_inputs(string dir);
     int fd;
+    int space_count;
     int count;
     logic [AxiAddrWidth-1:0] address;
     logic [63:0] data;
@@ -245,17 +261,25 @@ module tb_xcheck;
 
     fd = $fopen({dir, "/xcheck_access.txt"}, "r");
     if (fd == 0) $fatal(1, "xcheck: cannot open %s/xcheck_access.txt", dir);
-    if ($fscanf(fd, "%h %h %d", root_ppn, asid, count) != 3) $fatal(1, "xcheck: bad access header");
+    if ($fscanf(fd, "%d %d", space_count, count) != 2) $fatal(1, "xcheck: bad access header");
+    for (int i = 0; i < space_count; i++) begin
+      space_t space;
+      if ($fscanf(fd, "%h %h %h", space.mode, space.root_ppn, space.asid) != 3) begin
+        $fatal(1, "xcheck: address space %0d is malformed", i);
+      end
+      spaces.push_back(space);
+    end
     for (int i = 0; i < count; i++) begin
       access_t access;
-      int store;
+      int kind_code;
       int user;
       int sum;
       int mxr;
-      if ($fscanf(fd, "%h %d %d %d %d", access.va, store, user, sum, mxr) != 5) begin
+      if ($fscanf(fd, "%d %h %d %d %d %d", access.space, access.va, kind_code, user, sum, mxr) != 6 ||
+          access.space >= space_count || kind_code > KindFetch) begin
         $fatal(1, "xcheck: access %0d is malformed", i);
       end
-      access.store = bit'(store);
+      access.kind  = kind_e'(kind_code);
       access.user  = bit'(user);
       access.sum   = bit'(sum);
       access.mxr   = bit'(mxr);
@@ -277,7 +301,7 @@ module tb_xcheck;
         void'($fscanf(fd, " %d\n", value));
         result = '{fault: 1'b1, cause: int'(value), pa: '0};
       end else begin
-        $fatal(1, "xcheck: emulator lost the store of access %0d", i);
+        $fatal(1, "xcheck: emulator could not place the word of access %0d", i);
       end
       expected.push_back(result);
     end
@@ -295,6 +319,8 @@ module tb_xcheck;
   int unsigned                 pass_number;
   int unsigned                 latency_count[Passes][2][MaxLatency+1];
   int unsigned                 mismatches;
+  int unsigned                 compared[string];
+  int unsigned                 matched[string];
   bit                          verbose;
 
   always_comb begin
@@ -303,11 +329,16 @@ module tb_xcheck;
     core_squash_idx   = '0;
   end
 
+  function automatic string group_name(access_t access);
+    return $sformatf("%s %s", spaces[access.space].mode == SatpSv39 ? "Sv39" : "Sv48",
+                     access.kind == KindFetch ? "fetch" : access.kind == KindStore ? "store" : "load");
+  endfunction
+
   function automatic string describe(access_t access);
     return $sformatf(
-        "va 0x%016h %s %s SUM %0d MXR %0d",
+        "%s va 0x%016h %s SUM %0d MXR %0d",
+        group_name(access),
         access.va,
-        access.store ? "store" : "load",
         access.user ? "U" : "S",
         access.sum,
         access.mxr
@@ -349,19 +380,23 @@ module tb_xcheck;
     int unsigned hit_lane;
     longint unsigned latency;
     rob_idx_t rob;
+    core_rsp_t answer;
+    space_t space;
 
     // Sideband, one cycle ahead of the request
     rob = retire_ptr[core];
-    core_csr[core].satp_mode   <= SatpSv48;
-    core_csr[core].satp_asid   <= asid;
-    core_csr[core].satp_ppn    <= root_ppn;
+    space = spaces[access.space];
+    core_csr[core].satp_mode   <= space.mode;
+    core_csr[core].satp_asid   <= space.asid;
+    core_csr[core].satp_ppn    <= space.root_ppn;
     core_csr[core].mstatus_sum <= access.sum;
     core_csr[core].mstatus_mxr <= access.mxr;
     @(posedge clk);
 
     core_req[core]        <= '0;
     core_req[core].va     <= access.va;
-    core_req[core].access <= access.store ? AccStore : AccLoad;
+    core_req[core].access <= access.kind == KindFetch ? AccFetch :
+                             access.kind == KindStore ? AccStore : AccLoad;
     core_req[core].priv   <= access.user ? PrivU : PrivS;
     core_req[core].rob    <= rob;
     core_req[core].spec   <= 1'b0;
@@ -385,26 +420,24 @@ module tb_xcheck;
       @(posedge clk);
       if (core_hit_valid[core] && core_hit[core].rob == rob) begin
         hit_lane = 1;
-        got = '{
-            fault: core_hit[core].cause != CauseNone,
-            cause: core_hit[core].cause,
-            pa: XLEN'(core_hit[core].pa)
-        };
+        answer   = core_hit[core];
         break;
       end
       if (core_refill_valid[core] && core_refill[core].rob == rob) begin
         hit_lane = 0;
-        got = '{
-            fault: core_refill[core].cause != CauseNone,
-            cause: core_refill[core].cause,
-            pa: XLEN'(core_refill[core].pa)
-        };
-        if (core_refill[core].fence_ack) begin
-          report_error($sformatf("xcheck: access %0d answered as a fence", index));
-        end
+        answer   = core_refill[core];
         break;
       end
       if (++wait_cycles > AnswerTimeout) $fatal(1, "xcheck: access %0d never answered", index);
+    end
+
+    got = '{fault: answer.cause != CauseNone, cause: answer.cause, pa: XLEN'(answer.pa)};
+    if (answer.fence_ack) report_error($sformatf("xcheck: access %0d answered as a fence", index));
+
+    // Single-stage answers carry no guest physical address
+    if (answer.gpa != '0 || answer.implicit) begin
+      report_error($sformatf("xcheck: access %0d answered with gpa 0x%0h implicit %0d", index,
+                             answer.gpa, answer.implicit));
     end
 
     // The monitor sees this answer at the same edge, so clear after it
@@ -421,6 +454,7 @@ module tb_xcheck;
     end
 
     // Compare
+    compared[group_name(access)]++;
     if (got.fault != want.fault || (got.fault ? got.cause != want.cause : got.pa != want.pa)) begin
       mismatches++;
       report_error($sformatf(
@@ -437,6 +471,8 @@ module tb_xcheck;
                        got
                    )
                    ));
+    end else begin
+      matched[group_name(access)]++;
     end
 
     // Retire
@@ -481,8 +517,8 @@ module tb_xcheck;
     if (!$value$plusargs("XCHECK_DIR=%s", dir)) dir = "build/xcheck";
     verbose = $test$plusargs("XCHECK_VERBOSE");
     load_inputs(dir);
-    $display("xcheck: %0d accesses, %0d PTEs, root PPN 0x%0h", accesses.size(), memory.size(),
-             root_ppn);
+    $display("xcheck: %0d accesses, %0d PTEs, %0d address spaces", accesses.size(), memory.size(),
+             spaces.size());
 
     rst_ni         = 1'b0;
     retire_ptr     = '0;
@@ -491,6 +527,7 @@ module tb_xcheck;
     mismatches     = 0;
     error_count    = 0;
     read_count     = 0;
+    error_response_count = 0;
     core_req_valid = '0;
     core_req       = '0;
     core_csr       = '0;
@@ -512,8 +549,12 @@ module tb_xcheck;
     end
     repeat (20) @(posedge clk);
 
+    // Only the AXI error bit, and only after an error response
     apb_access(1'b0, RegErrStatus, '0, rdata);
-    if (rdata != '0) report_error($sformatf("xcheck: error status 0x%0h", rdata));
+    if (rdata != (error_response_count != 0 ? ErrAxiResponse : '0)) begin
+      report_error($sformatf("xcheck: error status 0x%0h after %0d error responses", rdata,
+                             error_response_count));
+    end
 
     // Latency per pass and lane
     for (int pass = 0; pass < Passes; pass++) begin
@@ -527,8 +568,13 @@ module tb_xcheck;
         end
       end
     end
-    $display("xcheck: %0d page-table reads, %0d mismatches in %0d answers", read_count, mismatches,
-             Passes * accesses.size());
+    foreach (compared[group]) begin
+      $display("xcheck: %s %0d answers compared, %0d matched", group, compared[group],
+               matched.exists(group) ? matched[group] : 0);
+    end
+    $display("xcheck: %0d page-table reads, %0d of them answered with DECERR", read_count,
+             error_response_count);
+    $display("xcheck: %0d mismatches in %0d answers", mismatches, Passes * accesses.size());
     if (error_count == 0) $display("TEST PASSED");
     else $fatal(1, "xcheck: %0d errors, %0d of them mismatches", error_count, mismatches);
     $finish;

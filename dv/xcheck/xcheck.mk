@@ -1,7 +1,7 @@
 # Cross-check of single-stage translations against the RISC-V system emulator.
 # Not part of make test. SIM_CMD comes from tools/tools.mk.
 XCHECK_DIR     = $(or $(BUILD_DIR),build)/xcheck
-XCHECK_CASE   ?= dv/tests/cases/xcheck/sv48_tables.txt
+XCHECK_CASE   ?= dv/tests/cases/xcheck/sv48_tables.txt dv/tests/cases/xcheck/sv39_tables.txt
 XCHECK_CC     ?= riscv64-unknown-elf-gcc
 XCHECK_EMU    ?= qemu-system-riscv64
 XCHECK_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -static \
@@ -36,7 +36,7 @@ xcheck: xcheck-tools
 	  { echo "xcheck: FAILED, the program did not finish every access"; exit 1; }
 	$(SIM_CMD) -f dv/xcheck/tb.f --top tb_xcheck --seed 1 +XCHECK_DIR=$(XCHECK_DIR) \
 	  >$(XCHECK_DIR)/sim.log 2>&1; rc=$$?; \
-	  grep -E 'MISMATCH|xcheck: [0-9]|lane' $(XCHECK_DIR)/sim.log; \
+	  grep -E 'MISMATCH|xcheck: [0-9]|lane|compared' $(XCHECK_DIR)/sim.log; \
 	  if [ $$rc -ne 0 ] || ! tail -n 5 $(XCHECK_DIR)/sim.log | grep -q '^TEST PASSED'; then \
 	    echo "xcheck: FAILED (see $(XCHECK_DIR)/sim.log)"; exit 1; \
 	  fi
