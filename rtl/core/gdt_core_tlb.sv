@@ -69,9 +69,10 @@ module gdt_core_tlb
 );
 
   typedef enum logic [1:0] {
-    KindLookup = 2'd0,   // Sv48 translation through the TLBs
-    KindBare   = 2'd1,   // M-mode or satp Bare, PA = VA
-    KindFault  = 2'd2    // non-canonical VA or a mode this release lacks
+    KindLookup = 2'd0,   // translation through the TLBs
+    KindBare   = 2'd1,   // PA = VA
+    KindFault  = 2'd2,   // page fault at T+2
+    KindGuest  = 2'd3    // guest-page fault at T+2, GPA = VA
   } kind_e;
 
   typedef struct packed {
@@ -79,6 +80,7 @@ module gdt_core_tlb
     tlb_ctx_t ctx;
     logic     sum;
     logic     mxr;
+    logic     gmxr;
   } decode_t;
 
   // epoch of the last scope applied
@@ -113,26 +115,55 @@ module gdt_core_tlb
   assign accept_fence  = accept && is_fence(req_i.access);
   assign accept_lookup = accept && !is_fence(req_i.access);
 
-  // Only V=0 translates in this release. Guest requests, the hypervisor
-  // loads and stores, and satp modes other than Bare and Sv48 are answered
-  // with a page fault.
+  // The modes only depend on the sideband, so they settle early and the
+  // request itself only adds the VA range checks and a final select.
+  logic host_bare;
+  logic host_sv39;
+  logic host_bad;
+  logic guest_bare;
+  logic guest_g_only;
+  logic guest_sv39;
+  logic guest_bad;
+
+  assign host_bare    = csr_i.satp_mode == SatpBare;
+  assign host_sv39    = csr_i.satp_mode == SatpSv39;
+  assign host_bad     = !(csr_i.satp_mode inside {SatpBare, SatpSv39, SatpSv48});
+  assign guest_bare   = (csr_i.vsatp_mode == SatpBare) && (csr_i.hgatp_mode == SatpBare);
+  assign guest_g_only = (csr_i.vsatp_mode == SatpBare) && (csr_i.hgatp_mode == HgatpSv48x4);
+  assign guest_sv39   = csr_i.vsatp_mode == SatpSv39;
+  assign guest_bad    = !(csr_i.vsatp_mode inside {SatpBare, SatpSv39, SatpSv48}) ||
+                        !(csr_i.hgatp_mode inside {SatpBare, HgatpSv48x4});
+
+  logic canonical_sv39;
+  logic canonical_sv48;
+  logic gpa_in_range;
+
+  assign canonical_sv39 = va_canonical_sv39(req_i.va);
+  assign canonical_sv48 = va_canonical_sv48(req_i.va);
+  assign gpa_in_range   = req_i.va[XLEN-1:GpaWidth] == '0;
+
+  // The hypervisor loads and stores arrive with the privilege and V they run
+  // under, so they decode like any other load or store.
   always_comb begin
-    logic bare;
-    logic guest;
-    bare             = !req_i.virt && ((req_i.priv == PrivM) || (csr_i.satp_mode == SatpBare));
-    guest            = req_i.virt || (req_i.access inside {AccHlv, AccHlvx, AccHsv});
-    decode.ctx.virt  = req_i.virt;
-    decode.ctx.asid  = req_i.virt ? csr_i.vsatp_asid : csr_i.satp_asid;
-    decode.ctx.vmid  = req_i.virt ? csr_i.hgatp_vmid : '0;
-    decode.ctx.core  = core_id_t'(CoreId);
-    decode.sum       = req_i.virt ? csr_i.vsstatus_sum : csr_i.mstatus_sum;
-    decode.mxr       = req_i.virt ? csr_i.vsstatus_mxr : csr_i.mstatus_mxr;
-    if (bare) begin
-      decode.kind = KindBare;
-    end else if (guest || (csr_i.satp_mode != SatpSv48) || !va_canonical_sv48(req_i.va)) begin
-      decode.kind = KindFault;
+    logic canonical;
+    decode.ctx.virt = req_i.virt;
+    decode.ctx.asid = req_i.virt ? csr_i.vsatp_asid : csr_i.satp_asid;
+    decode.ctx.vmid = req_i.virt ? csr_i.hgatp_vmid : '0;
+    decode.ctx.core = core_id_t'(CoreId);
+    decode.sum      = req_i.virt ? csr_i.vsstatus_sum : csr_i.mstatus_sum;
+    decode.mxr      = csr_i.mstatus_mxr || (req_i.virt && csr_i.vsstatus_mxr);
+    decode.gmxr     = csr_i.mstatus_mxr;
+    if (req_i.virt) begin
+      canonical = guest_sv39 ? canonical_sv39 : canonical_sv48;
+      if (guest_bad)         decode.kind = KindFault;
+      else if (guest_bare)   decode.kind = KindBare;
+      else if (guest_g_only) decode.kind = gpa_in_range ? KindLookup : KindGuest;
+      else                   decode.kind = canonical ? KindLookup : KindFault;
     end else begin
-      decode.kind = KindLookup;
+      canonical = host_sv39 ? canonical_sv39 : canonical_sv48;
+      if ((req_i.priv == PrivM) || host_bare) decode.kind = KindBare;
+      else if (host_bad || !canonical)        decode.kind = KindFault;
+      else                                    decode.kind = KindLookup;
     end
   end
 
@@ -202,6 +233,7 @@ module gdt_core_tlb
     .lookup_priv_i  (s1_req_q.priv),
     .lookup_sum_i   (s1_decode_q.sum),
     .lookup_mxr_i   (s1_decode_q.mxr),
+    .lookup_gmxr_i  (s1_decode_q.gmxr),
     .hit_o          (itlb_hit),
     .hit_perm_ok_o  (itlb_perm_ok),
     .hit_entry_o    (itlb_entry),
@@ -224,6 +256,7 @@ module gdt_core_tlb
     .lookup_priv_i  (s1_req_q.priv),
     .lookup_sum_i   (s1_decode_q.sum),
     .lookup_mxr_i   (s1_decode_q.mxr),
+    .lookup_gmxr_i  (s1_decode_q.gmxr),
     .hit_o          (dtlb_hit),
     .hit_perm_ok_o  (dtlb_perm_ok),
     .hit_entry_o    (dtlb_entry),
@@ -250,6 +283,7 @@ module gdt_core_tlb
     .lookup_priv_i   (s1_req_q.priv),
     .lookup_sum_i    (s1_decode_q.sum),
     .lookup_mxr_i    (s1_decode_q.mxr),
+    .lookup_gmxr_i   (s1_decode_q.gmxr),
     .lookup_rob_i    (s1_req_q.rob),
     .hit_o           (shadow_hit),
     .hit_perm_ok_o   (shadow_perm_ok),
@@ -309,7 +343,8 @@ module gdt_core_tlb
                        !squashed_now(s2_req_q.rob, squash_valid_i, squash_idx_i, retire_ptr_i);
 
   // The L1 answers first. Each unit only offers hits that the access can
-  // use (A set, and D set for a store), so a store prefers a dirty entry.
+  // use (A set, D set for a store, and the G-stage allows a guest access),
+  // so a store prefers a dirty entry.
   assign l1_hit      = itlb_hit || dtlb_hit;
   assign l1_perm_ok  = itlb_hit ? itlb_perm_ok : dtlb_perm_ok;
   assign l1_entry    = itlb_hit ? itlb_entry : dtlb_entry;
@@ -330,6 +365,10 @@ module gdt_core_tlb
       KindLookup: begin
         if (!hit_perm_ok) answer.cause = page_fault_cause(s2_req_q.access);
         else              answer.pa    = make_pa(hit_entry, s2_req_q.va);
+      end
+      KindGuest: begin
+        answer.cause = guest_page_fault_cause(s2_req_q.access);
+        answer.gpa   = s2_req_q.va;
       end
       default: answer.cause = page_fault_cause(s2_req_q.access);
     endcase
@@ -368,6 +407,7 @@ module gdt_core_tlb
     .miss_ctx_i        (s2_decode_q.ctx),
     .miss_sum_i        (s2_decode_q.sum),
     .miss_mxr_i        (s2_decode_q.mxr),
+    .miss_gmxr_i       (s2_decode_q.gmxr),
     .inflight_i        (inflight),
     .room_o            (room),
     .room_head_o       (room_head),

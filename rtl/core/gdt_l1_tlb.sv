@@ -20,6 +20,7 @@ module gdt_l1_tlb
   input  priv_e      lookup_priv_i,
   input  logic       lookup_sum_i,
   input  logic       lookup_mxr_i,
+  input  logic       lookup_gmxr_i,
 
   // selected hit in T+2
   output logic       hit_o,
@@ -52,9 +53,9 @@ module gdt_l1_tlb
       inv_hit[i]   = inv_valid_i && scope_match(inv_scope_i, entry_q[i]);
       usable[i]    = lookup_valid_i && valid_q[i] && !inv_hit[i] &&
                      entry_match(entry_q[i], lookup_vpn_i, lookup_ctx_i, lookup_shared_i) &&
-                     ad_ok(entry_q[i].perm, lookup_access_i);
-      perm_good[i] = perm_ok(entry_q[i].perm, lookup_access_i, lookup_priv_i,
-                             lookup_sum_i, lookup_mxr_i);
+                     entry_usable(entry_q[i], lookup_access_i, lookup_gmxr_i);
+      perm_good[i] = entry_perm_ok(entry_q[i], lookup_access_i, lookup_priv_i,
+                                   lookup_sum_i, lookup_mxr_i);
     end
   end
 

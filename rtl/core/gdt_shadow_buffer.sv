@@ -21,6 +21,7 @@ module gdt_shadow_buffer
   input  priv_e       lookup_priv_i,
   input  logic        lookup_sum_i,
   input  logic        lookup_mxr_i,
+  input  logic        lookup_gmxr_i,
   input  rob_idx_t    lookup_rob_i,
 
   // selected hit in T+2
@@ -104,9 +105,9 @@ module gdt_shadow_buffer
       inv_hit[i]   = valid_q[i] && inv_valid_i && scope_match(inv_scope_i, entry_q[i]);
       match[i]     = lookup_valid_i && valid_q[i] &&
                      entry_match(entry_q[i], lookup_vpn_i, lookup_ctx_i, lookup_shared_i) &&
-                     ad_ok(entry_q[i].perm, lookup_access_i);
-      perm_good[i] = perm_ok(entry_q[i].perm, lookup_access_i, lookup_priv_i,
-                             lookup_sum_i, lookup_mxr_i);
+                     entry_usable(entry_q[i], lookup_access_i, lookup_gmxr_i);
+      perm_good[i] = entry_perm_ok(entry_q[i], lookup_access_i, lookup_priv_i,
+                                   lookup_sum_i, lookup_mxr_i);
     end
   end
 

@@ -381,8 +381,9 @@ package gdt_pkg;
     logic      needs_d;     // part of the merge key
     logic [3:0] mode;       // satp or vsatp MODE
     ppn_t      root_ppn;    // satp or vsatp PPN
-    logic [3:0] g_mode;     // hgatp MODE (release 2)
-    ppn_t      g_root_ppn;  // hgatp PPN (release 2)
+    logic [3:0] g_mode;     // hgatp MODE
+    ppn_t      g_root_ppn;  // hgatp PPN
+    logic      g_mxr;       // mstatus.MXR, for G-stage reads of VS-stage tables
     rob_idx_t  age;         // oldest live waiter minus retire pointer
     logic      nonspec;     // oldest waiter is at the ROB head or not speculative
   } walk_req_t;
@@ -408,9 +409,26 @@ package gdt_pkg;
     logic       virt;
     logic       needs_d;
     logic [3:0] mode;        // satp or vsatp MODE
+    ppn_t       root_ppn;    // satp or vsatp PPN
     logic [3:0] g_mode;      // hgatp MODE, used when virt
     ppn_t       g_root_ppn;
+    logic       g_mxr;
   } walk_info_t;
+
+  // How a walk ended. ppn is the host page with the bits below the page
+  // size clear. level of a fault is not used.
+  typedef struct packed {
+    logic   fault;
+    cause_e cause;
+    logic   implicit;
+    pa_t    gpa;
+    level_e level;
+    ppn_t   ppn;
+    perm_t  perm;
+    gperm_t gperm;
+    logic   vs_bare;
+    logic   g;
+  } walk_end_t;
 
   // A walk's cause is a kind only (CauseLoadPage, CauseLoadGuestPage or
   // CauseLoadAccess); the miss handler turns it into each waiter's own code.
@@ -427,6 +445,112 @@ package gdt_pkg;
     tlb_entry_t entry;
     epoch_t     epoch;
   } walk_rsp_t;
+
+  // Walk helpers
+  localparam int unsigned WalkIndexWidth = 9;
+  localparam int unsigned PteAddrLsbs    = 3;
+  localparam int unsigned NestedReadLimit = 24;
+
+  function automatic logic [WalkIndexWidth-1:0] walk_index(vpn_t vpn,
+                                                           logic [LevelWidth-1:0] level);
+    return vpn[WalkIndexWidth*level+:WalkIndexWidth];
+  endfunction
+
+  // PPN bits below a page of the given level
+  function automatic ppn_t level_low_ppn(logic [LevelWidth-1:0] level);
+    case (level)
+      2'd1:    return ppn_t'({9{1'b1}});
+      2'd2:    return ppn_t'({18{1'b1}});
+      2'd3:    return ppn_t'({27{1'b1}});
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic level_e entry_level(logic [LevelWidth-1:0] level);
+    return (level == 2'd3) ? Level1G : level_e'(level);
+  endfunction
+
+  function automatic logic gpa_too_wide(pa_t gpa);
+    return gpa[PaWidth-1:GpaWidth] != '0;
+  endfunction
+
+  // The Sv48x4 root is 16 KiB, so the low two bits of its PPN are taken as zero
+  function automatic pa_t g_root_addr(ppn_t g_root_ppn, pa_t gpa);
+    return {g_root_ppn[PpnWidth-1:2], gpa[GpaWidth-1:39], {PteAddrLsbs{1'b0}}};
+  endfunction
+
+  function automatic logic walk_g_translated(walk_info_t info);
+    return info.virt && (info.g_mode == HgatpSv48x4);
+  endfunction
+
+  // Modes a walk can take. A VPN outside its mode's range is refused here
+  // too, although the core already faults it.
+  function automatic logic walk_mode_ok(walk_info_t info);
+    logic vs_ok;
+    logic g_ok;
+    case (info.mode)
+      SatpSv39: vs_ok = (info.vpn[VpnWidth-1:26] == '0) || (info.vpn[VpnWidth-1:26] == '1);
+      SatpSv48: vs_ok = (info.vpn[VpnWidth-1:35] == '0) || (info.vpn[VpnWidth-1:35] == '1);
+      SatpBare: vs_ok = info.virt;
+      default:  vs_ok = 1'b0;
+    endcase
+    g_ok = !info.virt || (info.g_mode == SatpBare) || (info.g_mode == HgatpSv48x4);
+    return vs_ok && g_ok;
+  endfunction
+
+  function automatic pa_t walk_root_table(walk_info_t info);
+    logic [LevelWidth-1:0] top;
+    top = (info.mode == SatpSv39) ? 2'd2 : 2'd3;
+    return {info.root_ppn, walk_index(info.vpn, top), {PteAddrLsbs{1'b0}}};
+  endfunction
+
+  // First read of a walk. A nested walk starts in the G-stage with the
+  // vsatp root table address, or with the VA itself under vsatp Bare.
+  function automatic walk_state_t walk_start(walk_info_t info);
+    walk_state_t state;
+    state          = '0;
+    state.vs_perm  = '1;
+    state.vs_level = (info.mode == SatpSv39) ? 2'd2 : 2'd3;
+    state.addr     = walk_root_table(info);
+    if (walk_g_translated(info)) begin
+      state.g_stage = 1'b1;
+      state.g_level = 2'd3;
+      state.g_final = info.mode == SatpBare;
+      state.gpa     = state.g_final ? pa_t'({info.vpn, {PageOffWidth{1'b0}}}) : state.addr;
+      state.addr    = g_root_addr(info.g_root_ppn, state.gpa);
+    end
+    return state;
+  endfunction
+
+  // A walk ends before its first read on a refused mode, on a vsatp root
+  // beyond the guest physical width, and with both vsatp and hgatp Bare.
+  function automatic logic walk_start_ends(walk_info_t info);
+    return !walk_mode_ok(info) || (info.virt && (info.mode == SatpBare) && !walk_g_translated(info)) ||
+           (walk_g_translated(info) && (info.mode != SatpBare) &&
+            gpa_too_wide(walk_root_table(info)));
+  endfunction
+
+  function automatic walk_end_t walk_start_result(walk_info_t info);
+    walk_end_t result;
+    result       = '0;
+    result.fault = 1'b1;
+    result.cause = CauseLoadPage;
+    if (walk_mode_ok(info) && (info.mode == SatpBare)) begin
+      result.fault   = 1'b0;
+      result.cause   = CauseNone;
+      result.level   = Level1G;
+      result.ppn     = ppn_t'(info.vpn) & ~level_low_ppn(2'd2);
+      result.perm    = '1;
+      result.gperm   = '1;
+      result.vs_bare = 1'b1;
+      result.gpa     = pa_t'({info.vpn, {PageOffWidth{1'b0}}});
+    end else if (walk_mode_ok(info)) begin
+      result.cause    = CauseLoadGuestPage;
+      result.implicit = 1'b1;
+      result.gpa      = walk_root_table(info);
+    end
+    return result;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Fences and the invalidation tree

@@ -7,6 +7,8 @@ module tb_core_tlb;
   localparam int unsigned NumPages     = 96;
   localparam int unsigned SliceLatency = 5;
   localparam logic [3:0]  Asid         = 4'd7;
+  localparam logic [13:0] Vmid         = 14'h1b3;
+  localparam logic [3:0]  ModeBad      = 4'd10;
 
   // ---------------------------------------------------------------------------
   // Knobs, set from +TEST
@@ -31,6 +33,8 @@ module tb_core_tlb;
   int    walk_max       = 40;
   int    p_remote       = 0;    // per mille
   int    num_active_pages = 10;
+  int    p_guest        = 0;    // share of guest pages, looked up with V = 1
+  int    p_modes        = 0;    // per mille, per cycle: new satp, vsatp and hgatp modes
   bit    fence_wanted;
 
   // ---------------------------------------------------------------------------
@@ -136,6 +140,9 @@ module tb_core_tlb;
     level_e level;
     ppn_t   ppn;
     perm_t  perm;
+    bit     guest;
+    gperm_t gperm;
+    ppn_t   gppn;     // GPA of a guest page
   } page_t;
 
   page_t pages [NumPages];
@@ -177,7 +184,18 @@ module tb_core_tlb;
     entry.core  = core_id_t'(CoreId);
     entry.ppn   = pages[p].ppn;
     entry.perm  = pages[p].perm;
+    if (pages[p].guest) begin
+      entry.virt  = 1'b1;
+      entry.vmid  = vmid_t'(Vmid);
+      entry.gperm = pages[p].gperm;
+    end
     return entry;
+  endfunction
+
+  function automatic pa_t page_gpa(page_t pg, vpn_t vpn);
+    ppn_t gppn;
+    gppn = pg.gppn | (ppn_t'(vpn) & ~ppn_t'(tb_level_mask(pg.level)));
+    return {gppn, 12'h000};
   endfunction
 
   function automatic void random_mapping(int p);
@@ -193,10 +211,20 @@ module tb_core_tlb;
     pages[p].perm.u     = $urandom_range(0, 1);
     pages[p].perm.a     = $urandom_range(0, 9) != 0;
     pages[p].perm.d     = $urandom_range(0, 1);
+    pages[p].gperm      = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 2) != 0,
+                            x: $urandom_range(0, 1)};
+    pages[p].gppn       = ppn_t'({$urandom(), $urandom()}) & ppn_t'(38'h3f_ffff_ffff);
+    if (pages[p].level == Level2M) pages[p].gppn[8:0] = '0;
   endfunction
 
   function automatic bit ref_is_write(access_e access);
-    return access == AccStore || access == AccAmo;
+    return access == AccStore || access == AccAmo || access == AccHsv;
+  endfunction
+
+  function automatic cause_e ref_guest_fault(access_e access);
+    if (access == AccFetch) return CauseFetchGuestPage;
+    if (ref_is_write(access)) return CauseStoreGuestPage;
+    return CauseLoadGuestPage;
   endfunction
 
   function automatic cause_e ref_page_fault(access_e access);
@@ -216,6 +244,7 @@ module tb_core_tlb;
   // ---------------------------------------------------------------------------
   typedef struct {
     core_req_t req;
+    csr_t      csr;
     bit        sum;
     bit        mxr;
     bit        fence;
@@ -238,6 +267,12 @@ module tb_core_tlb;
   int       access_error_cycle [int];   // by 4 KiB VPN
   bit       fence_phase;                // a fence is in flight, no other request issues
   bit       stop_requests;
+  int       cov_guest_hit_fault;    // VS-stage refusal of a guest entry at T+2
+  int       cov_guest_walk_fault;   // G-stage refusal answered after a walk
+  int       cov_guest_translated;
+  int       cov_gpa_range;
+  int       cov_bad_mode;
+  int       cov_sv39;
 
   function automatic int live_count();
     int n;
@@ -256,52 +291,119 @@ module tb_core_tlb;
     return age_x > age_s;
   endfunction
 
+  function automatic void sample_answer(int id, core_rsp_t rsp, bit hit_lane);
+    request_t r;
+    r = requests[id];
+    case (ref_decode(r))
+      RefGuest: cov_gpa_range++;
+      RefFault: begin
+        if (r.req.virt ? !(r.csr.vsatp_mode inside {SatpBare, SatpSv39, SatpSv48}) ||
+                         !(r.csr.hgatp_mode inside {SatpBare, HgatpSv48x4}) :
+                         !(r.csr.satp_mode inside {SatpBare, SatpSv39, SatpSv48})) begin
+          cov_bad_mode++;
+        end
+      end
+      RefLookup: begin
+        if (!r.req.virt && r.csr.satp_mode == SatpSv39 && rsp.cause == CauseNone) cov_sv39++;
+        if (r.req.virt && hit_lane && rsp.cause == ref_page_fault(r.req.access)) begin
+          cov_guest_hit_fault++;
+        end
+        if (r.req.virt && !hit_lane && rsp.cause == ref_guest_fault(r.req.access)) begin
+          cov_guest_walk_fault++;
+        end
+        if (r.req.virt && rsp.cause == CauseNone) cov_guest_translated++;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // What the privileged specification makes of a request under the modes
+  // it was accepted with, before any table is read
+  typedef enum {RefLookup, RefBare, RefFault, RefGuest} ref_kind_e;
+
+  function automatic bit ref_canonical(logic [XLEN-1:0] va, logic [3:0] mode);
+    if (mode == SatpSv39) return va[63:38] == '0 || va[63:38] == '1;
+    return va[63:47] == '0 || va[63:47] == '1;
+  endfunction
+
+  function automatic ref_kind_e ref_decode(request_t r);
+    csr_t c;
+    c = r.csr;
+    if (r.req.virt) begin
+      if (!(c.vsatp_mode inside {SatpBare, SatpSv39, SatpSv48}) ||
+          !(c.hgatp_mode inside {SatpBare, HgatpSv48x4})) return RefFault;
+      if (c.vsatp_mode == SatpBare && c.hgatp_mode == SatpBare) return RefBare;
+      if (c.vsatp_mode == SatpBare) return (r.req.va[63:50] != '0) ? RefGuest : RefLookup;
+      return ref_canonical(r.req.va, c.vsatp_mode) ? RefLookup : RefFault;
+    end
+    if (r.req.priv == PrivM || c.satp_mode == SatpBare) return RefBare;
+    if (!(c.satp_mode inside {SatpSv39, SatpSv48})) return RefFault;
+    return ref_canonical(r.req.va, c.satp_mode) ? RefLookup : RefFault;
+  endfunction
+
   // expected answer of a translated request
   task automatic check_answer(int id, core_rsp_t rsp, string lane);
     request_t r;
     int       p;
     cause_e   exp_cause;
     pa_t      exp_pa;
+    logic [XLEN-1:0] exp_gpa;
     logic [XLEN-1:0] va;
     r         = requests[id];
     va        = r.req.va;
     exp_cause = CauseNone;
     exp_pa    = '0;
-    if (r.req.priv == PrivM) begin
-      if (va[XLEN-1:PaWidth] != '0) exp_cause = ref_access_fault(r.req.access);
-      else                          exp_pa    = va[PaWidth-1:0];
-    end else if (va[63:47] != '0 && va[63:47] != '1) begin
-      exp_cause = ref_page_fault(r.req.access);
-    end else begin
-      bit    ok;
-      page_t pg;
-      p  = find_page(va[47:12]);
-      if (p >= 0) pg = page_at(p, cycle - 1);
-      ok = (p >= 0) && pg.valid && pg.perm.a && (!ref_is_write(r.req.access) || pg.perm.d);
-      if (ok && r.req.priv == PrivU && !pg.perm.u) ok = 0;
-      if (ok && r.req.priv == PrivS && pg.perm.u && (r.req.access == AccFetch || !r.sum)) ok = 0;
-      if (ok) begin
-        if (r.req.access == AccFetch)       ok = pg.perm.x;
-        else if (ref_is_write(r.req.access)) ok = pg.perm.w && pg.perm.r;
-        else                                 ok = pg.perm.r || (r.mxr && pg.perm.x);
+    exp_gpa   = '0;
+    case (ref_decode(r))
+      RefBare: begin
+        if (va[XLEN-1:PaWidth] != '0) exp_cause = ref_access_fault(r.req.access);
+        else                          exp_pa    = va[PaWidth-1:0];
       end
-      if (!ok) begin
-        exp_cause = ref_page_fault(r.req.access);
-      end else if (pg.level == Level2M) begin
-        exp_pa = {pg.ppn[PpnWidth-1:9], va[20:0]};
-      end else begin
-        exp_pa = {pg.ppn, va[11:0]};
+      RefFault: exp_cause = ref_page_fault(r.req.access);
+      RefGuest: begin
+        exp_cause = ref_guest_fault(r.req.access);
+        exp_gpa   = va;
       end
-    end
+      default: begin
+        bit    ok;
+        bit    gmxr;
+        page_t pg;
+        p    = find_page(va[49:12]);
+        gmxr = r.csr.mstatus_mxr;
+        if (p >= 0) pg = page_at(p, cycle - 1);
+        ok = (p >= 0) && pg.valid && pg.perm.a && (!ref_is_write(r.req.access) || pg.perm.d);
+        if (ok && r.req.priv == PrivU && !pg.perm.u) ok = 0;
+        if (ok && r.req.priv == PrivS && pg.perm.u && (r.req.access == AccFetch || !r.sum)) ok = 0;
+        if (ok) begin
+          if (r.req.access == AccFetch || r.req.access == AccHlvx) ok = pg.perm.x;
+          else if (ref_is_write(r.req.access)) ok = pg.perm.w && pg.perm.r;
+          else                                 ok = pg.perm.r || (r.mxr && pg.perm.x);
+        end
+        if (!ok) begin
+          exp_cause = ref_page_fault(r.req.access);
+        end else if (pg.guest &&
+                     !((r.req.access == AccFetch || r.req.access == AccHlvx) ? pg.gperm.x :
+                       ref_is_write(r.req.access) ? pg.gperm.w :
+                       (pg.gperm.r || (gmxr && pg.gperm.x)))) begin
+          exp_cause = ref_guest_fault(r.req.access);
+          exp_gpa   = XLEN'(page_gpa(pg, va[49:12])) | XLEN'(va[11:0]);
+        end else if (pg.level == Level2M) begin
+          exp_pa = {pg.ppn[PpnWidth-1:9], va[20:0]};
+        end else begin
+          exp_pa = {pg.ppn, va[11:0]};
+        end
+      end
+    endcase
     if (lane == "refill" && rsp.cause == ref_access_fault(r.req.access) &&
         access_error_cycle.exists(int'(va[47:12])) &&
         access_error_cycle[int'(va[47:12])] >= r.accept) begin
       return;
     end
-    if (rsp.cause != exp_cause || (exp_cause == CauseNone && rsp.pa != exp_pa)) begin
-      $error("cycle %0d: %s answer to request %0d (rob %0d %s priv %0d va %h): cause %0d pa %h, expected %0d %h",
-             cycle, lane, id, r.req.rob, r.req.access.name(), r.req.priv, va, rsp.cause, rsp.pa,
-             exp_cause, exp_pa);
+    if (rsp.cause != exp_cause || (exp_cause == CauseNone && rsp.pa != exp_pa) ||
+        rsp.gpa != exp_gpa || rsp.implicit) begin
+      $error("cycle %0d: %s answer to request %0d (rob %0d %s priv %0d virt %0d va %h): cause %0d pa %h gpa %h, expected %0d %h %h",
+             cycle, lane, id, r.req.rob, r.req.access.name(), r.req.priv, r.req.virt, va,
+             rsp.cause, rsp.pa, rsp.gpa, exp_cause, exp_pa, exp_gpa);
       errors++;
     end
   endtask
@@ -333,6 +435,7 @@ module tb_core_tlb;
     int         due;
     bit         abandoned;
     tlb_entry_t entry;
+    pa_t        gpa;
     bit         fault;
     epoch_t     epoch;
   } walk_job_t;
@@ -341,7 +444,7 @@ module tb_core_tlb;
   int        walk_cycle [string];   // last cycle a walk of a 4 KiB page and needs-D was outstanding
 
   function automatic string walk_key(core_req_t r);
-    return $sformatf("%h_%0d", r.va[47:12], ref_is_write(r.access));
+    return $sformatf("%h_%0d", r.va[49:12], ref_is_write(r.access));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -394,8 +497,21 @@ module tb_core_tlb;
 
     // sideband
     if ($urandom_range(0, 199) == 0) begin
-      csr.mstatus_sum = $urandom_range(0, 1);
-      csr.mstatus_mxr = $urandom_range(0, 1);
+      csr.mstatus_sum  = $urandom_range(0, 1);
+      csr.mstatus_mxr  = $urandom_range(0, 1);
+      csr.vsstatus_sum = $urandom_range(0, 1);
+      csr.vsstatus_mxr = $urandom_range(0, 1);
+    end
+    // Lookups translate alike under every mode that reaches them, so modes
+    // may change without a fence here.
+    if ($urandom_range(0, 999) < p_modes) begin
+      int k;
+      k = $urandom_range(0, 9);
+      csr.satp_mode  = (k < 5) ? SatpSv48 : (k < 7) ? SatpSv39 : (k < 8) ? SatpBare : ModeBad;
+      k = $urandom_range(0, 9);
+      csr.vsatp_mode = (k < 5) ? SatpSv48 : (k < 7) ? SatpSv39 : (k < 9) ? SatpBare : ModeBad;
+      k = $urandom_range(0, 9);
+      csr.hgatp_mode = (k < 6) ? HgatpSv48x4 : (k < 9) ? SatpBare : SatpSv39;
     end
 
     // request
@@ -431,6 +547,18 @@ module tb_core_tlb;
         offer_req.va[11:0]  = 12'($urandom());
         offer_req.va[63:48] = {16{offer_req.va[47]}};
         if ($urandom_range(0, 99) < p_special) offer_req.va[63:48] = 16'h5a5a;
+        offer_req.virt = pages[p].guest;
+        if (offer_req.virt) begin
+          if (offer_req.priv == PrivM) offer_req.priv = PrivS;
+          if ($urandom_range(0, 3) == 0) begin
+            offer_req.access = ref_is_write(offer_req.access) ? AccHsv :
+                               (offer_req.access == AccFetch) ? AccHlvx : AccHlv;
+          end
+          // G-stage-only translation is checked by its GPA range only
+          if (csr.vsatp_mode == SatpBare && csr.hgatp_mode == HgatpSv48x4) begin
+            offer_req.va[63:50] = 14'($urandom_range(1, 16383));
+          end
+        end
         offer_req.spec = $urandom_range(0, 1);
         offer = 1'b1;
       end
@@ -468,6 +596,7 @@ module tb_core_tlb;
       walk_rsp.epoch   = walk_jobs[i].epoch;
       walk_rsp.dropped = walk_jobs[i].abandoned || ($urandom_range(0, 99) < p_drop);
       walk_rsp.entry   = walk_jobs[i].entry;
+      walk_rsp.gpa     = walk_jobs[i].gpa;
       if (walk_jobs[i].fault) begin
         walk_rsp.fault = 1'b1;
         walk_rsp.cause = CauseLoadPage;
@@ -572,6 +701,7 @@ module tb_core_tlb;
         requests[id].on_hit_lane = 1'b1;
         answers_hit++;
         check_answer(id, hit, "hit");
+        sample_answer(id, hit, 1'b1);
       end
     end
 
@@ -592,6 +722,7 @@ module tb_core_tlb;
           fence_phase = 1'b0;
         end else begin
           check_answer(id, refill, "refill");
+          sample_answer(id, refill, 1'b0);
           // A request that merged into a walk and then repeated its lookup
           // is not an L2 hit in the latency sense, so requests whose page
           // walked during their lifetime are left out.
@@ -665,6 +796,7 @@ module tb_core_tlb;
       wj.abandoned = 1'b0;
       wj.epoch     = epoch_q;
       wj.entry     = (p >= 0) ? page_entry(p) : '0;
+      wj.gpa       = (p >= 0 && pages[p].guest) ? page_gpa(pages[p], walk_req.vpn) : '0;
       wj.fault     = (p < 0) || !pages[p].valid || !pages[p].perm.a ||
                      (wj.needs_d && !pages[p].perm.d);
       if (walk_req.core != core_id_t'(CoreId) || walk_req.ctx.asid != asid_t'(Asid)) begin
@@ -692,7 +824,7 @@ module tb_core_tlb;
       fence_scope = fence.scope;
       if (fence.scope.kind != (requests[fence_id].req.rs1_zero ? ScopeAll : ScopeAddr) ||
           (!requests[fence_id].req.rs1_zero &&
-           fence.scope.vpn != requests[fence_id].req.va[47:12])) begin
+           fence.scope.vpn != requests[fence_id].req.va[49:12])) begin
         $error("cycle %0d: fence scope does not match the request", cycle);
         errors++;
       end
@@ -714,8 +846,9 @@ module tb_core_tlb;
     if (req_valid && req_ready) begin
       request_t r;
       r.req         = req;
-      r.sum         = csr.mstatus_sum;
-      r.mxr         = csr.mstatus_mxr;
+      r.csr         = csr;
+      r.sum         = req.virt ? csr.vsstatus_sum : csr.mstatus_sum;
+      r.mxr         = csr.mstatus_mxr || (req.virt && csr.vsstatus_mxr);
       r.fence       = is_fence(req.access);
       r.accept      = cycle;
       r.squashed    = 1'b0;
@@ -745,6 +878,12 @@ module tb_core_tlb;
       "remote": begin
         p_remote = 20; p_squash = 1;
       end
+      "guest": begin
+        p_guest = 50; p_squash = 2; p_in_l2 = 60;
+      end
+      "modes": begin
+        p_guest = 40; p_modes = 20; p_special = 10;
+      end
       "squash": begin
         p_squash = 8; p_squash_all = 60; p_abandon = 60;
       end
@@ -755,6 +894,9 @@ module tb_core_tlb;
     for (int p = 0; p < NumPages; p++) begin
       pages[p].level = ($urandom_range(0, 3) == 0) ? Level2M : Level4K;
       pages[p].base  = vpn_t'({$urandom(), $urandom()}) & tb_level_mask(pages[p].level);
+      pages[p].base[VpnWidth-1:36] = {(VpnWidth-36){pages[p].base[35]}};
+      if (p % 3 == 0) pages[p].base[VpnWidth-1:27] = {(VpnWidth-27){pages[p].base[26]}};
+      pages[p].guest = $urandom_range(0, 99) < p_guest;
       random_mapping(p);
       if (test_name == "l2") begin
         pages[p].valid  = 1'b1;
@@ -770,6 +912,12 @@ module tb_core_tlb;
     csr.satp_mode = SatpSv48;
     csr.satp_asid = asid_t'(Asid);
     csr.satp_ppn  = ppn_t'(44'h321);
+    csr.vsatp_mode = SatpSv48;
+    csr.vsatp_asid = asid_t'(Asid);
+    csr.vsatp_ppn  = ppn_t'(44'h654);
+    csr.hgatp_mode = HgatpSv48x4;
+    csr.hgatp_vmid = vmid_t'(Vmid);
+    csr.hgatp_ppn  = ppn_t'(44'h987);
     rst_n = 1'b0;
     req_valid = 0; req = '0; retire_ptr = '0; squash_valid = 0; squash_idx = '0;
     slc_req_ready = 0; slc_rsp_valid = 0; slc_rsp = '0; prm_ready = 0;
@@ -802,8 +950,7 @@ module tb_core_tlb;
       foreach (requests[i]) begin
         if (requests[i].accept == cycle - 2 && requests[i].fence == 0 &&
             !requests[i].squashed && !requests[i].answered &&
-            (requests[i].req.priv == PrivM ||
-             requests[i].req.va[63:48] != {16{requests[i].req.va[47]}})) begin
+            ref_decode(requests[i]) != RefLookup) begin
           $error("cycle %0d: request %0d (rob %0d priv %0d va %h access %s) with a fixed answer missed the hit lane",
                  cycle, i, requests[i].req.rob, requests[i].req.priv, requests[i].req.va,
                  requests[i].req.access.name());
@@ -833,6 +980,19 @@ module tb_core_tlb;
              test_name, requests.size(), answers_hit, answers_refill, fences_done, cycle);
     $display("L2-hit latency histogram:");
     foreach (l2_hist[l]) $display("  %0d cycles: %0d", l, l2_hist[l]);
+    $display("guest: %0d translated, %0d VS refusals at T+2, %0d G-stage refusals after a walk",
+             cov_guest_translated, cov_guest_hit_fault, cov_guest_walk_fault);
+    $display("modes: %0d GPA range faults, %0d unsupported-mode faults, %0d Sv39 translations",
+             cov_gpa_range, cov_bad_mode, cov_sv39);
+    if (p_guest > 0 && (cov_guest_translated == 0 || cov_guest_hit_fault == 0 ||
+                        cov_guest_walk_fault == 0)) begin
+      $error("guest translations and refusals were not all exercised");
+      errors++;
+    end
+    if (p_modes > 0 && (cov_gpa_range == 0 || cov_bad_mode == 0 || cov_sv39 == 0)) begin
+      $error("mode decode cases were not all exercised");
+      errors++;
+    end
     if (l2_hist.size() == 0) begin
       $error("no L2-hit answer was seen");
       errors++;

@@ -36,6 +36,7 @@ module tb_l1_shadow;
   priv_e       lk_priv;
   logic        lk_sum;
   logic        lk_mxr;
+  logic        lk_gmxr;
   rob_idx_t    lk_rob;
   rob_idx_t    retire_ptr;
   logic        squash_valid;
@@ -80,6 +81,7 @@ module tb_l1_shadow;
     .lookup_priv_i  (lk_priv),
     .lookup_sum_i   (lk_sum),
     .lookup_mxr_i   (lk_mxr),
+    .lookup_gmxr_i  (lk_gmxr),
     .hit_o          (itlb_hit),
     .hit_perm_ok_o  (itlb_perm_ok),
     .hit_entry_o    (itlb_entry),
@@ -102,6 +104,7 @@ module tb_l1_shadow;
     .lookup_priv_i  (lk_priv),
     .lookup_sum_i   (lk_sum),
     .lookup_mxr_i   (lk_mxr),
+    .lookup_gmxr_i  (lk_gmxr),
     .hit_o          (dtlb_hit),
     .hit_perm_ok_o  (dtlb_perm_ok),
     .hit_entry_o    (dtlb_entry),
@@ -125,6 +128,7 @@ module tb_l1_shadow;
     .lookup_priv_i   (lk_priv),
     .lookup_sum_i    (lk_sum),
     .lookup_mxr_i    (lk_mxr),
+    .lookup_gmxr_i   (lk_gmxr),
     .lookup_rob_i    (lk_rob),
     .hit_o           (shadow_hit),
     .hit_perm_ok_o   (shadow_perm_ok),
@@ -272,11 +276,12 @@ module tb_l1_shadow;
           if (!next_hit[l] && m_l1_valid[l][i] &&
               !(inv_valid && scope_match(inv_scope, m_l1_entry[l][i])) &&
               entry_match(m_l1_entry[l][i], lk_vpn, lk_ctx, lk_shared) &&
-              ad_ok(m_l1_entry[l][i].perm, lk_access)) begin
+              ref_usable(m_l1_entry[l][i], lk_access, lk_gmxr)) begin
             next_hit[l]   = 1'b1;
             hit_slot[l]   = i;
             next_entry[l] = m_l1_entry[l][i];
-            next_perm[l]  = perm_ok(m_l1_entry[l][i].perm, lk_access, lk_priv, lk_sum, lk_mxr);
+            next_perm[l]  = m_l1_entry[l][i].vs_bare ||
+                            perm_ok(m_l1_entry[l][i].perm, lk_access, lk_priv, lk_sum, lk_mxr);
           end
         end
       end
@@ -284,12 +289,13 @@ module tb_l1_shadow;
     for (int i = 0; i < ShadowEntries; i++) begin
       sinv[i]   = m_sv[i] && inv_valid && scope_match(inv_scope, m_se[i]);
       smatch[i] = lk_valid && m_sv[i] && entry_match(m_se[i], lk_vpn, lk_ctx, lk_shared) &&
-                  ad_ok(m_se[i].perm, lk_access);
+                  ref_usable(m_se[i], lk_access, lk_gmxr);
       if (smatch[i] && !sinv[i] && !next_hit[UnitShadow]) begin
         next_hit[UnitShadow]   = 1'b1;
         hit_slot[UnitShadow]   = i;
         next_entry[UnitShadow] = m_se[i];
-        next_perm[UnitShadow]  = perm_ok(m_se[i].perm, lk_access, lk_priv, lk_sum, lk_mxr);
+        next_perm[UnitShadow]  = m_se[i].vs_bare ||
+                                 perm_ok(m_se[i].perm, lk_access, lk_priv, lk_sum, lk_mxr);
       end
       sv_old[i]     = m_sv[i];
       sdone_old[i]  = m_sdone[i];
@@ -598,6 +604,7 @@ module tb_l1_shadow;
     lk_priv      = PrivS;
     lk_sum       = 1'b0;
     lk_mxr       = 1'b0;
+    lk_gmxr      = 1'b0;
     lk_rob       = '0;
     squash_valid = 1'b0;
     squash_idx   = '0;
@@ -651,6 +658,19 @@ module tb_l1_shadow;
     pool[7] = (region ^ vpn_t'(1 << 18)) | vpn_t'(8) | vpn_t'(3 << 9);
   endfunction
 
+  // A hit needs A, D for a write, and for a guest entry the G-stage leaf's
+  // R, W or X as the access needs it (X also for HLVX, and R or X under
+  // mstatus.MXR for loads).
+  function automatic bit ref_usable(tlb_entry_t entry, access_e access, logic gmxr);
+    bit write;
+    bit g_ok;
+    write = access inside {AccStore, AccAmo, AccHsv};
+    if (access inside {AccFetch, AccHlvx}) g_ok = entry.gperm.x;
+    else if (write)                        g_ok = entry.gperm.w;
+    else                                   g_ok = entry.gperm.r || (gmxr && entry.gperm.x);
+    return entry.perm.a && (!write || entry.perm.d) && (!entry.virt || g_ok);
+  endfunction
+
   function automatic tlb_entry_t make_entry(vpn_t vpn, level_e level, asid_t asid, logic g,
                                             logic virt, vmid_t vmid);
     tlb_entry_t entry;
@@ -683,16 +703,23 @@ module tb_l1_shadow;
                        $urandom_range(0, 4) == 0, $urandom_range(0, 7) == 0,
                        vmid_t'($urandom_range(4, 5)));
     if ($urandom_range(0, 15) == 0) entry.core = core_id_t'(CoreId + 1);
+    if (entry.virt) begin
+      entry.gperm   = gperm_t'($urandom_range(0, 7));
+      entry.vs_bare = $urandom_range(0, 3) == 0;
+    end
     entry.perm = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 1), x: $urandom_range(0, 1),
                    u: $urandom_range(0, 1), a: $urandom_range(0, 9) != 0, d: $urandom_range(0, 1)};
     return entry;
   endfunction
 
   function automatic access_e random_access();
-    case ($urandom_range(0, 4))
+    case ($urandom_range(0, 7))
       0:       return AccFetch;
       1:       return AccStore;
       2:       return AccAmo;
+      3:       return AccHlv;
+      4:       return AccHsv;
+      5:       return AccHlvx;
       default: return AccLoad;
     endcase
   endfunction

@@ -482,6 +482,7 @@ task automatic random_cycles(int count, output int hits, output int promotions);
       lk_priv   = $urandom_range(0, 1) ? PrivS : PrivU;
       lk_sum    = $urandom_range(0, 1);
       lk_mxr    = $urandom_range(0, 1);
+      lk_gmxr   = $urandom_range(0, 1);
       drive_lookup(random_vpn(),
                    make_ctx(asid_t'($urandom_range(1, 2)), $urandom_range(0, 7) == 0,
                             vmid_t'($urandom_range(4, 5))),

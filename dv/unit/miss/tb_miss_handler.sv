@@ -9,6 +9,7 @@ module tb_miss_handler
   localparam int unsigned CoreId   = 1;
   localparam int unsigned NumPages = 12;
   localparam int unsigned SliceLatency = 5;
+  localparam logic [13:0] Vmid         = 14'h2a5;
 
   // ---------------------------------------------------------------------------
   // Knobs, set from +TEST
@@ -36,6 +37,7 @@ module tb_miss_handler
   int    num_active_pages = NumPages;
   bit    latency_mode    = 0;   // every page usable in L2, schedule checked exactly
   bit    reserve_mode    = 0;   // the head request arrives after every entry is busy
+  bit    guest_mode      = 0;   // every page is a guest page of two-stage translation
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -49,6 +51,7 @@ module tb_miss_handler
   tlb_ctx_t     miss_ctx;
   logic         miss_sum;
   logic         miss_mxr;
+  logic         miss_gmxr;
   logic [1:0]   inflight;
   logic         room;
   logic         room_head;
@@ -96,6 +99,7 @@ module tb_miss_handler
     .miss_ctx_i         (miss_ctx),
     .miss_sum_i         (miss_sum),
     .miss_mxr_i         (miss_mxr),
+    .miss_gmxr_i        (miss_gmxr),
     .inflight_i         (inflight),
     .room_o             (room),
     .room_head_o        (room_head),
@@ -144,6 +148,13 @@ module tb_miss_handler
     ppn_t   ppn;
     perm_t  perm;
     bit     in_l2;
+    // guest pages: the G-stage leaf, and the GPA of the page's base
+    bit     guest;
+    gperm_t gperm;
+    ppn_t   gppn;
+    bit     g_valid;      // the G-stage maps the page
+    bit     g_implicit;   // when it does not, the fault hits a VS-stage table read
+    pa_t    pte_gpa;      // GPA of that VS-stage table entry
   } page_t;
 
   page_t page_hist  [NumPages][$];
@@ -181,7 +192,19 @@ module tb_miss_handler
     entry.core  = core_id_t'(CoreId);
     entry.ppn   = pg.ppn;
     entry.perm  = pg.perm;
+    if (pg.guest) begin
+      entry.virt  = 1'b1;
+      entry.vmid  = vmid_t'(Vmid);
+      entry.gperm = pg.gperm;
+    end
     return entry;
+  endfunction
+
+  // GPA of the 4 KiB page of a VPN inside a guest page
+  function automatic pa_t page_gpa(page_t pg, vpn_t vpn);
+    ppn_t gppn;
+    gppn = pg.gppn | (ppn_t'(vpn) & ~ppn_t'(tb_level_mask(pg.level)));
+    return {gppn, 12'h000};
   endfunction
 
   function automatic perm_t random_perm(bit want_d);
@@ -203,12 +226,21 @@ module tb_miss_handler
     pg.valid = latency_mode ? 1'b1 : ($urandom_range(0, 9) != 0);
     pg.level = ($urandom_range(0, 3) == 0) ? Level2M : Level4K;
     pg.base  = vpn_t'({$urandom(), $urandom()}) & tb_level_mask(pg.level);
+    pg.base[VpnWidth-1:36] = {(VpnWidth-36){pg.base[35]}};
     pg.asid  = asid_t'(1 + (p % 2));
     pg.ppn   = ppn_t'({$urandom(), $urandom()});
     if (pg.level == Level2M) pg.ppn[8:0] = '0;
     pg.perm  = random_perm(latency_mode);
     if (!latency_mode && $urandom_range(0, 9) == 0) pg.perm.a = 1'b0;
     pg.in_l2 = latency_mode || ($urandom_range(0, 99) < p_in_l2);
+    pg.guest      = guest_mode;
+    pg.gperm      = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 2) != 0,
+                      x: $urandom_range(0, 1)};
+    pg.gppn       = ppn_t'({$urandom(), $urandom()}) & ppn_t'(38'h3f_ffff_ffff);
+    if (pg.level == Level2M) pg.gppn[8:0] = '0;
+    pg.g_valid    = !guest_mode || ($urandom_range(0, 7) != 0);
+    pg.g_implicit = $urandom_range(0, 1);
+    pg.pte_gpa    = pa_t'({$urandom(), $urandom()}) & pa_t'(50'h3_ffff_ffff_fff8);
     return pg;
   endfunction
 
@@ -216,15 +248,28 @@ module tb_miss_handler
   // Reference answer
   // ---------------------------------------------------------------------------
   function automatic bit ref_is_write(access_e access);
-    return access == AccStore || access == AccAmo;
+    return access == AccStore || access == AccAmo || access == AccHsv;
   endfunction
 
   function automatic bit ref_allowed(page_t pg, access_e access, priv_e priv, bit sum, bit mxr);
     if (priv == PrivU && !pg.perm.u) return 1'b0;
     if (priv == PrivS && pg.perm.u && (access == AccFetch || !sum)) return 1'b0;
-    if (access == AccFetch) return pg.perm.x;
+    if (access == AccFetch || access == AccHlvx) return pg.perm.x;
     if (ref_is_write(access)) return pg.perm.w;
     return pg.perm.r || (mxr && pg.perm.x);
+  endfunction
+
+  // Every G-stage access counts as a user access, and only mstatus.MXR applies.
+  function automatic bit ref_g_allowed(gperm_t gperm, access_e access, bit gmxr);
+    if (access == AccFetch || access == AccHlvx) return gperm.x;
+    if (ref_is_write(access)) return gperm.w;
+    return gperm.r || (gmxr && gperm.x);
+  endfunction
+
+  function automatic cause_e ref_guest_fault(access_e access);
+    if (access == AccFetch) return CauseFetchGuestPage;
+    if (ref_is_write(access)) return CauseStoreGuestPage;
+    return CauseLoadGuestPage;
   endfunction
 
   function automatic cause_e ref_page_fault(access_e access);
@@ -247,6 +292,7 @@ module tb_miss_handler
     core_req_t req;
     bit        sum;
     bit        mxr;
+    bit        gmxr;
     int        accept;
     int        arrive;
     bit        squashed;
@@ -283,6 +329,9 @@ module tb_miss_handler
   int       cov_walk_multi;
   int       cov_late_merge;
   int       cov_squash_all_inflight;
+  int       cov_guest_fault;
+  int       cov_guest_implicit;
+  int       cov_guest_slice_walk;
   bit       head_withheld;       // reserve test: ROB index 0 issues last
   int       head_offered;
   bit       stop_requests;
@@ -369,6 +418,8 @@ module tb_miss_handler
     page_t    pg;
     cause_e   exp_cause;
     pa_t      exp_pa;
+    logic [XLEN-1:0] exp_gpa;
+    bit       exp_implicit;
     logic [XLEN-1:0] va;
     string    key;
     if (fence_ack_expect == cycle && !(refill_valid && refill.fence_ack)) begin
@@ -406,22 +457,34 @@ module tb_miss_handler
     pg        = page_at(r.page, cycle - 1);
     exp_pa    = '0;
     exp_cause = CauseNone;
-    if (!pg.valid || !pg.perm.a || (ref_is_write(r.req.access) && !pg.perm.d) ||
+    exp_gpa   = '0;
+    exp_implicit = 1'b0;
+    // A G-stage fault on a VS-stage table read comes before the VS leaf, and
+    // one on the final GPA after every check of the VS leaf.
+    if (pg.guest && !pg.g_valid && pg.g_implicit) begin
+      exp_cause    = ref_guest_fault(r.req.access);
+      exp_gpa      = XLEN'(pg.pte_gpa);
+      exp_implicit = 1'b1;
+    end else if (!pg.valid || !pg.perm.a || (ref_is_write(r.req.access) && !pg.perm.d) ||
         !ref_allowed(pg, r.req.access, r.req.priv, r.sum, r.mxr)) begin
       exp_cause = ref_page_fault(r.req.access);
+    end else if (pg.guest && (!pg.g_valid || !ref_g_allowed(pg.gperm, r.req.access, r.gmxr))) begin
+      exp_cause = ref_guest_fault(r.req.access);
+      exp_gpa   = XLEN'(page_gpa(pg, va[49:12])) | XLEN'(va[11:0]);
     end else if (pg.level == Level2M) begin
       exp_pa = {pg.ppn[PpnWidth-1:9], va[20:0]};
     end else begin
       exp_pa = {pg.ppn, va[11:0]};
     end
-    key = key_name(va[47:12], pg.asid, ref_is_write(r.req.access));
+    key = key_name(va[49:12], pg.asid, ref_is_write(r.req.access));
     if (refill.cause == ref_access_fault(r.req.access) && access_error_cycle.exists(key) &&
         access_error_cycle[key] >= r.accept && access_error_cycle[key] < cycle) begin
       // an access fault from the walk this request waited on
-    end else if (refill.cause != exp_cause || (exp_cause == CauseNone && refill.pa != exp_pa)) begin
-      $error("cycle %0d: request %0d rob %0d access %s answered cause %0d pa %h, expected %0d %h",
-             cycle, id, r.req.rob, r.req.access.name(), refill.cause, refill.pa, exp_cause,
-             exp_pa);
+    end else if (refill.cause != exp_cause || (exp_cause == CauseNone && refill.pa != exp_pa) ||
+                 refill.gpa != exp_gpa || refill.implicit != exp_implicit) begin
+      $error("cycle %0d: request %0d rob %0d access %s answered cause %0d pa %h gpa %h/%0d, expected %0d %h %h/%0d",
+             cycle, id, r.req.rob, r.req.access.name(), refill.cause, refill.pa, refill.gpa,
+             refill.implicit, exp_cause, exp_pa, exp_gpa, exp_implicit);
       for (int i = 0; i < page_hist[r.page].size(); i++) begin
         $display("  page %0d from cycle %0d: valid %0d perm %b ppn %h", r.page,
                  page_start[r.page][i], page_hist[r.page][i].valid, page_hist[r.page][i].perm,
@@ -490,15 +553,18 @@ module tb_miss_handler
       id     = rob_last[oldest];
       if (id < 0 || requests[id].answered ||
           (requests[id].squashed && requests[id].squash_cycle < cycle) ||
-          requests[id].req.va[47:12] != walk_req.vpn ||
+          requests[id].req.va[49:12] != walk_req.vpn ||
           page_at(requests[id].page, 0).asid != walk_req.ctx.asid ||
           ref_is_write(requests[id].req.access) != walk_req.needs_d) begin
         $error("cycle %0d: walk request age names rob %0d, not a live waiter of its key",
                cycle, oldest);
         errors++;
       end
-      if (walk_req.core != core_id_t'(CoreId) || walk_req.mode != SatpSv48 ||
-          walk_req.root_ppn != csr.satp_ppn) begin
+      if (walk_req.core != core_id_t'(CoreId) ||
+          walk_req.mode != (walk_req.ctx.virt ? csr.vsatp_mode : csr.satp_mode) ||
+          walk_req.root_ppn != (walk_req.ctx.virt ? csr.vsatp_ppn : csr.satp_ppn) ||
+          walk_req.g_mode != csr.hgatp_mode || walk_req.g_root_ppn != csr.hgatp_ppn ||
+          walk_req.g_mxr != csr.mstatus_mxr) begin
         $error("cycle %0d: walk request carries the wrong core or root", cycle);
         errors++;
       end
@@ -511,24 +577,33 @@ module tb_miss_handler
     if (dut.new_merge && !dut.new_squashed) cov_merge++;
     for (int e = 0; e < Cfg.MissEntries; e++) begin
       if (dut.walk_target[e] && dut.walk_drop[e] && (|dut.wt_live_of[e])) cov_walk_repeat++;
-      if (dut.walk_target[e] && dut.ent_poison_q[e]) cov_poison_drop++;
-      if (dut.ent_state_q[e] == 3'd5 && inv_apply && dut.ent_in_scope[e] && (|dut.wt_live_of[e])) begin
+      if (dut.walk_target[e] && dut.ent_poison[e]) cov_poison_drop++;
+      if (dut.ent_answer[e] && inv_apply && dut.u_entries.in_scope[e] && (|dut.wt_live_of[e])) begin
         cov_scope_repeat++;
       end
     end
     if (slc_rsp_valid && dut.slice_drop && (|dut.wt_live_of[slc_rsp.miss])) cov_slice_repeat++;
-    if (slc_rsp_valid && dut.ent_poison_q[slc_rsp.miss]) cov_poison_drop++;
+    if (slc_rsp_valid && dut.ent_poison[slc_rsp.miss]) cov_poison_drop++;
     if (dut.u_insert.spare_load) cov_spare++;
     if (dut.new_merge && !dut.new_squashed && !miss_live[dut.merge_pick.index]) cov_late_merge++;
     if (squash_valid && squash_idx == retire_ptr - 1'b1) begin
       for (int e = 0; e < Cfg.MissEntries; e++) begin
-        if (dut.ent_state_q[e] inside {3'd2, 3'd4} && (|dut.wt_live_of[e]) == 1'b0 &&
+        if ((dut.ent_slice[e] || dut.ent_walk[e]) && (|dut.wt_live_of[e]) == 1'b0 &&
             (|dut.wt_member[e])) begin
           cov_squash_all_inflight++;
         end
       end
     end
     if (hold) cov_hold++;
+    if (refill_valid && !refill.fence_ack &&
+        refill.cause inside {CauseFetchGuestPage, CauseLoadGuestPage, CauseStoreGuestPage}) begin
+      if (refill.implicit) cov_guest_implicit++;
+      else                 cov_guest_fault++;
+    end
+    if (slc_rsp_valid && slc_rsp.hit && slc_rsp.entry.perm.a && !dut.slice_drop &&
+        !dut.slice_usable && slc_rsp.entry.virt) begin
+      cov_guest_slice_walk++;
+    end
     if (dut.pending_take) cov_pending_answer++;
     if (walk_rsp_valid && $countones(walk_rsp.targets[CoreId]) > 1) cov_walk_multi++;
   endtask
@@ -541,6 +616,7 @@ module tb_miss_handler
   int        offer_page;
   bit        offer_sum;
   bit        offer_mxr;
+  bit        offer_gmxr;
   bit        retire_now;
 
   task automatic drive_inputs();
@@ -578,6 +654,7 @@ module tb_miss_handler
     miss_ctx   = '0;
     miss_sum   = 1'b0;
     miss_mxr   = 1'b0;
+    miss_gmxr  = 1'b0;
     if (stage2 >= 0) begin
       request_t r;
       r          = requests[stage2];
@@ -585,8 +662,11 @@ module tb_miss_handler
       miss_req   = r.req;
       miss_ctx.asid = page_at(r.page, 0).asid;
       miss_ctx.core = core_id_t'(CoreId);
+      miss_ctx.virt = page_at(r.page, 0).guest;
+      miss_ctx.vmid = miss_ctx.virt ? vmid_t'(Vmid) : '0;
       miss_sum   = r.sum;
       miss_mxr   = r.mxr;
+      miss_gmxr  = r.gmxr;
     end
     inflight = 2'(stage1 >= 0) + 2'(stage2 >= 0);
 
@@ -619,19 +699,33 @@ module tb_miss_handler
       walk_rsp.targets[CoreId ^ 1] = MaxMissEntries'($urandom());
       walk_rsp.epoch = ($urandom_range(0, 99) < p_stale_walk) ? wj.epoch - 1'b1 : wj.epoch;
       walk_rsp.dropped = wj.abandoned || ($urandom_range(0, 99) < p_drop);
-      if (!wj.page_found || !wj.page.valid || !wj.page.perm.a ||
+      if (wj.page_found && wj.page.guest && !wj.page.g_valid && wj.page.g_implicit) begin
+        walk_rsp.fault    = 1'b1;
+        walk_rsp.cause    = CauseLoadGuestPage;
+        walk_rsp.implicit = 1'b1;
+        walk_rsp.gpa      = wj.page.pte_gpa;
+      end else if (!wj.page_found || !wj.page.valid || !wj.page.perm.a ||
           (wj.needs_d && !wj.page.perm.d)) begin
         walk_rsp.fault = 1'b1;
         walk_rsp.cause = CauseLoadPage;
+      end else if (wj.page.guest && !wj.page.g_valid) begin
+        // the final GPA faults, and the result carries the VS leaf
+        walk_rsp.fault      = 1'b1;
+        walk_rsp.cause      = CauseLoadGuestPage;
+        walk_rsp.gpa        = page_gpa(wj.page, wj.vpn);
+        walk_rsp.entry      = page_entry(wj.page);
+        walk_rsp.entry.perm.a = 1'b1;
       end else if ($urandom_range(0, 99) < p_axi_error) begin
         walk_rsp.fault = 1'b1;
         walk_rsp.cause = CauseLoadAccess;
         if (!walk_rsp.dropped) access_error_cycle[key_name(wj.vpn, wj.asid, wj.needs_d)] = cycle;
       end else begin
         walk_rsp.entry = page_entry(wj.page);
+        if (wj.page.guest) walk_rsp.gpa = page_gpa(wj.page, wj.vpn);
       end
       if (walk_rsp.dropped || walk_rsp.epoch != wj.epoch) begin
         walk_rsp.fault     = 1'b0;
+        walk_rsp.implicit  = 1'b0;
         walk_rsp.entry     = page_entry(wj.page);
         walk_rsp.entry.ppn = walk_rsp.entry.ppn ^ ppn_t'(44'h5a5000);
       end
@@ -674,6 +768,11 @@ module tb_miss_handler
       pg.ppn  = ppn_t'({$urandom(), $urandom()});
       if (pg.level == Level2M) pg.ppn[8:0] = '0;
       pg.perm = random_perm(1'b0);
+      if (guest_mode) begin
+        pg.gperm   = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 2) != 0,
+                       x: $urandom_range(0, 1)};
+        pg.g_valid = $urandom_range(0, 3) != 0;
+      end
       page_hist[p].push_back(pg);
       page_start[p].push_back(cycle);
       inv_apply = 1'b1;
@@ -695,6 +794,8 @@ module tb_miss_handler
         inv_scope.kind = ScopeAddr;
         inv_scope.vpn  = pg.base;
       end
+      inv_scope.virt = guest_mode;
+      inv_scope.vmid = guest_mode ? vmid_t'(Vmid) : '0;
     end
     epoch = epoch_q;
 
@@ -708,6 +809,10 @@ module tb_miss_handler
       k   = $urandom_range(0, 99);
       acc = (k < p_store) ? (($urandom_range(0, 3) == 0) ? AccAmo : AccStore) :
             (k < p_store + 25) ? AccFetch : AccLoad;
+      // the hypervisor loads and stores run as a guest access
+      if (guest_mode && $urandom_range(0, 3) == 0) begin
+        acc = ref_is_write(acc) ? AccHsv : (acc == AccFetch) ? AccHlvx : AccHlv;
+      end
       // with few pages in play, only one address space is used
       offer_page = $urandom_range(0, num_active_pages - 1);
       if (num_active_pages * 2 <= NumPages) offer_page = offer_page * 2;
@@ -722,6 +827,7 @@ module tb_miss_handler
       offer_req.spec   = $urandom_range(0, 1);
       offer_sum  = $urandom_range(0, 1);
       offer_mxr  = $urandom_range(0, 1);
+      offer_gmxr = $urandom_range(0, 1);
       offer_valid = 1'b1;
     end
 
@@ -751,13 +857,13 @@ module tb_miss_handler
     end
 
     if ($test$plusargs("TRACE")) begin
-      $display("%0d: miss %0d rob %0d va %h | slc %0d/%0d e%0d vpn %h | rsp %0d e%0d hit %0d ep %0d d%0d | walk %0d/%0d e%0d | wrsp %0d t%b f%0d c%0d dr%0d ep %0d | refill %0d rob %0d c%0d | inv %0d k%0d vpn %h ep %0d | st %p",
+      $display("%0d: miss %0d rob %0d va %h | slc %0d/%0d e%0d vpn %h | rsp %0d e%0d hit %0d ep %0d d%0d | walk %0d/%0d e%0d | wrsp %0d t%b f%0d c%0d dr%0d ep %0d | refill %0d rob %0d c%0d | inv %0d k%0d vpn %h ep %0d | st %b",
         cycle, miss_valid, miss_req.rob, miss_req.va[47:0], slc_req_valid, slc_req_ready,
         slc_req.miss, slc_req.vpn, slc_rsp_valid, slc_rsp.miss, slc_rsp.hit, slc_rsp.epoch,
         slc_rsp.entry.perm.d, walk_req_valid, walk_req_ready, walk_req.miss, walk_rsp_valid,
         walk_rsp.targets[CoreId], walk_rsp.fault, walk_rsp.cause, walk_rsp.dropped,
         walk_rsp.epoch, refill_valid, refill.rob, refill.cause, inv_apply, inv_scope.kind,
-        inv_scope.vpn, epoch, dut.ent_state_q);
+        inv_scope.vpn, epoch, {dut.ent_answer, dut.ent_walk, dut.ent_walk_req, dut.ent_slice, dut.ent_lookup});
     end
     check_refill();
     check_shadow();
@@ -785,7 +891,7 @@ module tb_miss_handler
         $error("cycle %0d: lookup presented %0d, expected %0d", cycle, slc_req_valid,
                exp_id >= 0);
         errors++;
-      end else if (exp_id >= 0 && slc_req.vpn != requests[exp_id].req.va[47:12]) begin
+      end else if (exp_id >= 0 && slc_req.vpn != requests[exp_id].req.va[49:12]) begin
         $error("cycle %0d: presented VPN %h, expected request %0d", cycle, slc_req.vpn,
                exp_id);
         errors++;
@@ -818,7 +924,7 @@ module tb_miss_handler
       if (p >= 0) begin
         page_t pg;
         pg = page_at(p, cycle);
-        sj.hit   = pg.valid && pg.in_l2 && pg.perm.a;
+        sj.hit   = pg.valid && pg.in_l2 && pg.perm.a && pg.g_valid;
         sj.entry = page_entry(pg);
       end
       if ($urandom_range(0, 99) < p_stale_slice) begin
@@ -903,6 +1009,7 @@ module tb_miss_handler
         r.req.rob  = rob;
         r.sum      = offer_sum;
         r.mxr      = offer_mxr;
+        r.gmxr     = offer_gmxr;
         r.accept   = cycle;
         r.arrive   = cycle + 2;
         r.squashed = 1'b0;
@@ -985,6 +1092,10 @@ module tb_miss_handler
         reserve_mode = 1; p_squash = 0; p_in_l2 = 0; p_request = 80; num_cycles = 800;
         walk_min = 2; walk_max = 10;
       end
+      "guest": begin
+        guest_mode = 1; p_stale_slice = 2; p_stale_walk = 2; p_drop = 2; p_axi_error = 2;
+        p_abandon = 20; p_inv = 10; num_active_pages = 6;
+      end
       "stale": begin
         p_stale_slice = 25; p_stale_walk = 25; p_refuse = 30;
       end
@@ -1015,6 +1126,13 @@ module tb_miss_handler
         page_hist[p][0].level  = Level4K;
       end
     end
+    if (guest_mode) begin
+      // one page faults at a VS-stage table read and one at its final GPA
+      page_hist[0][0].g_valid    = 1'b0;
+      page_hist[0][0].g_implicit = 1'b1;
+      page_hist[2][0].g_valid    = 1'b0;
+      page_hist[2][0].g_implicit = 1'b0;
+    end
     if (test_name == "dclear") begin
       for (int p = 0; p < 6; p += 2) begin
         page_hist[p][0].valid  = 1'b1;
@@ -1027,8 +1145,13 @@ module tb_miss_handler
     csr  = '0;
     csr.satp_mode = SatpSv48;
     csr.satp_ppn  = ppn_t'(44'h123);
+    csr.vsatp_mode = SatpSv48;
+    csr.vsatp_ppn  = ppn_t'(44'h456);
+    csr.hgatp_mode = HgatpSv48x4;
+    csr.hgatp_vmid = vmid_t'(Vmid);
+    csr.hgatp_ppn  = ppn_t'(44'h788);
     rst_n = 1'b0;
-    miss_valid = 1'b0; miss_req = '0; miss_ctx = '0; miss_sum = 0; miss_mxr = 0;
+    miss_valid = 1'b0; miss_req = '0; miss_ctx = '0; miss_sum = 0; miss_mxr = 0; miss_gmxr = 0;
     inflight = '0; retire_ptr = '0; squash_valid = 0; squash_idx = '0;
     fence_ack_valid = 0; fence_ack_rob = '0; slc_req_ready = 0; slc_rsp_valid = 0;
     slc_rsp = '0; walk_req_ready = 0; walk_rsp_valid = 0; walk_rsp = '0; epoch = '0;
@@ -1108,6 +1231,13 @@ module tb_miss_handler
              cov_late_merge, cov_squash_all_inflight);
     if (test_name == "abandon" && cov_late_merge == 0) begin
       $error("no merge into an abandoned walk was exercised");
+      errors++;
+    end
+    $display("guest-page faults %0d, on table reads %0d, guest slice hits sent to walk %0d",
+             cov_guest_fault, cov_guest_implicit, cov_guest_slice_walk);
+    if (guest_mode && (cov_guest_fault == 0 || cov_guest_implicit == 0 ||
+                       cov_guest_slice_walk == 0)) begin
+      $error("guest-page faults or G-stage slice refusals were not exercised");
       errors++;
     end
     if (test_name == "squash_head" && cov_squash_all_inflight == 0) begin

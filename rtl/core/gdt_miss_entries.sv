@@ -1,0 +1,301 @@
+// Entry table of the miss handler. An entry holds one key (4 KiB VPN,
+// context, needs-D) from allocation through its L2 lookup, a walk if the
+// slice misses, and the answer phase, and it keeps the translation or fault
+// its waiters are answered from. An entry is freed as soon as no live
+// waiter is left, and a scope that covers a held result sends it back to
+// the lookup.
+module gdt_miss_entries
+  import gdt_pkg::*;
+#(
+  parameter int unsigned Entries = 8,
+  parameter int unsigned Waiters = 16,
+  localparam int unsigned EntryIdWidth = (Entries > 1) ? $clog2(Entries) : 1
+) (
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+
+  // allocation of a new miss
+  input  logic                    alloc_i,
+  input  logic [EntryIdWidth-1:0] alloc_index_i,
+  input  vpn_t                    alloc_vpn_i,
+  input  tlb_ctx_t                alloc_ctx_i,
+  input  logic                    alloc_needs_d_i,
+  input  logic                    alloc_admit_i,    // its lookup is admitted in the same cycle
+
+  // lookup admitted this cycle
+  input  logic                    admit_i,
+  input  logic [EntryIdWidth-1:0] admit_index_i,
+
+  // slice answer
+  input  logic                    slice_valid_i,
+  input  logic [EntryIdWidth-1:0] slice_index_i,
+  input  logic                    slice_drop_i,
+  input  logic                    slice_usable_i,
+  input  logic                    slice_answer_i,
+  input  tlb_entry_t              slice_entry_i,
+
+  // walk request and result
+  input  logic                    walk_load_i,
+  input  logic [EntryIdWidth-1:0] walk_index_i,
+  input  logic [Entries-1:0]      walk_target_i,
+  input  logic [Entries-1:0]      walk_drop_i,
+  input  walk_rsp_t               walk_rsp_i,
+
+  // leaf
+  input  logic                    inv_apply_i,
+  input  scope_t                  inv_scope_i,
+
+  // waiters
+  input  logic [Waiters-1:0]      member_i    [Entries],
+  input  logic [Waiters-1:0]      live_next_i [Entries],
+  output logic [Waiters-1:0]      pending_set_o,
+  output logic [Waiters-1:0]      pending_clear_o,
+
+  // state by kind
+  output logic [Entries-1:0]      free_o,
+  output logic [Entries-1:0]      lookup_o,      // waits to present its L2 lookup
+  output logic [Entries-1:0]      slice_o,       // lookup admitted, slice answer outstanding
+  output logic [Entries-1:0]      walk_req_o,    // L2 missed, walk request not yet issued
+  output logic [Entries-1:0]      walk_o,        // walk request issued, result outstanding
+  output logic [Entries-1:0]      answer_o,      // holds a result, waiters being answered
+
+  output logic                    parity_o,      // parity of this cycle
+  output logic [Entries-1:0]      lookup_parity_o,
+  output logic [Entries-1:0]      poison_o,
+  output logic [Entries-1:0]      older_than_o [Entries],   // [e][i]: i was allocated before e
+
+  // key and result
+  output vpn_t                    vpn_o      [Entries],
+  output tlb_ctx_t                ctx_o      [Entries],
+  output logic [Entries-1:0]      needs_d_o,
+  output tlb_entry_t              trans_o    [Entries],
+  output logic [Entries-1:0]      fault_o,
+  output cause_e                  cause_o    [Entries],
+  output pa_t                     gpa_o      [Entries],
+  output logic [Entries-1:0]      implicit_o
+);
+
+  typedef logic [EntryIdWidth-1:0] entry_id_t;
+
+  typedef enum logic [2:0] {
+    EntFree    = 3'd0,
+    EntLookup  = 3'd1,
+    EntSlice   = 3'd2,
+    EntWalkReq = 3'd3,
+    EntWalk    = 3'd4,
+    EntAnswer  = 3'd5
+  } entry_state_e;
+
+  logic               parity_q;
+  entry_state_e       state_q  [Entries];
+  entry_state_e       state_d  [Entries];
+  logic [Entries-1:0] lookup_parity_q;
+  logic [Entries-1:0] lookup_parity_d;
+  logic [Entries-1:0] poison_q;
+  logic [Entries-1:0] poison_d;
+  logic [Entries-1:0] older_q  [Entries];   // [i][j]: i was allocated before j
+  logic [Entries-1:0] older_d  [Entries];
+
+  vpn_t               vpn_q      [Entries];
+  tlb_ctx_t           ctx_q      [Entries];
+  logic [Entries-1:0] needs_d_q;
+  tlb_entry_t         trans_q    [Entries];
+  logic [Entries-1:0] fault_q;
+  cause_e             cause_q    [Entries];
+  pa_t                gpa_q      [Entries];
+  logic [Entries-1:0] implicit_q;
+  logic [Entries-1:0] in_scope;
+
+  // state by kind
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      free_o[e]     = state_q[e] == EntFree;
+      lookup_o[e]   = state_q[e] == EntLookup;
+      slice_o[e]    = state_q[e] == EntSlice;
+      walk_req_o[e] = state_q[e] == EntWalkReq;
+      walk_o[e]     = state_q[e] == EntWalk;
+      answer_o[e]   = state_q[e] == EntAnswer;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        older_than_o[e][i] = older_q[i][e];
+      end
+    end
+  end
+
+  // A fault carries no page size, so it is judged as if it covered a whole
+  // 1 GiB region of its key, which is the widest match.
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      tlb_entry_t probe;
+      probe         = '0;
+      probe.vpn     = vpn_q[e];
+      probe.level   = Level1G;
+      probe.virt    = ctx_q[e].virt;
+      probe.asid    = ctx_q[e].asid;
+      probe.vmid    = ctx_q[e].vmid;
+      probe.core    = ctx_q[e].core;
+      in_scope[e] = scope_match(inv_scope_i, probe) ||
+                      (!fault_q[e] && scope_match(inv_scope_i, trans_q[e]));
+    end
+  end
+
+  // next state
+  always_comb begin
+    logic [Waiters-1:0] live_next;
+    logic               started;
+    logic               walk_sent;
+
+    state_d         = state_q;
+    lookup_parity_d    = lookup_parity_q;
+    older_d         = older_q;
+    pending_set_o   = '0;
+    pending_clear_o = '0;
+
+    for (int unsigned e = 0; e < Entries; e++) begin
+      live_next = live_next_i[e];
+      started   = admit_i && (admit_index_i == entry_id_t'(e));
+      walk_sent = walk_load_i && (walk_index_i == entry_id_t'(e));
+
+      case (state_q[e])
+        EntLookup: begin
+          if (started) state_d[e] = EntSlice;
+          else if (!(|live_next)) state_d[e] = EntFree;
+        end
+
+        EntSlice: begin
+          if (slice_valid_i && slice_index_i == entry_id_t'(e)) begin
+            if (!(|live_next)) begin
+              state_d[e] = EntFree;
+            end else if (slice_drop_i) begin
+              state_d[e] = EntLookup;
+            end else if (!slice_usable_i) begin
+              state_d[e] = EntWalkReq;
+            end else begin
+              state_d[e]    = EntAnswer;
+              pending_set_o = pending_set_o | live_next;
+            end
+          end
+        end
+
+        EntWalkReq: begin
+          if (walk_sent) begin
+            state_d[e] = EntWalk;
+          end else if (!(|live_next)) begin
+            state_d[e] = EntFree;
+          end
+        end
+
+        EntWalk: begin
+          if (walk_target_i[e]) begin
+            if (!(|live_next)) begin
+              state_d[e] = EntFree;
+            end else if (walk_drop_i[e]) begin
+              state_d[e] = EntLookup;
+            end else begin
+              state_d[e]    = EntAnswer;
+              pending_set_o = pending_set_o | live_next;
+            end
+          end
+        end
+
+        EntAnswer: begin
+          if (!(|live_next)) begin
+            state_d[e] = EntFree;
+          end else if (inv_apply_i && in_scope[e]) begin
+            state_d[e]      = EntLookup;
+            pending_clear_o = pending_clear_o | member_i[e];
+          end
+        end
+
+        EntFree: begin
+          if (alloc_i && alloc_index_i == entry_id_t'(e)) begin
+            state_d[e]      = alloc_admit_i ? EntSlice : EntLookup;
+            lookup_parity_d[e] = parity_q;
+            for (int unsigned i = 0; i < Entries; i++) begin
+              older_d[e][i] = 1'b0;
+              older_d[i][e] = (i != e);
+            end
+          end
+        end
+
+        default: state_d[e] = EntFree;
+      endcase
+
+      poison_d[e] = inv_apply_i || (poison_q[e] && !started && !walk_sent);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_q     <= 1'b0;
+      lookup_parity_q <= '0;
+      poison_q     <= '0;
+      for (int unsigned e = 0; e < Entries; e++) begin
+        state_q[e] <= EntFree;
+        older_q[e] <= '0;
+      end
+    end else begin
+      parity_q     <= !parity_q;
+      state_q      <= state_d;
+      lookup_parity_q <= lookup_parity_d;
+      poison_q     <= poison_d;
+      older_q      <= older_d;
+    end
+  end
+
+  // key and result
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      vpn_q[alloc_index_i]     <= alloc_vpn_i;
+      ctx_q[alloc_index_i]     <= alloc_ctx_i;
+      needs_d_q[alloc_index_i] <= alloc_needs_d_i;
+    end
+    if (slice_answer_i) begin
+      trans_q[slice_index_i] <= slice_entry_i;
+      fault_q[slice_index_i] <= 1'b0;
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (walk_target_i[e] && !walk_drop_i[e]) begin
+        trans_q[e]    <= walk_rsp_i.entry;
+        fault_q[e]    <= walk_rsp_i.fault;
+        cause_q[e]    <= walk_rsp_i.cause;
+        gpa_q[e]      <= walk_rsp_i.gpa;
+        implicit_q[e] <= walk_rsp_i.implicit;
+      end
+    end
+  end
+
+  assign parity_o     = parity_q;
+  assign lookup_parity_o = lookup_parity_q;
+  assign poison_o     = poison_q;
+  assign vpn_o        = vpn_q;
+  assign ctx_o        = ctx_q;
+  assign needs_d_o    = needs_d_q;
+  assign trans_o      = trans_q;
+  assign fault_o      = fault_q;
+  assign cause_o      = cause_q;
+  assign gpa_o        = gpa_q;
+  assign implicit_o   = implicit_q;
+
+  // the targets, drop flag and epoch of a walk result are judged outside
+  logic unused_bits;
+  assign unused_bits = ^{walk_rsp_i};
+
+`ifndef SYNTHESIS
+  a_alloc_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i |-> state_q[alloc_index_i] == EntFree);
+  a_slice_outstanding : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slice_valid_i |-> state_q[slice_index_i] == EntSlice);
+  a_walk_load_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_load_i |-> state_q[walk_index_i] == EntWalkReq);
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_assert
+    a_state_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[e] inside {EntFree, EntLookup, EntSlice, EntWalkReq, EntWalk, EntAnswer});
+    a_walk_target_state : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_target_i[e] |-> state_q[e] == EntWalk);
+    a_free_no_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[e] == EntFree |-> member_i[e] == '0);
+  end
+`endif
+
+endmodule

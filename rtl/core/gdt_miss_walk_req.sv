@@ -1,0 +1,174 @@
+// Walk-request stage of the miss handler. The entry of the oldest live
+// waiter among those that missed the slice goes first, so the head's walk is
+// never queued behind younger ones. The request register keeps its age
+// current while the scheduler holds it back.
+module gdt_miss_walk_req
+  import gdt_pkg::*;
+#(
+  parameter int unsigned Entries = 8,
+  parameter int unsigned Waiters = 16,
+  parameter int unsigned CoreId  = 0,
+  localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
+  localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  ctrl_t                           ctrl_i,
+  input  csr_t                            csr_i,
+  input  rob_idx_t                        retire_ptr_i,
+
+  // entries that missed the slice, and their keys
+  input  logic [Entries-1:0]              ready_i,
+  input  vpn_t                            vpn_i     [Entries],
+  input  tlb_ctx_t                        ctx_i     [Entries],
+  input  logic [Entries-1:0]              needs_d_i,
+
+  // waiters
+  input  logic [Waiters-1:0]              member_i  [Entries],
+  input  logic [Waiters-1:0]              live_of_i [Entries],
+  input  logic [Waiters-1:0]              squash_i,
+  input  logic [EntryIdWidth-1:0]         entry_i   [Waiters],
+  input  rob_idx_t [Waiters-1:0]          rob_i,
+  input  logic [Waiters-1:0]              spec_i,
+  input  logic [Waiters-1:0][Waiters-1:0] older_i,
+
+  // entry taken into the request register this cycle
+  output logic                            load_o,
+  output logic [EntryIdWidth-1:0]         load_index_o,
+  output logic [Entries-1:0]              nonspec_o,  // oldest live waiter is at the head or not speculative
+
+  output logic                            walk_req_valid_o,
+  input  logic                            walk_req_ready_i,
+  output walk_req_t                       walk_req_o
+);
+
+  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [WaiterIdWidth-1:0] waiter_id_t;
+
+  // oldest waiter of a ready entry
+  logic [Waiters-1:0] ready_waiters;
+  logic               oldest_found;
+  waiter_id_t         oldest_index;
+  logic               pick_found;
+  entry_id_t          pick_index;
+
+  always_comb begin
+    ready_waiters = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (ready_i[e]) ready_waiters = ready_waiters | member_i[e];
+    end
+  end
+
+  gdt_miss_oldest #(
+    .Width      (Waiters),
+    .IndexWidth (WaiterIdWidth)
+  ) u_oldest (
+    .rst_ni (rst_ni),
+    .mask_i (ready_waiters),
+    .older_i(older_i),
+    .found_o(oldest_found),
+    .index_o(oldest_index)
+  );
+
+  // A squash that covers the oldest waiter covers every younger one too.
+  logic walk_req_valid_q;
+
+  assign pick_found   = oldest_found && !squash_i[oldest_index];
+  assign pick_index   = entry_i[oldest_index];
+  assign load_o       = pick_found && (!walk_req_valid_q || walk_req_ready_i);
+  assign load_index_o = pick_index;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      nonspec_o[e] = 1'b0;
+      for (int unsigned w = 0; w < Waiters; w++) begin
+        if (member_i[e][w] && (!spec_i[w] || rob_i[w] == retire_ptr_i)) nonspec_o[e] = 1'b1;
+      end
+    end
+  end
+
+  // every waiter's age is ready before the search ends
+  rob_idx_t [Waiters-1:0] age;
+
+  always_comb begin
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      age[w] = rob_age(rob_i[w], retire_ptr_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_req_valid_q <= 1'b0;
+    end else if (load_o) begin
+      walk_req_valid_q <= 1'b1;
+    end else if (walk_req_ready_i) begin
+      walk_req_valid_q <= 1'b0;
+    end
+  end
+
+  // A held request can wait for a context for a long time, and the scheduler
+  // grants contexts by age. Its age follows the retire pointer and takes on
+  // the age of any older waiter queued behind it, because otherwise a stale
+  // age would let other cores' requests pass the head's walk indefinitely.
+  walk_req_t walk_req_q;
+  rob_idx_t  held_rob_q;
+  rob_idx_t  held_age;
+  rob_idx_t  queued_age;
+
+  assign held_age   = rob_age(held_rob_q, retire_ptr_i);
+  assign queued_age = pick_found ? age[oldest_index] : '1;
+
+  always_ff @(posedge clk_i) begin
+    if (load_o) begin
+      held_rob_q <= rob_i[oldest_index];
+    end
+  end
+
+  // The guest walk starts from vsatp (Bare means G-stage only) and hgatp,
+  // and a host walk from satp.
+  always_ff @(posedge clk_i) begin
+    if (load_o) begin
+      walk_req_q.core       <= core_id_t'(CoreId);
+      walk_req_q.miss       <= miss_id_t'(pick_index);
+      walk_req_q.vpn        <= vpn_i[pick_index];
+      walk_req_q.ctx        <= ctx_i[pick_index];
+      walk_req_q.shared_ids <= ctrl_i.shared_ids;
+      walk_req_q.needs_d    <= needs_d_i[pick_index];
+      walk_req_q.mode       <= ctx_i[pick_index].virt ? csr_i.vsatp_mode : csr_i.satp_mode;
+      walk_req_q.root_ppn   <= ctx_i[pick_index].virt ? csr_i.vsatp_ppn : csr_i.satp_ppn;
+      walk_req_q.g_mode     <= csr_i.hgatp_mode;
+      walk_req_q.g_root_ppn <= csr_i.hgatp_ppn;
+      walk_req_q.g_mxr      <= csr_i.mstatus_mxr;
+      walk_req_q.age        <= age[oldest_index];
+      walk_req_q.nonspec    <= nonspec_o[pick_index];
+    end else if (walk_req_valid_q) begin
+      walk_req_q.age <= (queued_age < held_age) ? queued_age : held_age;
+    end
+  end
+
+  assign walk_req_valid_o = walk_req_valid_q;
+  assign walk_req_o       = walk_req_q;
+
+  // only the modes, roots and MXR of the sideband and one control bit matter
+  logic unused_bits;
+  assign unused_bits = ^{ctrl_i, csr_i};
+
+`ifndef SYNTHESIS
+  // a held request may change only its age
+  walk_req_t walk_req_fixed;
+
+  always_comb begin
+    walk_req_fixed     = walk_req_o;
+    walk_req_fixed.age = '0;
+  end
+
+  a_walk_req_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_valid_o && !walk_req_ready_i |=> walk_req_valid_o && $stable(walk_req_fixed));
+  a_walk_req_age : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_valid_o && !walk_req_ready_i && pick_found |=>
+    walk_req_o.age <= $past(queued_age));
+  a_walk_pick_candidate : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_found |-> ready_i[pick_index] && (|live_of_i[pick_index]));
+`endif
+
+endmodule
