@@ -25,14 +25,6 @@ class tb_instr;
 endclass
 
 // ---------------------------------------------------------------------------
-// Page pool of one core for random traffic
-// ---------------------------------------------------------------------------
-typedef struct {
-  vaddr_t va;
-  int     level;
-} page_t;
-
-// ---------------------------------------------------------------------------
 // Core model: ROB, issue, retire, squash, fences, and the checks on the
 // answers of its port
 // ---------------------------------------------------------------------------
@@ -80,6 +72,10 @@ class tb_core;
   int          machine_pct = 3;
   int          odd_va_pct = 3;
   page_t       pages [$];
+  int          guest_pct = 0;        // accesses with V = 1, to guest_pages
+  int          hyper_pct = 0;        // guest accesses made as HLV, HLVX or HSV
+  int          guest_fence_pct = 0;  // fences that are HFENCE.VVMA or HFENCE.GVMA
+  page_t       guest_pages [$];
   int          page_window = 0;      // 0: all pages
   int          hot_pct = 80;         // share of accesses inside the window
 
@@ -162,13 +158,20 @@ class tb_core;
   endfunction
 
   function tb_instr alloc_mem(vaddr_t va, access_e access, priv_e priv = PrivS,
-                              string label = "");
+                              string label = "", bit virt = 0);
     tb_instr in = alloc(KindMem);
     in.req.va     = va;
     in.req.access = access;
     in.req.priv   = priv;
+    in.req.virt   = virt;
     in.label      = label;
     return in;
+  endfunction
+
+  // A guest access (V = 1) in VS-mode or VU-mode
+  function tb_instr alloc_guest(vaddr_t va, access_e access, priv_e priv = PrivS,
+                                string label = "");
+    return alloc_mem(va, access, priv, label, 1);
   endfunction
 
   function tb_instr alloc_nop();
@@ -183,9 +186,10 @@ class tb_core;
   endfunction
 
   function tb_instr alloc_fence(bit rs1_zero, vaddr_t va, bit rs2_zero, bit [15:0] asid,
-                                access_e access = AccSfenceVma);
+                                access_e access = AccSfenceVma, bit virt = 0);
     tb_instr in = alloc(KindFence);
     in.req.access   = access;
+    in.req.virt     = virt;
     in.req.va       = va;
     in.req.operand  = asid;
     in.req.rs1_zero = rs1_zero;
@@ -323,6 +327,7 @@ class tb_core;
     end
     in.path = env.check_answer(this, in, path);
     env.hist.add(in.path, latency);
+    if (in.req.virt) env.guest_hist.add(in.path, latency);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -470,10 +475,22 @@ class tb_core;
   // ---------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------
-  function vaddr_t random_va();
+  function vaddr_t random_va(bit guest = 0);
     int     pick;
     page_t  page;
     vaddr_t offset;
+    if (guest) begin
+      if ($urandom_range(99) < odd_va_pct) begin
+        case ($urandom_range(2))
+          0: return {16'h8000, 48'($urandom)};
+          1: return {14'h0001, 50'($urandom)};
+          default: return 64'h0000_3c00_0000_0000 | 64'($urandom);
+        endcase
+      end
+      page   = guest_pages[$urandom_range(guest_pages.size() - 1)];
+      offset = {$urandom, $urandom} & ((64'd1 << (12 + 9 * page.level)) - 1);
+      return page.va | (offset & ~64'h7);
+    end
     if ($urandom_range(99) < odd_va_pct) begin
       case ($urandom_range(2))
         0: return {16'h8000, 48'($urandom)} ;               // non-canonical
@@ -503,8 +520,11 @@ class tb_core;
       return;
     end
     if ($urandom_range(999) < fence_pct) begin
-      void'(alloc_fence($urandom_range(1), env.random_page_va(id), $urandom_range(1),
-                        env.asid_of(id)));
+      if ($urandom_range(99) < guest_fence_pct)
+        env.random_guest_fence(this);
+      else
+        void'(alloc_fence($urandom_range(1), env.random_page_va(id), $urandom_range(1),
+                          env.asid_of(id)));
       return;
     end
     if ($urandom_range(99) < nop_pct) begin
@@ -525,7 +545,16 @@ class tb_core;
       else acc = AccLoad;
       roll = $urandom_range(99);
       priv = roll < machine_pct ? PrivM : (roll < machine_pct + user_pct ? PrivU : PrivS);
-      if (priv == PrivM)
+      if (guest_pages.size() > 0 && $urandom_range(99) < guest_pct) begin
+        if (priv == PrivM) priv = PrivS;
+        if ($urandom_range(99) < hyper_pct)
+          case ($urandom_range(2))
+            0: acc = AccHlv;
+            1: acc = AccHlvx;
+            default: acc = AccHsv;
+          endcase
+        void'(alloc_guest(random_va(1), acc, priv));
+      end else if (priv == PrivM)
         void'(alloc_mem(64'h0000_0000_4000_0000 | 64'($urandom & 32'hffff_fff8), acc, priv));
       else
         void'(alloc_mem(random_va(), acc, priv));

@@ -5,23 +5,31 @@ class tb_env;
   tb_axi_memory  axi;
   tb_core        cores [NumCores];
   tb_histogram   hist;
+  tb_histogram   guest_hist;
   fence_record_t fences [$];
   longint        reset_cycle;
   int unsigned   reset_version;
   paddr_t        roots [NumCores];
   bit [15:0]     asids [NumCores];
   page_t         shared_pages [$];
+  paddr_t        guest_gpas [NumCores][$];  // GPAs of guest pages, for HFENCE.GVMA
   int            l2_violations;
   int            l2_k_limit = -1;  // largest k an L2 answer may show, -1 for none
   int            l2_k_max = -1;
   int            answers_checked;
   bit            trace;
 
+  // what the answers reached, by (VS size, G size) and by cause
+  int unsigned   combo_seen [string];
+  int unsigned   cause_seen [cause_e];
+  int unsigned   implicit_seen;
+
   function new(virtual gdt_tb_axi_if axi_vif);
     mem  = new();
     axi  = new(axi_vif, mem);
     axi.env = this;
     hist = new();
+    guest_hist = new();
     trace = $test$plusargs("TRACE");
   endfunction
 
@@ -44,12 +52,14 @@ class tb_env;
     fence_record_t f;
     f.accept_version = in.accept_version;
     f.ack_cycle      = cycle;
+    f.access         = in.req.access;
+    f.virt           = in.req.virt;
     f.rs1_zero       = in.req.rs1_zero;
     f.rs2_zero       = in.req.rs2_zero;
     f.va             = in.req.va;
     f.asid           = in.req.operand;
-    // only the VMA forms cover the single-stage translations of release 1
-    if (!(in.req.access inside {AccSfenceVma, AccSinvalVma})) return;
+    f.vmid           = in.csr.hgatp_vmid;
+    if (in.req.access inside {AccSfenceWInval, AccSfenceInvalIr}) return;
     fences.push_back(f);
   endfunction
 
@@ -58,7 +68,7 @@ class tb_env;
     int unsigned floor = reset_version;
     foreach (fences[i]) begin
       if (fences[i].ack_cycle < in.accept_cycle &&
-          fence_covers(fences[i], in.req.va, in.csr.satp_asid, res.global_page, res.level) &&
+          fence_covers(fences[i], in.req, in.csr, res) &&
           fences[i].accept_version > floor)
         floor = fences[i].accept_version;
     end
@@ -83,6 +93,7 @@ class tb_env;
   function void check_fence_bound(tb_core core, tb_instr in, longint latency);
     int bound;
     if (in.req.access inside {AccSfenceWInval, AccSfenceInvalIr}) bound = fence_bound_addr;
+    else if (in.req.access inside {AccHfenceGvma, AccHinvalGvma}) bound = fence_bound_wide;
     else if (!in.req.rs1_zero) bound = fence_bound_addr;
     else bound = fence_bound_wide;
     if (in.overlapped && bound < fence_bound_group) bound = fence_bound_group;
@@ -90,6 +101,24 @@ class tb_env;
       fail($sformatf("core %0d: fence ROB %0d (rs1 %s, rs2 %s) acknowledged %0d cycles after it started, bound %0d",
                      core.id, in.rob, in.req.rs1_zero ? "x0" : "va", in.req.rs2_zero ? "x0" : "asid",
                      latency, bound));
+  endfunction
+
+  // HFENCE.VVMA or HFENCE.GVMA (or the HINVAL forms) in a random scope of
+  // the core's own guest
+  function void random_guest_fence(tb_core core);
+    bit rs1_zero = $urandom_range(1);
+    bit rs2_zero = $urandom_range(3) == 0;
+    if ($urandom_range(1)) begin
+      vaddr_t va = core.guest_pages.size() > 0 ?
+                   core.guest_pages[$urandom_range(core.guest_pages.size() - 1)].va : 64'h0;
+      void'(core.alloc_fence(rs1_zero, va, rs2_zero, core.csr.vsatp_asid,
+                             $urandom_range(3) == 0 ? AccHinvalVvma : AccHfenceVvma));
+    end else begin
+      paddr_t gpa = guest_gpas[core.id].size() > 0 ?
+                    guest_gpas[core.id][$urandom_range(guest_gpas[core.id].size() - 1)] : '0;
+      void'(core.alloc_fence(rs1_zero, vaddr_t'(gpa) >> 2, rs2_zero, 16'(core.csr.hgatp_vmid),
+                             $urandom_range(3) == 0 ? AccHinvalGvma : AccHfenceGvma));
+    end
   endfunction
 
   // A fence of any core was pending at some time since the given cycle
@@ -103,10 +132,43 @@ class tb_env;
 
   // Answers that need no lookup come on the hit lane
   function bit port_decided(tb_instr in);
-    if (in.req.priv == PrivM || in.csr.satp_mode == SatpBare) return 1;
-    if (in.req.virt || in.csr.satp_mode != SatpSv48) return 1;
-    if (in.req.access inside {AccHlv, AccHlvx, AccHsv}) return 1;
-    return in.req.va[63:47] != '0 && in.req.va[63:47] != '1;
+    ref_result_t res = ref_translate(mem, in.req, in.csr, mem.version);
+    return res.at_port;
+  endfunction
+
+  // One model outcome against the answer, field by field
+  static function bit outcome_matches(ref_result_t res, core_rsp_t rsp);
+    if (res.cause != rsp.cause) return 0;
+    if (res.cause == CauseNone) return res.pa == rsp.pa;
+    if (res.cause inside {CauseFetchGuestPage, CauseLoadGuestPage, CauseStoreGuestPage})
+      return rsp.gpa == res.gpa && rsp.implicit == res.implicit;
+    return 1;
+  endfunction
+
+  static function string outcome_name(ref_result_t res);
+    if (res.cause == CauseNone) return $sformatf("pa %h", res.pa);
+    if (res.cause inside {CauseFetchGuestPage, CauseLoadGuestPage, CauseStoreGuestPage})
+      return $sformatf("%s gpa %h implicit %0d", res.cause.name(), res.gpa, res.implicit);
+    return res.cause.name();
+  endfunction
+
+  function void note_coverage(tb_instr in, ref_result_t res);
+    cause_seen[in.rsp.cause] = cause_seen.exists(in.rsp.cause) ? cause_seen[in.rsp.cause] + 1 : 1;
+    if (in.rsp.implicit) implicit_seen++;
+    if (res.virt && res.cause == CauseNone) begin
+      string key = {ref_size_name(res.vs_level, res.vs_level < 0), " x ",
+                    ref_size_name(res.g_level, res.g_level < 0)};
+      combo_seen[key] = combo_seen.exists(key) ? combo_seen[key] + 1 : 1;
+    end
+  endfunction
+
+  function void print_coverage();
+    string line = "";
+    foreach (combo_seen[key]) line = {line, $sformatf(" [%s]:%0d", key, combo_seen[key])};
+    $display("  guest translations by VS x G page size:%s", line);
+    line = "";
+    foreach (cause_seen[c]) line = {line, $sformatf(" %0d:%0d", c, cause_seen[c])};
+    $display("  answers by cause:%s; implicit guest-page faults %0d", line, implicit_seen);
   endfunction
 
   // A read marked non-speculative needs an outstanding requester on its
@@ -125,7 +187,7 @@ class tb_env;
         ref_result_t res;
         if (in.kind != KindMem || !in.accepted || in.answered) continue;
         if (in.req.spec && in.rob != cores[c].retire_ptr && !in.squashed) continue;
-        res = ref_walk(mem, in.req, in.csr, mem.version);
+        res = ref_translate(mem, in.req, in.csr, mem.version);
         for (int a = 0; a < res.naddr; a++) if (res.addrs[a] == addr) return;
       end
     end
@@ -136,6 +198,7 @@ class tb_env;
   // Check an answer against every legal outcome, and return its path
   function path_e check_answer(tb_core core, tb_instr in, path_e lane);
     ref_result_t res;
+    ref_result_t matched;
     bit          legal = 0;
     bit          walked = 0;
     string       expected = "";
@@ -166,7 +229,7 @@ class tb_env;
       end
       while (next < candidates.size()) begin
         int unsigned v = candidates[next++];
-        res = ref_walk(mem, in.req, in.csr, v);
+        res = ref_translate(mem, in.req, in.csr, v);
         for (int a = 0; a < res.naddr; a++) begin
           paddr_t addr = res.addrs[a];
           // The last PTE of the walk marks a walk. Any PTE of the path
@@ -184,19 +247,31 @@ class tb_env;
           end
         end
         if (v < floor_version(in, res)) continue;
-        if (res.cause == in.rsp.cause && (res.cause != CauseNone || res.pa == in.rsp.pa))
-          legal = 1;
-        if (expected.len() < 240)
-          expected = {expected, $sformatf(" [v%0d %s pa %h]", v, res.cause.name(), res.pa)};
+        if (!legal && outcome_matches(res, in.rsp)) begin
+          legal   = 1;
+          matched = res;
+        end
+        if (expected.len() < 240) expected = {expected, $sformatf(" [v%0d %s]", v, outcome_name(res))};
       end
     end
     if (!legal)
-      fail($sformatf("core %0d: ROB %0d %s %s va %h priv %s answered %s pa %h after %0d cycles; legal:%s",
+      fail($sformatf("core %0d: ROB %0d %s %s va %h priv %s V %0d answered %s pa %h gpa %h implicit %0d after %0d cycles; legal:%s",
                      core.id, in.rob, in.label, in.req.access.name(), in.req.va,
-                     in.req.priv.name(), in.rsp.cause.name(), in.rsp.pa, latency, expected));
-    if (in.rsp.gpa != '0) fail($sformatf("core %0d: ROB %0d gpa %h not zero", core.id, in.rob, in.rsp.gpa));
+                     in.req.priv.name(), in.req.virt, in.rsp.cause.name(), in.rsp.pa,
+                     in.rsp.gpa, in.rsp.implicit, latency, expected));
+    else note_coverage(in, matched);
+    if (!(in.rsp.cause inside {CauseFetchGuestPage, CauseLoadGuestPage, CauseStoreGuestPage}) &&
+        (in.rsp.gpa != '0 || in.rsp.implicit))
+      fail($sformatf("core %0d: ROB %0d %s answered with gpa %h implicit %0d", core.id, in.rob,
+                     in.rsp.cause.name(), in.rsp.gpa, in.rsp.implicit));
 
-    if (lane == PathHit) return PathHit;
+    if (lane == PathHit) begin
+      if (in.rsp.cause inside {CauseFetchGuestPage, CauseLoadGuestPage, CauseStoreGuestPage} &&
+          !port_decided(in))
+        fail($sformatf("core %0d: ROB %0d %s va %h got a guest-page fault on the hit lane",
+                       core.id, in.rob, in.req.access.name(), in.req.va));
+      return PathHit;
+    end
     if (port_decided(in))
       fail($sformatf("core %0d: ROB %0d %s va %h priv %s is decided at the port but came on the refill lane",
                      core.id, in.rob, in.req.access.name(), in.req.va, in.req.priv.name()));
@@ -336,6 +411,8 @@ class tb_env;
 
   function void print_report(string title);
     hist.print(title);
+    if (guest_hist.counts.size() > 0) guest_hist.print({title, ", guest translations"});
+    if (combo_seen.size() > 0 || cause_seen.size() > 0) print_coverage();
     foreach (cores[c])
       $display("  core %0d: accepted %0d answered %0d squashed %0d retired %0d fences %0d",
                c, cores[c].accepted_count, cores[c].answered_count, cores[c].squashed_count,

@@ -36,6 +36,12 @@ package gdt_tb_pkg;
   localparam bit [7:0] PteLeafRw  = PteV | PteR | PteW | PteA | PteD;
   localparam bit [7:0] PteLeafRwx = PteLeafRw | PteX;
 
+  // A page of a core's pool for random traffic
+  typedef struct {
+    vaddr_t va;
+    int     level;
+  } page_t;
+
   int unsigned error_count;
   longint      cycle;
 
