@@ -275,7 +275,9 @@ class tb_env;
     if (port_decided(in))
       fail($sformatf("core %0d: ROB %0d %s va %h priv %s is decided at the port but came on the refill lane",
                      core.id, in.rob, in.req.access.name(), in.req.va, in.req.priv.name()));
-    if (walked) return PathWalk;
+    // A walk that faults before its first read leaves no read to find, and
+    // nothing of it can be cached, so its answer is a walk answer too.
+    if (walked || (legal && matched.naddr == 0 && in.rsp.cause != CauseNone)) return PathWalk;
     if (latency < 8 || latency % 2 != 0) begin
       l2_violations++;
       fail($sformatf("core %0d: ROB %0d %s va %h answered from L2 after %0d cycles, not 8 + 2k",

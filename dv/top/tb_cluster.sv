@@ -369,6 +369,8 @@ module tb_cluster;
   // Tests
   // ---------------------------------------------------------------------------
 `include "tb_cluster_tests.svh"
+`include "tb_cluster_tests_nested.svh"
+`include "tb_cluster_tests_nested_faults.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -393,7 +395,13 @@ module tb_cluster;
     join_none
     tick();
     loop_on = 1;
-    run_test(test_name);
+    begin
+      bit nested;
+      bit nested_fault;
+      run_nested_test(test_name, nested);
+      if (!nested) run_nested_fault_test(test_name, nested_fault);
+      if (!nested && !nested_fault) run_test(test_name);
+    end
     finish_test();
   end
 

@@ -108,6 +108,27 @@ module tb_cluster_state;
     end
   endfunction
 
+  // Valid guest entries of a run, so that a nested comparison shows it
+  // compared some
+  function automatic int guest_entries(int run);
+    int count = 0;
+    for (int c = 0; c < Cores; c++) begin
+      for (int i = 0; i < Itlb; i++)
+        count += itlb_valid[run][c][i] === 1'b1 && itlb_entry[run][c][i].virt === 1'b1;
+      for (int i = 0; i < Dtlb; i++)
+        count += dtlb_valid[run][c][i] === 1'b1 && dtlb_entry[run][c][i].virt === 1'b1;
+      for (int i = 0; i < Shadow; i++)
+        count += shadow_valid[run][c][i] === 1'b1 && shadow_entry[run][c][i].virt === 1'b1;
+    end
+    for (int s = 0; s < Slices; s++)
+      for (int set = 0; set < Sets; set++)
+        for (int w = 0; w < Ways; w++) begin
+          tlb_entry_t entry = tlb_entry_t'(slice_way[run][s][set][w]);
+          count += slice_valid[run][s][set][w] === 1'b1 && entry.virt === 1'b1;
+        end
+    return count;
+  endfunction
+
   // Run 0 had the wrong-path bursts, run 1 did not
   function automatic int compare(string scenario, bit expect_diff = 0);
     int diffs = 0;
@@ -158,8 +179,8 @@ module tb_cluster_state;
     for (int i = 0; i < Contexts; i++)
       if (ctx_valid[0][i] !== ctx_valid[1][i])
         diffs = report($sformatf("walk context %0d valid", i), diffs);
-    $display("squash comparison %s: %0d valid entries compared, %0d differences", scenario,
-             valid_entries, diffs);
+    $display("squash comparison %s: %0d valid entries compared (%0d guest), %0d differences",
+             scenario, valid_entries, guest_entries(1), diffs);
     if (valid_entries == 0) $error("squash comparison %s: no valid entry to compare", scenario);
     if (diffs != 0 && !expect_diff) gdt_tb_pkg::error_count += diffs;
     if (valid_entries == 0) gdt_tb_pkg::error_count++;
