@@ -192,3 +192,28 @@ Second review
        peer is discarded until it answers the notice, and the peer resends
        its unacknowledged fences instead of counting them as acknowledged.
      - not built yet (release 3); in the test plan of the fabric port
+
+Reading of release 1
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR-1
+     - Two 1 GiB entries of one page that differ only in the core tag, or
+       only in the global bit, do not overlap, so a slice set keeps both. A
+       lookup with cluster-wide IDs, or with the ASID of the non-global one,
+       matches both, and an AND-OR of the two gives a page that was never
+       mapped.
+     - critical
+     - The 1 GiB probe takes the first matching way, like the 4 KiB and
+       2 MiB probes. A fill that overlaps several ways of its set (two 4 KiB
+       entries inside a 2 MiB fill whose set they share, for example) takes
+       the first and clears the others.
+     - ``slice_double_1g_16``, ``slice_dup_clear_17``

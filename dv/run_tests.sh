@@ -1,24 +1,57 @@
 #!/usr/bin/env bash
-# Runs the tests listed in dv/**/tests.list with the simulator command in SIM_CMD,
-# up to TEST_JOBS at once.
+# Runs the tests listed in dv/**/tests.list with the simulator command in SIM_CMD.
+# Usage: run_tests.sh [GLOB]
+#        run_tests.sh --one NAME [--tree DIR] [--log FILE]
+#        run_tests.sh --names
 # A line is: name file-list top seed [plusargs...] [randinit=MODULE]
 # A test passes when the simulator exits 0 and its log ends with TEST PASSED.
-# Tests listed in doc/known_issues.rst as "- ``name``: reason" are run and
-# reported, but do not fail the run.
+# With a glob, every matching row runs, up to TEST_JOBS at once. Tests listed
+# in doc/known_issues.rst as "- ``name``: reason" are run and reported, but
+# do not fail the run. With --one, the single row NAME runs in DIR (a copy of
+# the sources, by default this tree), the last line printed is pass, fail or
+# timeout, and the exit status is 0, 1 or 2 (3 for a name in no tests.list).
+# --names prints the name of every row.
 set -u
 cd "$(dirname "$0")/.."
-: "${SIM_CMD:?SIM_CMD is not set}"
-filter="${1:-}"
-build="${BUILD_DIR:-build}/tests"
-jobs="${TEST_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}"
-mkdir -p "$build"
-rm -f "$build"/*.result
-known=$(sed -n 's/^- ``\([A-Za-z0-9_]*\)``: .*/\1/p' doc/known_issues.rst 2>/dev/null || true)
 
-# one test: writes NAME.log and NAME.result (pass or fail, exit code, seconds)
+one=""
+tree="."
+one_log=""
+names_only=0
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --one)   one=$2; shift 2 ;;
+    --tree)  tree=$2; shift 2 ;;
+    --log)   one_log=$2; shift 2 ;;
+    --names) names_only=1; shift ;;
+    -*)      echo "run_tests.sh: unknown option $1" >&2; exit 3 ;;
+    *)       break ;;
+  esac
+done
+filter="${1:-}"
+
+# every row of the tests.list files: name file-list top seed args
+list_rows() {
+  local name flist top seed args
+  while read -r name flist top seed args; do
+    [ -z "$name" ] && continue
+    case "$name" in \#*) continue ;; esac
+    echo "$name $flist $top $seed $args"
+  done < <(cat $(find dv -name tests.list | sort))
+}
+
+if [ $names_only -eq 1 ]; then
+  list_rows | cut -d' ' -f1
+  exit 0
+fi
+
+: "${SIM_CMD:?SIM_CMD is not set}"
+
+# One test in a source tree: writes the log and prints pass, fail or timeout
+# with the exit code and seconds.
 run_one() {
-  local name=$1 flist=$2 top=$3 seed=$4 args=$5
-  local log="$build/$name.log" opts=() arg expanded start rc result
+  local dir=$1 log=$2 flist=$3 top=$4 seed=$5 args=$6
+  local opts=() arg expanded start rc result
   # randinit=MODULE starts MODULE from a random state; SIM_RANDINIT gives the
   # simulator's own options for it, with {seed} and {module} filled in here
   for arg in $args; do
@@ -33,26 +66,53 @@ run_one() {
   done
   start=$(date +%s)
   echo "$SIM_CMD -f $flist --top $top --seed $seed ${opts[*]}" >"$log"
-  timeout "${TEST_TIMEOUT:-600}" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" "${opts[@]}" \
-    </dev/null >>"$log" 2>&1
+  (cd "$dir" && timeout "${TEST_TIMEOUT:-600}" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" \
+    "${opts[@]}" </dev/null) >>"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && tail -n 5 "$log" | grep -q '^TEST PASSED'; then
     result=pass
+  elif [ $rc -eq 124 ]; then
+    result=timeout
   else
     result=fail
   fi
-  echo "$result $rc $(( $(date +%s) - start ))" >"$build/$name.result"
+  echo "$result $rc $(( $(date +%s) - start ))"
 }
 
+# one named row, in a tree of its own
+if [ -n "$one" ]; then
+  read -r name flist top seed args < <(list_rows | awk -v name="$one" '$1 == name' | head -n 1)
+  if [ -z "${name:-}" ]; then
+    echo "run_tests.sh: $one is in no tests.list" >&2
+    exit 3
+  fi
+  [ -n "$one_log" ] || one_log="${BUILD_DIR:-build}/tests/$one.log"
+  mkdir -p "$(dirname "$one_log")"
+  one_log=$(realpath -m "$one_log")
+  read -r result rc secs < <(run_one "$tree" "$one_log" "$flist" "$top" "$seed" "$args")
+  echo "$result $one (${secs}s) $one_log"
+  case "$result" in
+    pass)    exit 0 ;;
+    timeout) exit 2 ;;
+    *)       exit 1 ;;
+  esac
+fi
+
+build="${BUILD_DIR:-build}/tests"
+jobs="${TEST_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}"
+mkdir -p "$build"
+rm -f "$build"/*.result
+known=$(sed -n 's/^- ``\([A-Za-z0-9_]*\)``: .*/\1/p' doc/known_issues.rst 2>/dev/null || true)
+
+# A timeout counts as a failure here, with the exit code of the time limit.
 names=()
 while read -r name flist top seed args; do
-  [ -z "$name" ] && continue
-  case "$name" in \#*) continue ;; esac
   [ -n "$filter" ] && [[ "$name" != $filter ]] && continue
   names+=("$name")
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_one "$name" "$flist" "$top" "$seed" "$args" &
-done < <(cat $(find dv -name tests.list | sort))
+  run_one . "$build/$name.log" "$flist" "$top" "$seed" "$args" |
+    sed 's/^timeout /fail /' >"$build/$name.result" &
+done < <(list_rows)
 wait
 
 passed=0; failed=0; known_failed=0; fixed=()

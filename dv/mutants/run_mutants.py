@@ -4,10 +4,10 @@
 Usage: run_mutants.py [--units "u1 u2 ..."] [--record] [id ...]
        run_mutants.py --relocate
 
-SIM_CMD is the simulator command, BUILD_CHECK the command that elaborates the
-mutated RTL and EQUIV_CMD the equivalence checker that proves the rows marked
-equivalent (all three come from the make fragment). Copies go to
-$BUILD_DIR/mutants. Exit status is 1 when a selected row survives without a
+Each test runs through dv/run_tests.sh, which takes the simulator command from
+SIM_CMD. BUILD_CHECK is the command that elaborates the mutated RTL and
+EQUIV_CMD the equivalence checker that proves the rows marked equivalent (all
+three come from the make fragment). Copies go to $BUILD_DIR/mutants. Exit status is 1 when a selected row survives without a
 waiver or a passing proof, is stale, does not build, times out, or names a
 test that fails on the unchanged RTL.
 """
@@ -22,6 +22,7 @@ import time
 
 ROOT = os.path.realpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
+RUN_TESTS = os.path.join(ROOT, "dv/run_tests.sh")
 JOBS = int(os.environ.get("MUTANT_JOBS", "4"))
 MAX_WAIVED = 2
 BASELINE_LIMIT = 600
@@ -52,15 +53,9 @@ def write_table(header, rows):
             table.write("\t".join(row[column] for column in header) + "\n")
 
 
-def find_tests():
-    tests = {}
-    for folder, _, files in os.walk(os.path.join(ROOT, "dv")):
-        if "tests.list" in files:
-            for line in open(os.path.join(folder, "tests.list")):
-                words = line.split()
-                if words and not words[0].startswith("#"):
-                    tests[words[0]] = words[1:]
-    return tests
+def test_names():
+    result = subprocess.run([RUN_TESTS, "--names"], stdout=subprocess.PIPE, text=True, check=True)
+    return set(result.stdout.split())
 
 
 def make_tree(path, row=None):
@@ -130,20 +125,14 @@ def builds(tree, check, log):
     return result.returncode == 0
 
 
-def run_test(tree, sim, test, words, log, limit):
+def run_test(tree, test, log, limit):
     """pass, fail or timeout, and the seconds taken."""
-    flist, top, seed, *args = words
-    command = sim + ["-f", flist, "--top", top, "--seed", seed] + args
     start = time.time()
-    with open(log, "w") as out:
-        try:
-            result = subprocess.run(command, cwd=tree, stdout=out, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=limit)
-        except subprocess.TimeoutExpired:
-            return "timeout", time.time() - start
-    tail = open(log, errors="replace").read().splitlines()[-5:]
-    passed = result.returncode == 0 and any(line.startswith("TEST PASSED") for line in tail)
-    return ("pass" if passed else "fail"), time.time() - start
+    result = subprocess.run([RUN_TESTS, "--one", test, "--tree", tree, "--log", log],
+                            env=dict(os.environ, TEST_TIMEOUT=f"{limit:.0f}"),
+                            stdout=subprocess.DEVNULL, stdin=subprocess.DEVNULL)
+    outcome = {0: "pass", 2: "timeout"}.get(result.returncode, "fail")
+    return outcome, time.time() - start
 
 
 def main():
@@ -170,14 +159,14 @@ def main():
         write_table(header, rows)
         return
 
-    sim = env_command("SIM_CMD")
+    env_command("SIM_CMD")
     check = env_command("BUILD_CHECK") + ["-f", "rtl/gdt_cluster.f", "--top", "gdt_cluster"]
     work = os.path.join(os.path.realpath(os.environ.get("BUILD_DIR") or os.path.join(ROOT, "build")),
                         "mutants")
     os.makedirs(work, exist_ok=True)
 
     header, rows = read_table()
-    tests = find_tests()
+    tests = test_names()
     units = set(args.units.split()) if args.units else None
     selected = [row for row in rows
                 if (not args.ids or row["id"] in args.ids)
@@ -215,8 +204,8 @@ def main():
     names = sorted({row["test"] for row in runnable})
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
-        jobs = {name: pool.submit(run_test, clean, sim, name, tests[name],
-                                  os.path.join(work, f"clean_{name}.log"), BASELINE_LIMIT)
+        jobs = {name: pool.submit(run_test, clean, name, os.path.join(work, f"clean_{name}.log"),
+                                  BASELINE_LIMIT)
                 for name in names}
         for name, job in jobs.items():
             baseline[name] = job.result()
@@ -232,8 +221,7 @@ def main():
         if not builds(tree, check, os.path.join(work, f"row{row['id']}_build.log")):
             return "no-build"
         limit = 30 + 4 * baseline[row["test"]][1]
-        result, _ = run_test(tree, sim, row["test"], tests[row["test"]],
-                             os.path.join(work, f"row{row['id']}.log"), limit)
+        result, _ = run_test(tree, row["test"], os.path.join(work, f"row{row['id']}.log"), limit)
         outcome = {"pass": "survived", "fail": "killed", "timeout": "timeout"}[result]
         if outcome == "survived" and row["status"] == "equivalent" and not prove(clean, tree, row, work):
             outcome = "not-proved"

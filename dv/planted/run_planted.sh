@@ -19,11 +19,7 @@ for i, r in enumerate(rows, 1):
 
 # run one listed test in a tree, pass or fail
 run_test() {
-  local tree=$1 test=$2 log=$3 flist top seed args
-  read -r _ flist top seed args < <(grep -h "^$test " $(find "$root/dv" -name tests.list))
-  [ -z "${flist:-}" ] && return 2
-  (cd "$tree" && timeout "${TEST_TIMEOUT:-600}" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" $args </dev/null) >"$log" 2>&1 &&
-    tail -n 5 "$log" | grep -q '^TEST PASSED'
+  "$root/dv/run_tests.sh" --one "$2" --tree "$1" --log "$3" >/dev/null
 }
 
 # every test must pass on the unchanged RTL first

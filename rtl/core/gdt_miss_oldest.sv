@@ -30,9 +30,25 @@ module gdt_miss_oldest #(
   assign found_o = |mask_i;
 
 `ifndef SYNTHESIS
-  // Inputs hold any value until the first reset, so the check waits for it.
-  a_one_oldest : assert final (!rst_ni || $isunknown({rst_ni, mask_i, older_i}) ||
+  logic checked;
+  logic pick_masked;
+  logic pick_beaten;
+
+  // Inputs hold any value until the first reset, so the checks wait for it.
+  assign checked = rst_ni && !$isunknown({rst_ni, mask_i, older_i});
+
+  always_comb begin
+    pick_masked = mask_i[index_o];
+    pick_beaten = 1'b0;
+    for (int unsigned j = 0; j < Width; j++) begin
+      if (IndexWidth'(j) != index_o && mask_i[j] && older_i[j][index_o]) pick_beaten = 1'b1;
+    end
+  end
+
+  a_one_oldest : assert final (!checked ||
                                ($onehot0(oldest) && ((mask_i == '0) || $onehot(oldest))));
+  a_pick_in_mask : assert final (!checked || !found_o || pick_masked);
+  a_none_older : assert final (!checked || !found_o || !pick_beaten);
 `endif
 
 endmodule

@@ -66,12 +66,53 @@ module gdt_slice_xbar
   end
 
 `ifndef SYNTHESIS
-  // A core is admitted at most once per cycle and every slice answers after
-  // the same five cycles, so two answers for one core never meet.
+  logic [NumCores-1:0][NumSlices-1:0] req_routes;
+  logic [NumCores-1:0][NumSlices-1:0] req_moves;
+  logic [NumCores-1:0][NumSlices-1:0] prm_routes;
+  logic [NumCores-1:0][NumSlices-1:0] prm_moves;
+  logic [NumSlices-1:0][NumCores-1:0] rsp_routes;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      for (int s = 0; s < NumSlices; s++) begin
+        req_routes[c][s] = slc_req_valid_o[s][c];
+        req_moves[c][s]  = slc_req_valid_o[s][c] && slc_req_ready_i[s][c];
+        prm_routes[c][s] = slc_prm_valid_o[s][c];
+        prm_moves[c][s]  = slc_prm_valid_o[s][c] && slc_prm_ready_i[s][c];
+        rsp_routes[s][c] = rsp_hits[c][s];
+      end
+    end
+  end
+
+  // Every slice number is in range, so a valid lookup or promotion reaches
+  // exactly one slice and moves exactly when that slice takes it.
   for (genvar c = 0; c < NumCores; c++) begin : g_check
     always_comb begin
+      a_lookup_routed : assert final ($onehot0(req_routes[c]) &&
+                                      ((|req_routes[c]) == core_req_valid_i[c]));
+      a_lookup_moved : assert final ($onehot0(req_moves[c]) &&
+                                     ((|req_moves[c]) ==
+                                      (core_req_valid_i[c] && core_req_ready_o[c])));
+      a_promotion_routed : assert final ($onehot0(prm_routes[c]) &&
+                                         ((|prm_routes[c]) == core_prm_valid_i[c]));
+      a_promotion_moved : assert final ($onehot0(prm_moves[c]) &&
+                                        ((|prm_moves[c]) ==
+                                         (core_prm_valid_i[c] && core_prm_ready_o[c])));
+      // A core is admitted at most once per cycle and every slice answers
+      // after the same five cycles, so two answers for one core never meet.
       a_one_answer_per_core : assert final ($onehot0(rsp_hits[c]));
     end
+  end
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_check_answer
+    always_comb begin
+      a_answer_routed : assert final ($onehot0(rsp_routes[s]) &&
+                                      ((|rsp_routes[s]) == slc_rsp_valid_i[s]));
+    end
+  end
+
+  always_comb begin
+    a_answers_kept : assert final ($countones(core_rsp_valid_o) == $countones(slc_rsp_valid_i));
   end
 `endif
 

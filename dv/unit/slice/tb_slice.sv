@@ -1065,6 +1065,157 @@ module tb_slice;
     send_scope(scope);
   endtask
 
+  task automatic push_fill(tlb_entry_t entry, int core);
+    promo_t rec;
+    rec       = '0;
+    rec.slice = slice_id_t'(SliceId);
+    rec.kind  = PromoFill;
+    rec.entry = entry;
+    rec.epoch = tree_epoch;
+    rec.core  = core_id_t'(core);
+    if (prm_q[core].size() == 0) prm_since[core] = cycle;
+    prm_q[core].push_back(rec);
+  endtask
+
+  task automatic push_lookup(int core, vpn_t vpn, tlb_ctx_t ctx, logic shared_ids);
+    core_busy[core]           = 1'b1;
+    core_req[core]            = '0;
+    core_req[core].slice      = slice_id_t'(SliceId);
+    core_req[core].core       = core_id_t'(core);
+    core_req[core].miss       = miss_id_t'($urandom());
+    core_req[core].vpn        = vpn;
+    core_req[core].ctx        = ctx;
+    core_req[core].ctx.core   = core_id_t'(core);
+    core_req[core].shared_ids = shared_ids;
+    core_next[core]           = cycle + 1;
+    core_first[core]          = cycle + 1;
+  endtask
+
+  // A record that the slice has taken but not yet judged is in neither queue
+  // that drain() watches.
+  task automatic settle();
+    drain(200);
+    while (m_held) step();
+    drain(200);
+  endtask
+
+  // ways of a set that the model holds with exactly this entry
+  function automatic int model_copies(int set, tlb_entry_t entry);
+    int copies;
+    copies = 0;
+    for (int w = 0; w < Ways; w++) begin
+      if (m_valid[set][w] && m_entry[set][w] == entry) copies++;
+    end
+    return copies;
+  endfunction
+
+  // Two 1 GiB entries of one page that differ only in the core tag, or only
+  // in the global bit, do not overlap, so a fill keeps both in one set. A
+  // lookup with cluster-wide IDs (or with the ASID of the non-global one)
+  // then matches both, and the slice must answer with exactly one of them.
+  int double_rounds;
+
+  task automatic double_1g(int rounds);
+    tlb_entry_t first;
+    tlb_entry_t second;
+    tlb_ctx_t   ctx;
+    int         set;
+    for (int round = 0; round < rounds; round++) begin
+      first       = make_entry();
+      first.level = Level1G;
+      first.vpn   = first.vpn & level_mask(Level1G);
+      first.virt  = 1'b0;
+      first.vmid  = '0;
+      first.asid  = asid_t'(1);
+      first.g     = 1'b0;
+      first.core  = core_id_t'(round % NumCores);
+      second      = first;
+      second.ppn  = ~first.ppn;
+      if (round % 2 == 0) second.core = core_id_t'((round + 1) % NumCores);
+      else                second.g    = 1'b1;
+      push_fill(first, round % NumCores);
+      push_fill(second, (round + 1) % NumCores);
+      settle();
+
+      set = set_1g_of(first.vpn);
+      if (model_copies(set, first) != 1 || model_copies(set, second) != 1) begin
+        fail($sformatf("round %0d: set %0d does not hold both 1 GiB entries", round, set));
+        continue;
+      end
+      double_rounds++;
+
+      // every core looks up a different 4 KiB page of the 1 GiB page
+      ctx      = '0;
+      ctx.asid = asid_t'(1);
+      for (int c = 0; c < NumCores; c++) begin
+        push_lookup(c, first.vpn | (vpn_t'($urandom()) & ~level_mask(Level1G)), ctx, 1'b1);
+      end
+      settle();
+    end
+  endtask
+
+  // Two 4 KiB entries are placed where their 4 KiB set is the 2 MiB set of a
+  // later fill whose page holds both. That fill overlaps both ways, takes
+  // one and must clear the other.
+  int dup_rounds;
+
+  task automatic dup_clear(int rounds);
+    tlb_entry_t big;
+    tlb_entry_t low;
+    tlb_entry_t high;
+    tlb_ctx_t   ctx;
+    set_idx_t   target;
+    int         set;
+    for (int round = 0; round < rounds; round++) begin
+      do begin
+        big       = make_entry();
+        big.level = Level2M;
+        big.vpn   = big.vpn & level_mask(Level2M);
+        target    = set_idx_t'(set_2m_of(big.vpn)) ^ big.vpn[17:10] ^ big.vpn[25:18];
+      end while (target[7] != big.vpn[9]);
+      big.virt      = 1'b0;
+      big.vmid      = '0;
+      big.asid      = asid_t'(2);
+      big.g         = 1'b0;
+      big.core      = core_id_t'(round % NumCores);
+      low           = big;
+      low.level     = Level4K;
+      low.vpn[8:0]  = {target[6:0], 2'(round)};
+      low.ppn       = {$urandom(), $urandom()};
+      high          = low;
+      high.vpn[1:0] = low.vpn[1:0] ^ 2'b01;
+      high.ppn      = ~low.ppn;
+      set = set_2m_of(big.vpn);
+      if (set_4k_of(low.vpn) != set || set_4k_of(high.vpn) != set) begin
+        $fatal(1, "round %0d: 4 KiB pages not placed in set %0d", round, set);
+      end
+
+      push_fill(low, 0);
+      push_fill(high, 1);
+      settle();
+      if (model_copies(set, low) != 1 || model_copies(set, high) != 1) begin
+        fail($sformatf("round %0d: set %0d does not hold both 4 KiB entries", round, set));
+        continue;
+      end
+
+      push_fill(big, 2);
+      settle();
+      if (model_copies(set, big) != 1 || model_copies(set, low) + model_copies(set, high) != 0) begin
+        fail($sformatf("round %0d: set %0d keeps an entry the 2 MiB fill overlaps", round, set));
+        continue;
+      end
+      dup_rounds++;
+
+      // both 4 KiB pages now translate through the 2 MiB entry
+      ctx      = '0;
+      ctx.asid = asid_t'(2);
+      push_lookup(int'(big.core), low.vpn, ctx, 1'b0);
+      settle();
+      push_lookup(int'(big.core), high.vpn, ctx, 1'b0);
+      settle();
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1119,6 +1270,9 @@ module tb_slice;
         touch_pct = 5;
         stale_pct = 0;
       end
+      "double_1g", "dup_clear": begin
+        hot_pct = 0;
+      end
       "stale": begin
         stale_pct = 60;
         fill_pct  = 15;
@@ -1139,6 +1293,8 @@ module tb_slice;
     ctrl      = '0;
     cycle     = 0;
     errors    = 0;
+    double_rounds = 0;
+    dup_rounds    = 0;
     lk_valid  = '0;
     lk_req    = '0;
     prm_valid = '0;
@@ -1167,6 +1323,8 @@ module tb_slice;
         fills_to_one_set(hot_set[0]);
         fills_to_one_set(hot_set[0]);
       end
+      "double_1g": double_1g(16);
+      "dup_clear": dup_clear(16);
       "scopes": begin
         hot_pct = 0;
         for (int round = 0; round < 4; round++) begin
@@ -1235,6 +1393,8 @@ module tb_slice;
     if (test_name == "dr03" && fills_written < 24) fail("back-to-back fills missing");
     if (test_name == "widen" && widenings == 0) fail("no slot widened");
     if (test_name == "stale" && stale_dropped == 0) fail("no stale record seen");
+    if (test_name == "double_1g" && double_rounds < 16) fail("too few double 1 GiB matches set up");
+    if (test_name == "dup_clear" && dup_rounds < 16) fail("too few overlapping fills set up");
     if (guest_sweeps && hits_seen == 0) fail("no hit during the sweeps");
     if (m_acks_due != 0) fail("acknowledgment missing at the end");
     if (errors == 0) $display("TEST PASSED");
