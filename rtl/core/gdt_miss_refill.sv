@@ -54,10 +54,16 @@ module gdt_miss_refill
       refill_d.rob       = fence_ack_rob_i;
       refill_d.fence_ack = 1'b1;
     end else if (fault_i) begin
+      // A fault on the final GPA comes after the VS-stage leaf, so when the
+      // walk returns that leaf (A set) a waiter it refuses takes a page fault.
       case (fault_kind_i)
-        CauseLoadAccess:    refill_d.cause = access_fault_cause(access_i);
-        // A fault on the final GPA comes after the VS-stage leaf, so when the
-        // walk returns that leaf (A set) a waiter it refuses takes a page fault.
+        CauseLoadAccess: begin
+          if (trans_i.perm.a && !entry_perm_ok(trans_i, access_i, priv_i, sum_i, mxr_i)) begin
+            refill_d.cause = page_fault_cause(access_i);
+          end else begin
+            refill_d.cause = access_fault_cause(access_i);
+          end
+        end
         CauseLoadGuestPage: begin
           if (!implicit_i && trans_i.perm.a &&
               !entry_perm_ok(trans_i, access_i, priv_i, sum_i, mxr_i)) begin

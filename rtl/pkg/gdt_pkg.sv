@@ -416,7 +416,9 @@ package gdt_pkg;
   } walk_info_t;
 
   // How a walk ended. ppn is the host page with the bits below the page
-  // size clear. level of a fault is not used.
+  // size clear. A fault in the G-stage translation of the final page keeps
+  // the VS-stage leaf in perm (A set) and vs_bare, and any other fault
+  // leaves perm clear.
   typedef struct packed {
     logic   fault;
     cause_e cause;

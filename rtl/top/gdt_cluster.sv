@@ -249,19 +249,16 @@ module gdt_cluster
   ctx_id_t                 step_ctx;
   logic [XLEN-1:0]         step_pte;
   logic                    step_error;
-  logic [LevelWidth-1:0]   step_level;
-  vpn_t                    step_vpn;
-  logic                    step_needs_d;
+  walk_state_t             step_state;
+  walk_info_t              step_info;
   logic                    done_valid;
   ctx_id_t                 done_ctx;
-  logic                    done_leaf;
-  logic                    done_fault;
-  cause_e                  done_cause;
-  logic [LevelWidth-1:0]   done_level;
-  pa_t                     done_next_addr;
-  ppn_t                    done_ppn;
-  perm_t                   done_perm;
-  logic                    done_global;
+  logic                    done_end;
+  walk_state_t             done_state;
+  walk_end_t               done_result;
+  logic                    done_gleaf_valid;
+  vpn_t                    done_gleaf_page;
+  logic [LevelWidth-1:0]   done_gleaf_level;
 
   gdt_walk_scheduler #(
     .Cfg(Cfg)
@@ -295,19 +292,16 @@ module gdt_cluster
     .step_ctx_o      (step_ctx),
     .step_pte_o      (step_pte),
     .step_error_o    (step_error),
-    .step_level_o    (step_level),
-    .step_vpn_o      (step_vpn),
-    .step_needs_d_o  (step_needs_d),
+    .step_state_o    (step_state),
+    .step_info_o     (step_info),
     .done_valid_i    (done_valid),
     .done_ctx_i      (done_ctx),
-    .done_leaf_i     (done_leaf),
-    .done_fault_i    (done_fault),
-    .done_cause_i    (done_cause),
-    .done_level_i    (done_level),
-    .done_next_addr_i(done_next_addr),
-    .done_ppn_i      (done_ppn),
-    .done_perm_i     (done_perm),
-    .done_global_i   (done_global)
+    .done_end_i      (done_end),
+    .done_state_i    (done_state),
+    .done_result_i   (done_result),
+    .done_gleaf_valid_i(done_gleaf_valid),
+    .done_gleaf_page_i (done_gleaf_page),
+    .done_gleaf_level_i(done_gleaf_level)
   );
 
   gdt_walker u_walker (
@@ -317,19 +311,16 @@ module gdt_cluster
     .step_ctx_i      (step_ctx),
     .step_pte_i      (step_pte),
     .step_error_i    (step_error),
-    .step_level_i    (step_level),
-    .step_vpn_i      (step_vpn),
-    .step_needs_d_i  (step_needs_d),
+    .step_state_i    (step_state),
+    .step_info_i     (step_info),
     .done_valid_o    (done_valid),
     .done_ctx_o      (done_ctx),
-    .done_leaf_o     (done_leaf),
-    .done_fault_o    (done_fault),
-    .done_cause_o    (done_cause),
-    .done_level_o    (done_level),
-    .done_next_addr_o(done_next_addr),
-    .done_ppn_o      (done_ppn),
-    .done_perm_o     (done_perm),
-    .done_global_o   (done_global)
+    .done_end_o      (done_end),
+    .done_state_o    (done_state),
+    .done_result_o   (done_result),
+    .done_gleaf_valid_o(done_gleaf_valid),
+    .done_gleaf_page_o (done_gleaf_page),
+    .done_gleaf_level_o(done_gleaf_level)
   );
 
   gdt_axi_master #(
@@ -447,5 +438,127 @@ module gdt_cluster
     .err_axi_response_i     (err_axi_response),
     .err_fabric_malformed_i (err_fabric_malformed)
   );
+
+`ifndef SYNTHESIS
+  // Port rules of doc/interface.rst, held from the cycle after the reset
+  // synchronizer releases the ports
+  localparam int unsigned NumAxiIds = 2 ** AxiIdWidth;
+  localparam int unsigned RobCount  = 2 ** RobIdxWidth;
+
+  logic ar_fire;
+  logic r_fire;
+  logic r_expected;
+  logic [NumAxiIds-1:0] reads_q;
+  logic [NumCores-1:0] accept;
+  logic [NumCores-1:0][RobCount-1:0] asked_q;
+  logic [ApbAddrWidth+ApbDataWidth+ApbDataWidth/8+3:0] apb_request;
+
+  assign ar_fire     = axi_ar_valid_o && axi_ar_ready_i;
+  assign r_fire      = axi_r_valid_i && axi_r_ready_o;
+  assign r_expected  = reads_q[axi_r_i.id];
+  assign accept      = core_req_valid_i & core_req_ready_o;
+  assign apb_request = {apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i, apb_pprot_i};
+
+  // read IDs outstanding
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q <= '0;
+    end else begin
+      if (r_fire && r_expected) reads_q[axi_r_i.id] <= 1'b0;
+      if (ar_fire) reads_q[axi_ar_o.id] <= 1'b1;
+    end
+  end
+
+  // Accepted requests still owed an answer, by ROB index. A squash and an
+  // answer clear the index, an acceptance sets it.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      asked_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCores; c++) begin
+        for (int r = 0; r < RobCount; r++) begin
+          if (accept[c] && core_req_i[c].rob == rob_idx_t'(r)) begin
+            asked_q[c][r] <= 1'b1;
+          end else if ((core_squash_valid_i[c] &&
+                        rob_squashed(rob_idx_t'(r), core_squash_idx_i[c], core_retire_ptr_i[c])) ||
+                       (core_hit_valid_o[c] && core_hit_o[c].rob == rob_idx_t'(r)) ||
+                       (core_refill_valid_o[c] && core_refill_o[c].rob == rob_idx_t'(r))) begin
+            asked_q[c][r] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // quiet in reset
+  a_quiet_in_reset : assert property (@(posedge clk_i)
+    !rst_n |-> core_req_ready_o == '0 && core_hit_valid_o == '0 && core_refill_valid_o == '0 &&
+               !axi_ar_valid_o && !axi_aw_valid_o && !axi_w_valid_o && !axi_r_ready_o &&
+               !axi_b_ready_o && !fabric_tx_valid_o && !fabric_rx_ready_o && !apb_pready_o);
+
+  // AXI channels
+  a_ar_held : assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable(axi_ar_o));
+  a_aw_held : assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_aw_valid_o && !axi_aw_ready_i |=> axi_aw_valid_o && $stable(axi_aw_o));
+  a_w_held : assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_w_valid_o && !axi_w_ready_i |=> axi_w_valid_o && $stable(axi_w_o));
+  a_ar_page_table_read : assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_ar_valid_o |-> axi_ar_o.len == '0 && axi_ar_o.size == 3'd3 && axi_ar_o.burst == 2'b01 &&
+                       axi_ar_o.prot == 3'b001 &&
+                       axi_ar_o.cache == (axi_ar_o.user[0] ? 4'b1011 : 4'b1111));
+  // These two sample the reset instead of being disabled by it, because the
+  // readies rise at the very edge at which the synchronizer releases it.
+  a_r_ready : assert property (@(posedge clk_i) rst_n |-> axi_r_ready_o);
+  a_b_ready : assert property (@(posedge clk_i) rst_n |-> axi_b_ready_o);
+  a_one_read_per_id : assert property (@(posedge clk_i) disable iff (!rst_n)
+    ar_fire |-> !reads_q[axi_ar_o.id]);
+  // An R beat with no read outstanding is dropped and sets the sticky bit
+  // of ERR_STATUS two cycles later.
+  a_r_unexpected_flagged : assert property (@(posedge clk_i) disable iff (!rst_n)
+    r_fire && !r_expected |=> err_axi_unexpected_id ##1 u_regs.err_q[0]);
+
+  // fabric
+  a_fabric_tx_held : assert property (@(posedge clk_i) disable iff (!rst_n)
+    fabric_tx_valid_o && !fabric_tx_ready_i |=> fabric_tx_valid_o && $stable(fabric_tx_data_o));
+  a_fabric_rx_held : assert property (@(posedge clk_i) disable iff (!rst_n)
+    fabric_rx_valid_i && !fabric_rx_ready_o |=> fabric_rx_valid_i && $stable(fabric_rx_data_i));
+
+  // APB4
+  a_apb_enable_selected : assert property (@(posedge clk_i) disable iff (!rst_n)
+    apb_penable_i |-> apb_psel_i);
+  a_apb_setup_then_access : assert property (@(posedge clk_i) disable iff (!rst_n)
+    apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i && $stable(apb_request));
+  a_apb_wait_held : assert property (@(posedge clk_i) disable iff (!rst_n)
+    apb_psel_i && apb_penable_i && !apb_pready_o |=>
+      apb_psel_i && apb_penable_i && $stable(apb_request));
+  a_apb_access_ends : assert property (@(posedge clk_i) disable iff (!rst_n)
+    apb_psel_i && apb_penable_i && apb_pready_o |=> !apb_penable_i);
+  a_apb_no_wait : assert property (@(posedge clk_i)
+    rst_n && apb_psel_i && apb_penable_i |-> apb_pready_o);
+  a_apb_error_in_access : assert property (@(posedge clk_i) disable iff (!rst_n)
+    apb_pslverr_o |-> apb_psel_i && apb_penable_i && apb_pready_o);
+
+  // One answer per accepted request. Fences are answered on the refill lane
+  // only, and nothing answers an index that a squash of the same cycle
+  // covers.
+  for (genvar c = 0; c < NumCores; c++) begin : g_port_check
+    a_hit_at_t2 : assert property (@(posedge clk_i) disable iff (!rst_n)
+      core_hit_valid_o[c] |-> $past(accept[c], 2) && !core_hit_o[c].fence_ack &&
+                              core_hit_o[c].rob == $past(core_req_i[c].rob, 2));
+    a_hit_once : assert property (@(posedge clk_i) disable iff (!rst_n)
+      core_hit_valid_o[c] |-> asked_q[c][core_hit_o[c].rob] &&
+                              !(core_squash_valid_i[c] &&
+                                rob_squashed(core_hit_o[c].rob, core_squash_idx_i[c],
+                                             core_retire_ptr_i[c])));
+    a_refill_once : assert property (@(posedge clk_i) disable iff (!rst_n)
+      core_refill_valid_o[c] |-> asked_q[c][core_refill_o[c].rob] &&
+                                 !(core_squash_valid_i[c] &&
+                                   rob_squashed(core_refill_o[c].rob, core_squash_idx_i[c],
+                                                core_retire_ptr_i[c])));
+    a_lanes_apart : assert property (@(posedge clk_i) disable iff (!rst_n)
+      core_hit_valid_o[c] && core_refill_valid_o[c] |-> core_hit_o[c].rob != core_refill_o[c].rob);
+  end
+`endif
 
 endmodule

@@ -1,10 +1,11 @@
-// Walk scheduler. It holds the walk contexts, which walk in parallel and
-// share one PTE step unit and one AXI read port. A request that matches a
-// walk in flight (same 4 KiB VPN, translation context and needs-D) joins
-// that walk's targets, and otherwise the oldest presenting request takes a
-// free context. Every result goes to all of its targets at once, one result
-// per cycle. As the walker leaf of the invalidation tree, it restarts the
-// walks a fence covers and abandons walks that no live miss entry waits for.
+// Walk scheduler. It holds the walk contexts, single-stage or nested, which
+// walk in parallel and share one PTE step unit and one AXI read port. A
+// request that matches a walk in flight (same 4 KiB VPN, translation context
+// and needs-D) joins that walk's targets, and otherwise the oldest presenting
+// request takes a free context. Every result goes to all of its targets at
+// once, one result per cycle. As the walker leaf of the invalidation tree, it
+// restarts the walks a fence covers (by VA, or by the guest physical pages a
+// nested walk has used) and abandons walks that no live miss entry waits for.
 module gdt_walk_scheduler
   import gdt_pkg::*;
 #(
@@ -42,25 +43,22 @@ module gdt_walk_scheduler
     output ctx_id_t                                          step_ctx_o,
     output logic      [        XLEN-1:0]                     step_pte_o,
     output logic                                             step_error_o,
-    output logic      [  LevelWidth-1:0]                     step_level_o,
-    output vpn_t                                             step_vpn_o,
-    output logic                                             step_needs_d_o,
+    output walk_state_t                                      step_state_o,
+    output walk_info_t                                       step_info_o,
     input  logic                                             done_valid_i,
     input  ctx_id_t                                          done_ctx_i,
-    input  logic                                             done_leaf_i,
-    input  logic                                             done_fault_i,
-    input  cause_e                                           done_cause_i,
-    input  logic      [  LevelWidth-1:0]                     done_level_i,
-    input  pa_t                                              done_next_addr_i,
-    input  ppn_t                                             done_ppn_i,
-    input  perm_t                                            done_perm_i,
-    input  logic                                             done_global_i
+    input  logic                                             done_end_i,
+    input  walk_state_t                                      done_state_i,
+    input  walk_end_t                                        done_result_i,
+    input  logic                                             done_gleaf_valid_i,
+    input  vpn_t                                             done_gleaf_page_i,
+    input  logic      [  LevelWidth-1:0]                     done_gleaf_level_i
 );
 
   localparam int unsigned NumCtx = Cfg.WalkContexts;
   localparam int unsigned NumCores = Cfg.NumCores;
-  localparam int unsigned VpnIndexWidth = 9;
-  localparam int unsigned PteAddrLsbs = 3;
+  // VS-stage table pages of an Sv48 walk and its final page
+  localparam int unsigned GpaSlots = 5;
   localparam int unsigned CoreIdxWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
   localparam int unsigned CtxIdxWidth = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam int unsigned AckCountWidth = 2;
@@ -82,7 +80,15 @@ module gdt_walk_scheduler
     tlb_ctx_t ctx;
     logic     shared_ids;
     logic     needs_d;
+    logic     g_mxr;
   } walk_key_t;
+
+  typedef struct packed {
+    logic [3:0] mode;
+    ppn_t       root_ppn;
+    logic [3:0] g_mode;
+    ppn_t       g_root_ppn;
+  } walk_modes_t;
 
   // control part of a context, reset
   typedef struct packed {
@@ -94,37 +100,46 @@ module gdt_walk_scheduler
     targets_t   targets;
   } ctx_ctrl_t;
 
-  // data part of a context, valid while the state says so
+  // Data part of a context, valid while the state says so. Once done, walk
+  // keeps the state of the last step, so its VS level bounds the result.
   typedef struct packed {
-    walk_key_t             key;
-    ppn_t                  root_ppn;
-    logic [LevelWidth-1:0] top_level;
-    logic [LevelWidth-1:0] level;       // of the next read, or of the leaf
-    pa_t                   addr;
-    logic                  any_global;
-    logic                  fault;
-    cause_e                cause;
-    ppn_t                  ppn;
-    perm_t                 perm;
-    epoch_t                epoch;
+    walk_key_t   key;
+    walk_modes_t modes;
+    walk_state_t walk;
+    walk_end_t   result;
+    epoch_t      epoch;
   } ctx_data_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+  // mstatus.MXR decides G-stage reads of VS-stage tables, so guest walks
+  // merge only under the same MXR
   function automatic logic key_match(walk_key_t a, walk_key_t b);
     logic core_ok;
     logic vmid_ok;
     core_ok = a.shared_ids || (a.ctx.core == b.ctx.core);
-    vmid_ok = !a.ctx.virt || (a.ctx.vmid == b.ctx.vmid);
+    vmid_ok = !a.ctx.virt || ((a.ctx.vmid == b.ctx.vmid) && (a.g_mxr == b.g_mxr));
     return (a.vpn == b.vpn) && (a.ctx.virt == b.ctx.virt) &&
            (a.ctx.asid == b.ctx.asid) && vmid_ok && core_ok &&
            (a.shared_ids == b.shared_ids) && (a.needs_d == b.needs_d);
   endfunction
 
-  function automatic pa_t pte_addr(ppn_t table_ppn, vpn_t vpn, logic [LevelWidth-1:0] level);
-    return {table_ppn, vpn[VpnIndexWidth*level+:VpnIndexWidth], {PteAddrLsbs{1'b0}}};
+  // shared_ids takes no part in the walk itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic walk_info_t info_of(walk_key_t key, walk_modes_t modes);
+    walk_info_t info;
+    info.vpn        = key.vpn;
+    info.virt       = key.ctx.virt;
+    info.needs_d    = key.needs_d;
+    info.mode       = modes.mode;
+    info.root_ppn   = modes.root_ppn;
+    info.g_mode     = modes.g_mode;
+    info.g_root_ppn = modes.g_root_ppn;
+    info.g_mxr      = key.g_mxr;
+    return info;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A walk at a level can end in a leaf that covers every VPN sharing the
   // bits above that level, so an address fence anywhere in that range hits
@@ -133,7 +148,7 @@ module gdt_walk_scheduler
                                          logic [LevelWidth-1:0] level, logic any_global);
     tlb_entry_t probe;
     vpn_t       mask;
-    mask        = {VpnWidth{1'b1}} << (VpnIndexWidth * level);
+    mask        = {VpnWidth{1'b1}} << (WalkIndexWidth * level);
     probe       = '0;
     probe.vpn   = (vpn & mask) | (scope.vpn & ~mask);
     probe.level = Level4K;
@@ -178,25 +193,62 @@ module gdt_walk_scheduler
   // ---------------------------------------------------------------------------
   logic              apply;
   logic              apply_last;
+  logic [NumCtx-1:0] issue_grant;
+  logic              issue;
   logic              ack_taken;
+  logic              gpa_scope;
   logic [NumCtx-1:0] in_scope;
+  logic [NumCtx-1:0] va_hit;
+  logic [NumCtx-1:0] gpa_hit;
+  logic [NumCtx-1:0] pending_hit;
+  logic [NumCtx-1:0] record_hit;
+  logic [NumCtx-1:0] record_used;
+  logic [NumCtx-1:0] record_clear;
 
   assign apply      = inv_valid_i && (inv_flit_i.kind == FlitScope);
   assign apply_last = apply && inv_flit_i.last;
   assign epoch_d    = apply ? inv_flit_i.epoch : epoch_q;
   assign ack_taken  = ack_valid_o && ack_ready_i;
 
+  assign gpa_scope = inv_flit_i.scope.kind == ScopeGpa;
+
+  // A scope by guest physical address hits the pages a guest walk has used,
+  // and while a G-stage read is in flight, the page it translates at the
+  // size of that read's level, because the read may return a covering leaf.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      in_scope[c] = apply && (ctrl_q[c].state != CtxFree) && walk_in_scope(
+      va_hit[c] = walk_in_scope(
         inv_flit_i.scope,
         data_q[c].key.vpn,
         data_q[c].key.ctx,
-        data_q[c].level,
-        (ctrl_q[c].state == CtxDone) && data_q[c].any_global
+        data_q[c].walk.vs_level,
+        (ctrl_q[c].state == CtxDone) && data_q[c].result.g
       );
+      pending_hit[c] = ((ctrl_q[c].state == CtxBusy) || (issue && issue_grant[c])) &&
+          data_q[c].walk.g_stage &&
+          (((data_q[c].walk.gpa[GpaWidth-1:PageOffWidth] ^ inv_flit_i.scope.vpn) &
+            ({VpnWidth{1'b1}} << (WalkIndexWidth * data_q[c].walk.g_level))) == '0);
+      gpa_hit[c] = data_q[c].key.ctx.virt && (data_q[c].key.ctx.vmid == inv_flit_i.scope.vmid) &&
+          (record_hit[c] || pending_hit[c]);
+      in_scope[c] = apply && (ctrl_q[c].state != CtxFree) && (gpa_scope ? gpa_hit[c] : va_hit[c]);
     end
   end
+
+  gdt_walk_gpa_record #(
+      .NumCtx(NumCtx),
+      .Slots (GpaSlots)
+  ) u_gpa_record (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (record_clear),
+      .add_valid_i (done_valid_i && done_gleaf_valid_i),
+      .add_ctx_i   (done_ctx_i),
+      .add_page_i  (done_gleaf_page_i),
+      .add_level_i (done_gleaf_level_i),
+      .scope_page_i(inv_flit_i.scope.vpn),
+      .hit_o       (record_hit),
+      .used_o      (record_used)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,6 +302,7 @@ module gdt_walk_scheduler
       req_key[k].ctx        = walk_req_i[k].ctx;
       req_key[k].shared_ids = walk_req_i[k].shared_ids;
       req_key[k].needs_d    = walk_req_i[k].needs_d;
+      req_key[k].g_mxr      = walk_req_i[k].g_mxr;
       for (int c = 0; c < NumCtx; c++) begin
         merge[k][c] = walk_req_valid_i[k] && in_table[c] && !abandon[c] &&
             key_match(req_key[k], data_q[c].key);
@@ -268,13 +321,11 @@ module gdt_walk_scheduler
   logic                        free_found;
   ctx_id_t                     free_ctx;
   logic                        alloc;
-  vpn_t                        alloc_vpn;
-  logic     [             3:0] alloc_mode;
-  ppn_t                        alloc_root;
+  walk_modes_t                 alloc_modes;
+  walk_info_t                  alloc_info;
   core_id_t                    alloc_owner;
   miss_id_t                    alloc_miss;
-  logic                        alloc_sv39;
-  logic                        alloc_bad;
+  logic                        alloc_ends;
 
   always_comb begin
     for (int k = 0; k < NumCores; k++) begin
@@ -313,15 +364,16 @@ module gdt_walk_scheduler
 
   assign alloc = running_q && free_found && (oldest != '0);
 
-  // Sv39 needs VA bits 47:39 to copy bit 38, and no other mode walks
-  assign alloc_vpn = walk_req_i[alloc_core].vpn;
-  assign alloc_mode = walk_req_i[alloc_core].mode;
-  assign alloc_root = walk_req_i[alloc_core].root_ppn;
+  // refused modes, a vsatp root beyond the guest physical width and the
+  // Bare-Bare guest end before any read
+  assign alloc_modes.mode       = walk_req_i[alloc_core].mode;
+  assign alloc_modes.root_ppn   = walk_req_i[alloc_core].root_ppn;
+  assign alloc_modes.g_mode     = walk_req_i[alloc_core].g_mode;
+  assign alloc_modes.g_root_ppn = walk_req_i[alloc_core].g_root_ppn;
+  assign alloc_info  = info_of(req_key[alloc_core], alloc_modes);
   assign alloc_owner = walk_req_i[alloc_core].core;
-  assign alloc_miss = walk_req_i[alloc_core].miss;
-  assign alloc_sv39 = alloc_mode == SatpSv39;
-  assign alloc_bad   = alloc_sv39 ? !((alloc_vpn[35:26] == '0) || (alloc_vpn[35:26] == '1))
-                                  : (alloc_mode != SatpSv48);
+  assign alloc_miss  = walk_req_i[alloc_core].miss;
+  assign alloc_ends  = walk_start_ends(alloc_info);
 
   always_comb begin
     for (int k = 0; k < NumCores; k++) begin
@@ -333,9 +385,7 @@ module gdt_walk_scheduler
   // PTE reads
   // ---------------------------------------------------------------------------
   logic     [NumCtx-1:0] issue_want;
-  logic     [NumCtx-1:0] issue_grant;
   ctx_idx_t              issue_idx;
-  logic                  issue;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -357,7 +407,7 @@ module gdt_walk_scheduler
   // A read is speculative unless a target's oldest waiter is not
   assign rd_req_valid_o = issue_want != '0;
   assign rd_req_ctx_o   = ctx_id_t'(issue_idx);
-  assign rd_req_addr_o  = data_q[issue_idx].addr;
+  assign rd_req_addr_o  = data_q[issue_idx].walk.addr;
   assign rd_req_spec_o  = (ctrl_q[issue_idx].targets & nonspec) == '0;
   assign issue          = rd_req_valid_o && rd_req_ready_i;
 
@@ -371,9 +421,8 @@ module gdt_walk_scheduler
   assign step_pte_o     = rd_rsp_data_i;
   assign step_error_o   = rd_rsp_error_i;
   assign step_idx       = ctx_idx_t'(rd_rsp_ctx_i);
-  assign step_level_o   = data_q[step_idx].level;
-  assign step_vpn_o     = data_q[step_idx].key.vpn;
-  assign step_needs_d_o = data_q[step_idx].key.needs_d;
+  assign step_state_o   = data_q[step_idx].walk;
+  assign step_info_o    = info_of(data_q[step_idx].key, data_q[step_idx].modes);
 
   // ---------------------------------------------------------------------------
   // Results
@@ -407,18 +456,22 @@ module gdt_walk_scheduler
     send_rsp = '0;
     send_rsp.targets = ctrl_q[send_idx].targets;
     send_rsp.dropped = ctrl_q[send_idx].drop;
-    send_rsp.fault = !ctrl_q[send_idx].drop && data_q[send_idx].fault;
-    send_rsp.cause = send_rsp.fault ? data_q[send_idx].cause : CauseNone;
+    send_rsp.fault = !ctrl_q[send_idx].drop && data_q[send_idx].result.fault;
+    send_rsp.cause = send_rsp.fault ? data_q[send_idx].result.cause : CauseNone;
+    send_rsp.implicit = send_rsp.fault && data_q[send_idx].result.implicit;
+    send_rsp.gpa = ctrl_q[send_idx].drop ? '0 : data_q[send_idx].result.gpa;
     send_rsp.epoch = data_q[send_idx].epoch;
-    send_rsp.entry.level = (data_q[send_idx].level == 2'd3) ? Level1G : level_e'(data_q[send_idx].level);
+    send_rsp.entry.level = data_q[send_idx].result.level;
     send_rsp.entry.vpn = data_q[send_idx].key.vpn & level_mask(send_rsp.entry.level);
     send_rsp.entry.virt = data_q[send_idx].key.ctx.virt;
     send_rsp.entry.asid = data_q[send_idx].key.ctx.asid;
     send_rsp.entry.vmid = data_q[send_idx].key.ctx.vmid;
     send_rsp.entry.core = data_q[send_idx].key.ctx.core;
-    send_rsp.entry.g = data_q[send_idx].any_global;
-    send_rsp.entry.ppn = data_q[send_idx].ppn;
-    send_rsp.entry.perm = data_q[send_idx].perm;
+    send_rsp.entry.g = data_q[send_idx].result.g;
+    send_rsp.entry.ppn = data_q[send_idx].result.ppn;
+    send_rsp.entry.perm = data_q[send_idx].result.perm;
+    send_rsp.entry.gperm = data_q[send_idx].result.gperm;
+    send_rsp.entry.vs_bare = data_q[send_idx].result.vs_bare;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -435,12 +488,15 @@ module gdt_walk_scheduler
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      logic sent;
-      logic done;
-      logic drop_left;
+      logic       sent;
+      logic       done;
+      logic       drop_left;
+      walk_info_t info;
 
       ctrl_d[c] = ctrl_q[c];
       data_d[c] = data_q[c];
+      info      = info_of(data_q[c].key, data_q[c].modes);
+      record_clear[c] = 1'b0;
       sent      = send && send_grant[c];
       done      = done_valid_i && (done_ctx_i == ctx_id_t'(c));
       drop_left = ctrl_q[c].drop && !sent;
@@ -463,9 +519,8 @@ module gdt_walk_scheduler
       if (in_scope[c] && (ctrl_q[c].state == CtxDone)) ctrl_d[c].fenced = 1'b1;
       if (in_scope[c]) begin
         if (ctrl_q[c].state == CtxIssue) begin
-          data_d[c].level = data_q[c].top_level;
-          data_d[c].addr = pte_addr(data_q[c].root_ppn, data_q[c].key.vpn, data_q[c].top_level);
-          data_d[c].any_global = 1'b0;
+          data_d[c].walk  = walk_start(info);
+          record_clear[c] = 1'b1;
         end
         if ((ctrl_q[c].state == CtxBusy) || (issue && issue_grant[c])) begin
           ctrl_d[c].restart = 1'b1;
@@ -491,42 +546,31 @@ module gdt_walk_scheduler
         if (ctrl_q[c].abandoned || abandon[c]) begin
           ctrl_d[c].state = (drop_left || abandon[c]) ? CtxDone : CtxFree;
         end else if (ctrl_q[c].restart || in_scope[c]) begin
-          ctrl_d[c].state = CtxIssue;
+          ctrl_d[c].state   = CtxIssue;
           ctrl_d[c].restart = 1'b0;
-          data_d[c].level = data_q[c].top_level;
-          data_d[c].addr = pte_addr(data_q[c].root_ppn, data_q[c].key.vpn, data_q[c].top_level);
-          data_d[c].any_global = 1'b0;
-        end else if (done_fault_i || done_leaf_i) begin
+          data_d[c].walk    = walk_start(info);
+          record_clear[c]   = 1'b1;
+        end else if (done_end_i) begin
           ctrl_d[c].state  = CtxDone;
-          data_d[c].fault  = done_fault_i;
-          data_d[c].cause  = done_cause_i;
-          data_d[c].level  = done_level_i;
-          data_d[c].ppn    = done_ppn_i;
-          data_d[c].perm   = done_perm_i;
-          data_d[c].any_global = data_q[c].any_global || done_global_i;
+          data_d[c].result = done_result_i;
           data_d[c].epoch  = epoch_d;
         end else begin
           ctrl_d[c].state = CtxIssue;
-          data_d[c].level = done_level_i;
-          data_d[c].addr = done_next_addr_i;
-          data_d[c].any_global = data_q[c].any_global || done_global_i;
+          data_d[c].walk  = done_state_i;
         end
       end
 
       // allocation
       if (alloc && (free_ctx == ctx_id_t'(c))) begin
         ctrl_d[c] = '0;
-        ctrl_d[c].state = alloc_bad ? CtxDone : CtxIssue;
+        ctrl_d[c].state = alloc_ends ? CtxDone : CtxIssue;
         ctrl_d[c].targets[alloc_owner][alloc_miss] = 1'b1;
-        data_d[c] = '0;
-        data_d[c].key = req_key[alloc_core];
-        data_d[c].root_ppn = alloc_root;
-        data_d[c].top_level = alloc_sv39 ? 2'd2 : 2'd3;
-        data_d[c].level = data_d[c].top_level;
-        data_d[c].addr = pte_addr(alloc_root, alloc_vpn, data_d[c].top_level);
-        data_d[c].fault = alloc_bad;
-        data_d[c].cause = CauseLoadPage;
-        data_d[c].epoch = epoch_d;
+        data_d[c].key    = req_key[alloc_core];
+        data_d[c].modes  = alloc_modes;
+        data_d[c].walk   = walk_start(alloc_info);
+        data_d[c].result = walk_start_result(alloc_info);
+        data_d[c].epoch  = epoch_d;
+        record_clear[c]  = 1'b1;
       end
     end
   end
@@ -585,6 +629,50 @@ module gdt_walk_scheduler
     done_valid_i |-> ctrl_q[ctx_idx_t'(done_ctx_i)].state == CtxBusy);
   a_one_alloc_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> $onehot(alloc_grant));
+
+  // reads since the walk started or restarted
+  localparam int unsigned ReadCountWidth = $clog2(NestedReadLimit + 2);
+  localparam logic [ReadCountWidth-1:0] ReadLimit = ReadCountWidth'(NestedReadLimit);
+
+  logic [ReadCountWidth-1:0] reads_q[NumCtx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCtx; c++) reads_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (record_clear[c]) reads_q[c] <= '0;
+        else if (issue && issue_grant[c] && (reads_q[c] <= ReadLimit)) begin
+          reads_q[c] <= reads_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_check
+    a_read_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) reads_q[c] <= ReadLimit);
+    a_record_guest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_used[c] |-> data_q[c].key.ctx.virt &&
+                         walk_g_translated(info_of(data_q[c].key, data_q[c].modes)));
+    a_single_stage_walk :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ctrl_q[c].state inside {CtxIssue, CtxBusy}) && !data_q[c].key.ctx.virt |->
+      !data_q[c].walk.g_stage);
+    // a finished guest leaf passed the G-stage A and U checks, so its gperm
+    // allows a read or a fetch, and a single-stage leaf has none
+    a_guest_leaf :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].result.fault |->
+      data_q[c].result.perm.a &&
+      (data_q[c].key.ctx.virt ? (data_q[c].result.gperm.r || data_q[c].result.gperm.x)
+                              : (data_q[c].result.gperm == '0) && !data_q[c].result.vs_bare));
+    a_guest_gpa :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].key.ctx.virt |->
+      (data_q[c].result.gpa == '0) && !data_q[c].result.implicit);
+  end
   a_quiet_in_reset :
   assert property (@(posedge clk_i)
     !rst_ni |-> walk_req_ready_o == '0 && !walk_rsp_valid_o && !ack_valid_o);

@@ -1,9 +1,11 @@
-// PTE step unit shared by every walk context. It takes one PTE per cycle,
-// together with the level it was read at and the walk's VPN, and one cycle
-// later returns the next PTE address, the leaf, or a fault. An AXI error on
-// the read becomes an access fault here, so the scheduler sees one kind of
-// outcome per step. Per-access permission checks are left to the miss
-// handler, because merged waiters differ in access type and privilege.
+// PTE step unit shared by every walk context. It takes one PTE per cycle with
+// the walk's state and fixed information, and one cycle later returns either
+// the state for the next read or how the walk ended. A PTE is a VS-stage (or
+// single-stage) PTE, or a G-stage PTE that translates a VS-stage table
+// address or the final guest physical address, as the state says. We leave
+// the per-access permission checks to the miss handler, because merged
+// waiters differ in access type and privilege, and keep here only what holds
+// for every access of the walk.
 module gdt_walker
   import gdt_pkg::*;
 (
@@ -11,32 +13,29 @@ module gdt_walker
     input logic rst_ni,
 
     // PTE just read
-    input logic                     step_valid_i,
-    input ctx_id_t                  step_ctx_i,
+    input logic        step_valid_i,
+    input ctx_id_t     step_ctx_i,
     // RSW bits 9:8 are for software and take no part in the walk
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic    [      XLEN-1:0] step_pte_i,
+    input logic [XLEN-1:0] step_pte_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                     step_error_i,
-    input logic    [LevelWidth-1:0] step_level_i,
-    input vpn_t                     step_vpn_i,
-    input logic                     step_needs_d_i,
+    input logic        step_error_i,
+    input walk_state_t step_state_i,
+    // the root PPN only matters to the start of a walk
+    /* verilator lint_off UNUSEDSIGNAL */
+    input walk_info_t  step_info_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // outcome, one cycle later
-    output logic                     done_valid_o,
-    output ctx_id_t                  done_ctx_o,
-    output logic                     done_leaf_o,
-    output logic                     done_fault_o,
-    output cause_e                   done_cause_o,
-    output logic    [LevelWidth-1:0] done_level_o,
-    output pa_t                      done_next_addr_o,
-    output ppn_t                     done_ppn_o,
-    output perm_t                    done_perm_o,
-    output logic                     done_global_o
+    output logic                  done_valid_o,
+    output ctx_id_t               done_ctx_o,
+    output logic                  done_end_o,
+    output walk_state_t           done_state_o,
+    output walk_end_t             done_result_o,
+    output logic                  done_gleaf_valid_o,
+    output vpn_t                  done_gleaf_page_o,
+    output logic [LevelWidth-1:0] done_gleaf_level_o
 );
-
-  localparam int unsigned VpnIndexWidth = 9;
-  localparam int unsigned PteAddrLsbs = 3;
 
   // PTE fields
   logic             pte_v;
@@ -62,39 +61,158 @@ module gdt_walker
   assign pte_reserved = step_pte_i[XLEN-1:54];
 
   // checks
-  logic                     is_leaf;
-  logic                     misaligned;
-  logic                     bad_leaf;
-  logic                     bad_pointer;
-  logic                     page_fault;
-  logic [   LevelWidth-1:0] next_level;
-  logic [VpnIndexWidth-1:0] next_index;
-  ppn_t                     leaf_ppn;
+  walk_state_t           state;
+  walk_info_t            info;
+  logic                  g_translated;
+  logic [LevelWidth-1:0] level;
+  logic                  is_leaf;
+  logic                  misaligned;
+  logic                  needs_d;
+  logic                  g_leaf_bad;
+  logic                  bad_leaf;
+  logic                  bad_pointer;
+  logic                  page_fault;
 
-  assign is_leaf = pte_r || pte_x;
+  assign state        = step_state_i;
+  assign info         = step_info_i;
+  assign g_translated = walk_g_translated(info);
+  assign level        = state.g_stage ? state.g_level : state.vs_level;
+  assign is_leaf      = pte_r || pte_x;
+  assign misaligned   = (pte_ppn & level_low_ppn(level)) != '0;
 
-  always_comb begin
-    case (step_level_i)
-      2'd1:    misaligned = pte_ppn[8:0] != '0;
-      2'd2:    misaligned = pte_ppn[17:0] != '0;
-      2'd3:    misaligned = pte_ppn[26:0] != '0;
-      default: misaligned = 1'b0;
-    endcase
-  end
-
-  // A clear is a fault because hardware A/D update is not built yet
-  assign bad_leaf = misaligned || !pte_a || (step_needs_d_i && !pte_d);
-  assign bad_pointer = pte_d || pte_a || pte_u || (step_level_i == '0);
+  // A clear A or D is a fault because hardware A/D update is not built yet.
+  // Reads of VS-stage tables are loads at the G-stage and never need D.
+  assign needs_d = info.needs_d && (!state.g_stage || state.g_final);
+  assign g_leaf_bad = !pte_u || (!state.g_final && !(pte_r || (info.g_mxr && pte_x)));
+  assign bad_leaf = misaligned || !pte_a || (needs_d && !pte_d) ||
+                    (state.g_stage && g_leaf_bad);
+  assign bad_pointer = pte_d || pte_a || pte_u || (level == '0);
   assign page_fault  = !pte_v || (pte_w && !pte_r) || (pte_reserved != '0) ||
                        (is_leaf ? bad_leaf : bad_pointer);
 
-  assign next_level = step_level_i - 1'b1;
-  assign next_index = step_vpn_i[VpnIndexWidth*next_level+:VpnIndexWidth];
+  // addresses
+  logic [LevelWidth-1:0] vs_next_level;
+  logic [LevelWidth-1:0] g_next_level;
+  ppn_t                  in_page;
+  ppn_t                  page_ppn;
+  pa_t                   vs_table;
+  pa_t                   g_table;
+  pa_t                   final_gpa;
+  logic [LevelWidth-1:0] combined_level;
 
-  // A 512 GiB leaf is splintered to the 1 GiB page holding the VPN
+  assign vs_next_level = state.vs_level - 1'b1;
+  assign g_next_level  = state.g_level - 1'b1;
+  assign vs_table      = {pte_ppn, walk_index(info.vpn, vs_next_level), {PteAddrLsbs{1'b0}}};
+  assign g_table = {
+    pte_ppn,
+    state.gpa[PageOffWidth+WalkIndexWidth*g_next_level+:WalkIndexWidth],
+    {PteAddrLsbs{1'b0}}
+  };
+
+  // A superpage leaf takes the page bits below its level from the address it
+  // translates, which also splits a 512 GiB leaf.
+  assign in_page   = state.g_stage ? state.gpa[PaWidth-1:PageOffWidth] : ppn_t'(info.vpn);
+  assign page_ppn  = pte_ppn | (in_page & level_low_ppn(level));
+  assign final_gpa = {page_ppn, {PageOffWidth{1'b0}}};
+  assign combined_level = (state.vs_level < state.g_level) ? state.vs_level : state.g_level;
+
+  // outcome
+  logic        step_end;
+  walk_state_t next_state;
+  walk_end_t   result;
+  logic        gleaf;
+
+  // A fault in the G-stage translation of the final page comes after the
+  // VS-stage leaf, so it carries that leaf: the miss handler answers a page
+  // fault to a waiter the leaf refuses. Other faults carry no leaf (A clear).
   always_comb begin
-    leaf_ppn = pte_ppn;
-    if (step_level_i == 2'd3) leaf_ppn[26:18] = step_vpn_i[26:18];
+    step_end   = 1'b0;
+    next_state = state;
+    result     = '0;
+    gleaf      = 1'b0;
+    result.cause = CauseLoadPage;
+    if (state.g_stage && state.g_final) begin
+      result.perm    = state.vs_perm;
+      result.perm.a  = 1'b1;
+      result.vs_bare = info.mode == SatpBare;
+    end
+
+    if (step_error_i) begin
+      step_end     = 1'b1;
+      result.fault = 1'b1;
+      result.cause = CauseLoadAccess;
+    end else if (page_fault) begin
+      step_end     = 1'b1;
+      result.fault = 1'b1;
+      if (state.g_stage) begin
+        result.cause    = CauseLoadGuestPage;
+        result.implicit = !state.g_final;
+        result.gpa      = state.gpa;
+      end
+    end else if (state.g_stage && !is_leaf) begin
+      next_state.g_level = g_next_level;
+      next_state.addr    = g_table;
+    end else if (state.g_stage) begin
+      gleaf = 1'b1;
+      if (state.g_final) begin
+        step_end       = 1'b1;
+        result.cause   = CauseNone;
+        result.level   = entry_level(combined_level);
+        result.ppn     = page_ppn & ~level_low_ppn(entry_level(combined_level));
+        result.perm    = state.vs_perm;
+        result.perm.a  = 1'b1;
+        result.perm.d  = state.vs_perm.d && pte_d;
+        result.gperm   = '{r: pte_r, w: pte_w, x: pte_x};
+        result.vs_bare = info.mode == SatpBare;
+        result.g       = state.any_global;
+        result.gpa     = state.gpa;
+      end else begin
+        next_state.g_stage = 1'b0;
+        next_state.addr    = {page_ppn, state.gpa[PageOffWidth-1:0]};
+      end
+    end else if (!is_leaf) begin
+      next_state.vs_level   = vs_next_level;
+      next_state.any_global = state.any_global || pte_g;
+      next_state.addr       = vs_table;
+      if (g_translated && gpa_too_wide(vs_table)) begin
+        step_end        = 1'b1;
+        result.fault    = 1'b1;
+        result.cause    = CauseLoadGuestPage;
+        result.implicit = 1'b1;
+        result.gpa      = vs_table;
+      end else if (g_translated) begin
+        next_state.g_stage = 1'b1;
+        next_state.g_final = 1'b0;
+        next_state.g_level = 2'd3;
+        next_state.gpa     = vs_table;
+        next_state.addr    = g_root_addr(info.g_root_ppn, vs_table);
+      end
+    end else if (g_translated) begin
+      if (gpa_too_wide(final_gpa)) begin
+        step_end     = 1'b1;
+        result.fault = 1'b1;
+        result.cause = CauseLoadGuestPage;
+        result.gpa   = final_gpa;
+        result.perm  = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: pte_a, d: pte_d};
+      end else begin
+        next_state.g_stage    = 1'b1;
+        next_state.g_final    = 1'b1;
+        next_state.g_level    = 2'd3;
+        next_state.gpa        = final_gpa;
+        next_state.addr       = g_root_addr(info.g_root_ppn, final_gpa);
+        next_state.any_global = state.any_global || pte_g;
+        next_state.vs_perm    = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: pte_a, d: pte_d};
+      end
+    end else begin
+      step_end     = 1'b1;
+      result.cause = CauseNone;
+      result.level = entry_level(state.vs_level);
+      result.ppn   = page_ppn & ~level_low_ppn(entry_level(state.vs_level));
+      result.perm  = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: pte_a, d: pte_d};
+      result.gperm = info.virt ? '1 : '0;
+      result.g     = state.any_global || pte_g;
+      result.gpa   = info.virt ? final_gpa : '0;
+    end
   end
 
   // outcome register
@@ -108,15 +226,13 @@ module gdt_walker
 
   always_ff @(posedge clk_i) begin
     if (step_valid_i) begin
-      done_ctx_o       <= step_ctx_i;
-      done_leaf_o      <= is_leaf;
-      done_fault_o     <= step_error_i || page_fault;
-      done_cause_o     <= step_error_i ? CauseLoadAccess : CauseLoadPage;
-      done_level_o     <= is_leaf ? step_level_i : next_level;
-      done_next_addr_o <= {pte_ppn, next_index, {PteAddrLsbs{1'b0}}};
-      done_ppn_o       <= leaf_ppn;
-      done_perm_o      <= '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: pte_a, d: pte_d};
-      done_global_o    <= pte_g;
+      done_ctx_o         <= step_ctx_i;
+      done_end_o         <= step_end;
+      done_state_o       <= next_state;
+      done_result_o      <= result;
+      done_gleaf_valid_o <= gleaf;
+      done_gleaf_page_o  <= state.gpa[GpaWidth-1:PageOffWidth];
+      done_gleaf_level_o <= state.g_level;
     end
   end
 
@@ -125,11 +241,34 @@ module gdt_walker
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_i |=> done_valid_o);
   a_leaf_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_o && done_leaf_o && !done_fault_o && (done_level_o != '0) |->
-    done_ppn_o[8:0] == '0 && (done_level_o == 2'd1 || done_ppn_o[17:0] == '0));
+    done_valid_o && done_end_o && !done_result_o.fault |->
+    (done_result_o.ppn & level_low_ppn(done_result_o.level)) == '0);
   a_leaf_accessed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_o && done_leaf_o && !done_fault_o |-> done_perm_o.a && (done_perm_o.r || done_perm_o.x));
+    done_valid_o && done_end_o && !done_result_o.fault |->
+    done_result_o.perm.a && (done_result_o.vs_bare || done_result_o.perm.r || done_result_o.perm.x));
+  // a G leaf is readable or executable, so gperm is never empty for a guest
+  a_gperm_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_end_o && !done_result_o.fault |->
+    (done_result_o.gperm == '0) || done_result_o.gperm.r || done_result_o.gperm.x);
+  a_fault_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_end_o && done_result_o.fault |->
+    done_result_o.cause inside {CauseLoadPage, CauseLoadGuestPage, CauseLoadAccess});
+  a_implicit_guest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_end_o && done_result_o.implicit |->
+    done_result_o.fault && (done_result_o.cause == CauseLoadGuestPage));
+  a_gleaf_in_g_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid_i && gleaf |-> info.virt && state.g_stage);
+  a_single_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid_i && !info.virt |-> !state.g_stage);
+  a_gpa_width :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid_i && state.g_stage |-> !gpa_too_wide(state.gpa));
 `endif
 
 endmodule

@@ -7,9 +7,23 @@ module tb_walk;
   localparam int unsigned NumCtx = Cfg.WalkContexts;
   localparam int unsigned Entries = MaxMissEntries;
   localparam int unsigned NumIds = 2 ** AxiIdWidth;
-  localparam int unsigned NumSpaces = 4;
+  // Spaces 0 to 3 are single-stage and the rest are guests: Sv48 and Sv39
+  // over Sv48x4, Sv48 over hgatp Bare and vsatp Bare over Sv48x4.
+  localparam int unsigned NumSpaces = 8;
   localparam int unsigned RateSpace = 3;
+  localparam int unsigned FirstGuest = 4;
+  localparam int unsigned NestedSpace = 4;
   localparam longint PteV = 64'h1;
+  localparam int unsigned MaxTrace = 8;
+
+  typedef enum int {
+    OutLeaf,
+    OutPage,
+    OutGuestImplicit,
+    OutGuestFinal,
+    OutAccess,
+    NumOutcomes
+  } outcome_e;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -46,19 +60,16 @@ module tb_walk;
   ctx_id_t                                          step_ctx;
   logic      [        XLEN-1:0]                     step_pte;
   logic                                             step_error;
-  logic      [  LevelWidth-1:0]                     step_level;
-  vpn_t                                             step_vpn;
-  logic                                             step_needs_d;
+  walk_state_t                                      step_state;
+  walk_info_t                                       step_info;
   logic                                             done_valid;
   ctx_id_t                                          done_ctx;
-  logic                                             done_leaf;
-  logic                                             done_fault;
-  cause_e                                           done_cause;
-  logic      [  LevelWidth-1:0]                     done_level;
-  pa_t                                              done_next_addr;
-  ppn_t                                             done_ppn;
-  perm_t                                            done_perm;
-  logic                                             done_global;
+  logic                                             done_end;
+  walk_state_t                                      done_state;
+  walk_end_t                                        done_result;
+  logic                                             done_gleaf_valid;
+  vpn_t                                             done_gleaf_page;
+  logic      [  LevelWidth-1:0]                     done_gleaf_level;
 
   logic                                             aw_valid;
   axi_aw_t                                          aw;
@@ -108,19 +119,16 @@ module tb_walk;
       .step_ctx_o      (step_ctx),
       .step_pte_o      (step_pte),
       .step_error_o    (step_error),
-      .step_level_o    (step_level),
-      .step_vpn_o      (step_vpn),
-      .step_needs_d_o  (step_needs_d),
+      .step_state_o    (step_state),
+      .step_info_o     (step_info),
       .done_valid_i    (done_valid),
       .done_ctx_i      (done_ctx),
-      .done_leaf_i     (done_leaf),
-      .done_fault_i    (done_fault),
-      .done_cause_i    (done_cause),
-      .done_level_i    (done_level),
-      .done_next_addr_i(done_next_addr),
-      .done_ppn_i      (done_ppn),
-      .done_perm_i     (done_perm),
-      .done_global_i   (done_global)
+      .done_end_i      (done_end),
+      .done_state_i    (done_state),
+      .done_result_i   (done_result),
+      .done_gleaf_valid_i(done_gleaf_valid),
+      .done_gleaf_page_i (done_gleaf_page),
+      .done_gleaf_level_i(done_gleaf_level)
   );
 
   gdt_walker u_walker (
@@ -130,19 +138,16 @@ module tb_walk;
       .step_ctx_i      (step_ctx),
       .step_pte_i      (step_pte),
       .step_error_i    (step_error),
-      .step_level_i    (step_level),
-      .step_vpn_i      (step_vpn),
-      .step_needs_d_i  (step_needs_d),
+      .step_state_i    (step_state),
+      .step_info_i     (step_info),
       .done_valid_o    (done_valid),
       .done_ctx_o      (done_ctx),
-      .done_leaf_o     (done_leaf),
-      .done_fault_o    (done_fault),
-      .done_cause_o    (done_cause),
-      .done_level_o    (done_level),
-      .done_next_addr_o(done_next_addr),
-      .done_ppn_o      (done_ppn),
-      .done_perm_o     (done_perm),
-      .done_global_o   (done_global)
+      .done_end_o      (done_end),
+      .done_state_o    (done_state),
+      .done_result_o   (done_result),
+      .done_gleaf_valid_o(done_gleaf_valid),
+      .done_gleaf_page_o (done_gleaf_page),
+      .done_gleaf_level_o(done_gleaf_level)
   );
 
   gdt_axi_master #(
@@ -197,6 +202,8 @@ module tb_walk;
   int    bad_beat_rate;  // per 10,000 cycles, R or B beats nobody asked for
   bit    auto_requests;
   bit    auto_fences;
+  // checked results by space, outcome and the level of the fault
+  int    seen[NumSpaces][NumOutcomes][4];
 
   // ---------------------------------------------------------------------------
   // Page tables
@@ -204,9 +211,14 @@ module tb_walk;
   typedef struct {
     logic [3:0] mode;
     int         top;
-    ppn_t       root;
+    ppn_t       root;       // a guest physical page under Sv48x4
     asid_t      asid;
     bit         shared;
+    bit         virt;
+    vmid_t      vmid;
+    logic [3:0] g_mode;
+    ppn_t       g_root;
+    bit         g_mxr;
   } space_t;
 
   typedef struct {
@@ -216,13 +228,41 @@ module tb_walk;
     longint slot;
   } mapping_t;
 
-  logic     [63:0] mem        [longint];
-  logic     [63:0] old_mem    [longint];  // values before the change a fence covers
-  bit              poison     [longint];
-  space_t          spaces     [NumSpaces];
-  mapping_t        maps       [        $];
-  mapping_t        hot        [        $];
+  typedef struct {
+    bit         fault;
+    cause_e     cause;
+    bit         implicit;
+    longint     gpa;
+    tlb_entry_t entry;
+    int         reads;
+    int         fault_level;  // VS level, or G level for a guest-page fault
+    // G-stage PTEs read, for fences by guest physical address
+    int         traced;
+    longint     trace_slot [MaxTrace*4];
+    int         trace_level[MaxTrace*4];
+    bit         trace_leaf [MaxTrace*4];
+    longint     trace_gpa  [MaxTrace*4];
+    int         gleaves;
+    longint     gleaf_page [MaxTrace];
+    int         gleaf_level[MaxTrace];
+  } ref_t;
+
+  typedef struct {
+    bit     fault;
+    cause_e cause;
+    longint hpa;
+    int     level;
+    logic [63:0] pte;
+  } g_ref_t;
+
+  logic     [63:0] mem           [longint];
+  logic     [63:0] old_mem       [longint];  // values before the change a fence covers
+  bit              poison        [longint];
+  space_t          spaces        [NumSpaces];
+  mapping_t        maps          [        $];
+  mapping_t        hot           [        $];
   longint          next_table;
+  longint          next_gpa_table[NumSpaces];
   longint          rate_pages;
 
   function automatic logic [63:0] read_word(longint addr, bit before_change);
@@ -235,37 +275,131 @@ module tb_walk;
     return (longint'(vpn) >> (9 * level)) & 511;
   endfunction
 
-  // Slot of the PTE at a level for a VPN, making pointer tables on the way.
-  // Returns -1 when a leaf or a broken PTE is in the way.
+  function automatic bit two_stage(int space);
+    return spaces[space].virt && spaces[space].g_mode == HgatpSv48x4;
+  endfunction
+
+  function automatic longint unsigned level_pages(int level);
+    return 64'd1 << (9 * level);
+  endfunction
+
+  // Guest memory sits at a fixed distance from its host memory, so every
+  // G-stage leaf of a space is aligned at every level.
+  function automatic longint guest_offset(int space);
+    return longint'(space) << 38;
+  endfunction
+
+  function automatic longint g_slot_addr(longint table_ppn, longint gpa_page, int level);
+    if (level == 3) return table_ppn * 4096 + ((gpa_page >> 27) & 2047) * 8;
+    return table_ppn * 4096 + ((gpa_page >> (9 * level)) & 511) * 8;
+  endfunction
+
+  function automatic logic [63:0] make_gleaf(int space, longint gpa_page, int level,
+                                             bit table_page);
+    logic [63:0] pte;
+    longint      hpa_page;
+    hpa_page   = (gpa_page + guest_offset(space)) >> (9 * level) << (9 * level);
+    pte        = '0;
+    pte[53:10] = hpa_page;
+    pte[0]     = 1'b1;
+    pte[1]     = 1'b1;
+    pte[2]     = $urandom_range(0, 1);
+    pte[3]     = $urandom_range(0, 1);
+    pte[4]     = 1'b1;
+    pte[6]     = 1'b1;
+    pte[7]     = $urandom_range(0, 3) != 0;
+    // An execute-only page is readable by the walk under mstatus.MXR only,
+    // so pages of VS-stage tables are execute-only only in that space.
+    if ($urandom_range(0, 11) == 0 && (spaces[space].g_mxr || !table_page)) pte[3:1] = 3'b100;
+    return pte;
+  endfunction
+
+  // Host page of a guest physical page, making G-stage tables and a leaf at
+  // the wanted level on the way. Returns -1 when nothing maps it.
+  function automatic longint g_map(int space, longint gpa_page, bit create, int want_level,
+                                   bit table_page = 0);
+    longint        table_ppn;
+    longint        addr;
+    logic   [63:0] pte;
+    table_ppn = spaces[space].g_root;
+    for (int l = 3; l >= 0; l--) begin
+      addr = g_slot_addr(table_ppn, gpa_page, l);
+      pte  = read_word(addr, 0);
+      if (pte == '0) begin
+        if (!create) return -1;
+        if (l <= want_level) begin
+          pte = make_gleaf(space, gpa_page, l, table_page);
+          mem[addr] = pte;
+          return pte[53:10] + gpa_page % level_pages(l);
+        end
+        pte = (next_table << 10) | PteV;
+        next_table++;
+        mem[addr] = pte;
+      end else if (pte[1] || pte[3]) begin
+        return pte[53:10] + gpa_page % level_pages(l);
+      end else if (!pte[0] || pte[7:4] != 0) begin
+        return -1;
+      end
+      table_ppn = pte[53:10];
+    end
+    return -1;
+  endfunction
+
+  function automatic int random_g_level(bit data);
+    int draw;
+    draw = $urandom_range(0, 99);
+    if (data && draw < 4) return 3;
+    if (draw < 15) return 2;
+    if (draw < 40) return 1;
+    return 0;
+  endfunction
+
+  // Host address of a table address of a space
+  function automatic longint table_hpa(int space, longint gpa, bit create);
+    longint page;
+    if (!two_stage(space)) return gpa;
+    page = g_map(space, gpa >> 12, create, random_g_level(0), 1);
+    return (page < 0) ? -1 : page * 4096 + gpa % 4096;
+  endfunction
+
+  function automatic longint new_table(int space);
+    if (two_stage(space)) return next_gpa_table[space]++;
+    return next_table++;
+  endfunction
+
+  // Host address of the PTE at a level for a VPN, making pointer tables on
+  // the way. Returns -1 when a leaf or a broken PTE is in the way.
   function automatic longint pte_slot(int space, vpn_t vpn, int level, bit create);
     longint        table_ppn;
     longint        addr;
     logic   [63:0] pte;
     table_ppn = spaces[space].root;
     for (int l = spaces[space].top; l > level; l--) begin
-      addr = table_ppn * 4096 + vpn_part(vpn, l) * 8;
-      pte  = read_word(addr, 0);
+      addr = table_hpa(space, table_ppn * 4096 + vpn_part(vpn, l) * 8, create);
+      if (addr < 0) return -1;
+      pte = read_word(addr, 0);
       if (pte == '0) begin
         if (!create) return -1;
-        pte = (next_table << 10) | PteV;
+        pte = (new_table(space) << 10) | PteV;
         if ($urandom_range(0, 15) == 0) pte[5] = 1'b1;
-        next_table++;
         mem[addr] = pte;
       end else if (!pte[0] || pte[1] || pte[3] || pte[7:6] != 0 || pte[4]) begin
         return -1;
       end
       table_ppn = pte[53:10];
     end
-    return table_ppn * 4096 + vpn_part(vpn, level) * 8;
+    return table_hpa(space, table_ppn * 4096 + vpn_part(vpn, level) * 8, create);
   endfunction
 
-  // A good leaf at a level, then maybe one fault of the kinds a walker checks
-  function automatic logic [63:0] make_leaf(int level, bit allow_faults);
+  // A good leaf at a level, then maybe one fault of the kinds a walker checks.
+  // A guest leaf under Sv48x4 points into the 50-bit guest physical space,
+  // unless it breaks the width on purpose.
+  function automatic logic [63:0] make_leaf(int level, bit allow_faults, bit guest = 0);
     logic [63:0] pte;
     logic [ 2:0] rwx;
     logic [43:0] ppn;
     do rwx = $urandom_range(1, 7); while (rwx[1] && !rwx[0]);
-    ppn = {12'h00a, $urandom()};
+    ppn = guest ? {6'h0, 6'($urandom()), $urandom()} : {12'h00a, $urandom()};
     ppn = ppn >> (9 * level) << (9 * level);
     pte = {
       10'b0,
@@ -282,7 +416,7 @@ module tb_walk;
     };
     if (allow_faults && $urandom_range(0, 7) == 0) begin
       case ($urandom_range(
-          0, 6
+          0, guest ? 7 : 6
       ))
         0: pte[0] = 1'b0;
         1: pte[3:1] = 3'b010;
@@ -290,33 +424,50 @@ module tb_walk;
         3: pte[6] = 1'b0;
         4: pte[7] = 1'b0;
         5: if (level > 0) pte[10+$urandom_range(0, 9*level-1)] = 1'b1;
-        default: if (level == 0) pte[3:1] = 3'b000;
+        6: if (level == 0) pte[3:1] = 3'b000;
+        default: pte[53:48] = $urandom_range(1, 63);
       endcase
     end
     return pte;
   endfunction
 
-  function automatic vpn_t random_vpn(int space);
-    vpn_t vpn;
-    vpn = vpn_t'({$urandom(), $urandom()});
-    if (spaces[space].mode == SatpSv39) vpn[35:26] = '0;
+  // A VPN in the space's range: Sv39 and Sv48 copy their top bit upward
+  function automatic vpn_t canonical_vpn(int space, vpn_t vpn);
+    if (spaces[space].mode == SatpSv39) vpn[37:26] = '0;
+    else if (spaces[space].mode == SatpSv48) vpn[37:36] = {2{vpn[35]}};
     return vpn;
+  endfunction
+
+  function automatic vpn_t random_vpn(int space);
+    return canonical_vpn(space, vpn_t'({$urandom(), $urandom()}));
   endfunction
 
   task automatic add_group(int space, int level, int pages);
     vpn_t     group;
     vpn_t     vpn;
     longint   slot;
+    longint   gpa_page;
     mapping_t m;
     group = random_vpn(space);
     for (int i = 0; i < pages; i++) begin
       vpn = group;
       vpn = vpn >> (9 * (level + 1)) << (9 * (level + 1));
       vpn |= vpn_t'($urandom_range(0, 511)) << (9 * level);
-      if (spaces[space].mode == SatpSv39) vpn[35:26] = '0;
+      vpn = canonical_vpn(space, vpn);
+      if (spaces[space].mode == SatpBare) begin
+        // vsatp Bare: the guest VA is the guest physical address
+        if (g_map(space, longint'(vpn), 1, level) < 0) continue;
+        m = '{space: space, base: vpn >> (9 * level) << (9 * level), level: level, slot: -1};
+        maps.push_back(m);
+        continue;
+      end
       slot = pte_slot(space, vpn, level, 1);
       if (slot < 0 || mem.exists(slot)) continue;
-      mem[slot] = make_leaf(level, 1);
+      mem[slot] = make_leaf(level, 1, two_stage(space));
+      if (two_stage(space)) begin
+        gpa_page = mem[slot][53:10];
+        void'(g_map(space, gpa_page, 1, random_g_level(1)));
+      end
       m = '{space: space, base: vpn, level: level, slot: slot};
       maps.push_back(m);
     end
@@ -325,26 +476,40 @@ module tb_walk;
   task automatic build_tables();
     next_table = 64'h100;
     for (int s = 0; s < NumSpaces; s++) begin
-      spaces[s].mode   = (s == 2) ? SatpSv39 : SatpSv48;
-      spaces[s].top    = (s == 2) ? 2 : 3;
-      spaces[s].root   = ppn_t'(next_table);
+      spaces[s].virt   = s >= FirstGuest;
+      spaces[s].mode   = (s == 2 || s == 5) ? SatpSv39 : (s == 7) ? SatpBare : SatpSv48;
+      spaces[s].top    = (spaces[s].mode == SatpSv39) ? 2 : 3;
       spaces[s].asid   = asid_t'(s + 5);
-      spaces[s].shared = (s != 2);
-      next_table++;
+      spaces[s].shared = (s != 2 && s != 5);
+      spaces[s].vmid   = spaces[s].virt ? vmid_t'(s - 1) : '0;
+      spaces[s].g_mode = (s == 4 || s == 5 || s == 7) ? HgatpSv48x4 : SatpBare;
+      spaces[s].g_mxr  = s == 5;
+      spaces[s].g_root = '0;
+      if (two_stage(s)) begin
+        next_table       = (next_table + 3) / 4 * 4;
+        spaces[s].g_root = ppn_t'(next_table);
+        next_table += 4;
+      end
+      next_gpa_table[s] = 64'h40000 + 64'h1000 * s;
+      spaces[s].root    = ppn_t'(new_table(s));
+      if (two_stage(s) && spaces[s].mode != SatpBare) begin
+        void'(g_map(s, spaces[s].root, 1, random_g_level(0), 1));
+      end
     end
-    for (int s = 0; s < RateSpace; s++) begin
+    for (int s = 0; s < NumSpaces; s++) begin
+      if (s == RateSpace) continue;
       for (int g = 0; g < 6; g++) add_group(s, 0, 24);
       for (int g = 0; g < 3; g++) add_group(s, 1, 8);
       for (int g = 0; g < 2; g++) add_group(s, 2, 4);
       if (spaces[s].top == 3) add_group(s, 3, 2);
     end
 
-    // broken pointers and bus errors on a few paths
+    // broken pointers and bus errors on a few single-stage paths
     for (int i = 0; i < 3; i++) begin
       mapping_t m;
       longint   slot;
       int       level;
-      m     = maps[$urandom_range(0, maps.size()-1)];
+      do m = maps[$urandom_range(0, maps.size()-1)]; while (m.space >= FirstGuest);
       level = $urandom_range(m.level, spaces[m.space].top);
       slot  = pte_slot(m.space, m.base, level, 0);
       if (slot < 0) continue;
@@ -353,6 +518,42 @@ module tb_walk;
         1: if (level > m.level) mem[slot] = mem[slot] | 64'h40;
         default: if (level > m.level) mem[slot] = mem[slot] | (64'h1 << 58);
       endcase
+    end
+
+    // Broken G-stage PTEs and poisoned reads in the guests. The G-stage
+    // tables of a guest's VS-stage tables are shared by most of its walks,
+    // so only the 4 KiB G-stage leaf of a last-level VS-stage table is
+    // broken, and any PTE on the way to a final page.
+    for (int i = 0; i < 48; i++) begin
+      mapping_t m;
+      ref_t     walk;
+      int       pick;
+      int       picks[$];
+      do m = maps[$urandom_range(0, maps.size()-1)];
+      while (!two_stage(m.space) || (m.space != FirstGuest + i % 4 && i % 4 != 2));
+      walk = reference(m.space, m.base, 0, 0, 0);
+      if (walk.fault) continue;
+      for (int t = 0; t < walk.traced; t++) begin
+        if (walk.trace_gpa[t] == walk.gpa >> 12) begin
+          picks.push_back(t);
+          if (t > 0 && (i % 8 < 2) && walk.trace_gpa[t-1] != walk.gpa >> 12 &&
+              walk.trace_level[t-1] == 0 && walk.trace_gpa[t-1] != longint'(spaces[m.space].root)) begin
+            picks.delete();
+            picks.push_back(t - 1);
+            break;
+          end
+        end
+      end
+      if (picks.size() == 0) continue;
+      pick = picks[$urandom_range(0, picks.size() - 1)];
+      break_pte(walk.trace_slot[pick], walk.trace_level[pick], walk.trace_leaf[pick]);
+      if (i % 5 == 0 && m.level < spaces[m.space].top) begin
+        longint slot;
+        slot = pte_slot(m.space, m.base, $urandom_range(m.level + 1, spaces[m.space].top), 0);
+        // a VS-stage table beyond the guest physical width
+        if (slot >= 0 && $urandom_range(0, 1)) mem[slot] |= longint'($urandom_range(1, 63)) << 48;
+        else if (slot >= 0) break_pte(slot, 1, 0);
+      end
     end
 
     for (int i = 0; i < 8; i++) hot.push_back(maps[$urandom_range(0, maps.size()-1)]);
@@ -368,36 +569,175 @@ module tb_walk;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Reference walk
-  // ---------------------------------------------------------------------------
-  typedef struct {
-    bit         fault;
-    cause_e     cause;
-    tlb_entry_t entry;
-    int         reads;
-  } ref_t;
+  // One flaw of the kinds the G-stage checks, or a bus error
+  function automatic void break_pte(longint slot, int level, bit leaf);
+    mem[slot] = read_word(slot, 0);
+    case ($urandom_range(0, 7))
+      0: mem[slot][0] = 1'b0;
+      1: mem[slot][63] = 1'b1;
+      2: poison[slot] = 1'b1;
+      3: if (leaf) mem[slot][4] = 1'b0; else mem[slot][6] = 1'b1;
+      4: if (leaf) mem[slot][6] = 1'b0; else mem[slot][4] = 1'b1;
+      5: if (leaf && level > 0) mem[slot][10] = 1'b1; else mem[slot][7] = 1'b1;
+      6: if (leaf) mem[slot][7] = 1'b0; else mem[slot][3:1] = 3'b010;
+      default: if (leaf) mem[slot][3:1] = 3'b100; else mem[slot][2:1] = 2'b10;
+    endcase
+  endfunction
 
-  function automatic ref_t reference(int space, vpn_t vpn, bit needs_d, int core,
-                                     bit before_change);
-    ref_t          res;
+  // ---------------------------------------------------------------------------
+  // Reference walk, from the privileged specification
+  // ---------------------------------------------------------------------------
+  // G-stage translation of one guest physical address. A read of a VS-stage
+  // table is a load, so it needs R, or X under mstatus.MXR; the final
+  // address needs D when the walk needs it.
+  function automatic g_ref_t g_translate(int space, longint gpa, bit implicit, bit needs_d,
+                                         bit before_change, inout ref_t res);
+    g_ref_t        g;
     longint        table_ppn;
     longint        addr;
     logic   [63:0] pte;
     longint        ppn;
+    bit            bad;
+    g         = '{cause_e: CauseNone, default: 0};
+    g.cause   = CauseLoadGuestPage;
+    table_ppn = spaces[space].g_root >> 2 << 2;
+    for (int l = 3; l >= 0; l--) begin
+      addr = g_slot_addr(table_ppn, gpa >> 12, l);
+      res.reads++;
+      g.level = l;
+      if (poison.exists(addr)) begin
+        g.fault = 1;
+        g.cause = CauseLoadAccess;
+        return g;
+      end
+      pte = read_word(addr, before_change);
+      ppn = pte[53:10];
+      if (res.traced < MaxTrace * 4) begin
+        res.trace_slot[res.traced]  = addr;
+        res.trace_level[res.traced] = l;
+        res.trace_leaf[res.traced]  = pte[1] || pte[3];
+        res.trace_gpa[res.traced]   = gpa >> 12;
+        res.traced++;
+      end
+      bad = !pte[0] || (pte[2] && !pte[1]) || pte[63:54] != 0;
+      if (!bad && (pte[1] || pte[3])) begin
+        if (ppn % level_pages(l) != 0 || !pte[6] || !pte[4]) bad = 1;
+        if (implicit && !(pte[1] || (spaces[space].g_mxr && pte[3]))) bad = 1;
+        if (!implicit && needs_d && !pte[7]) bad = 1;
+        if (!bad) begin
+          res.gleaf_page[res.gleaves]  = gpa >> 12;
+          res.gleaf_level[res.gleaves] = l;
+          res.gleaves++;
+          g.hpa = (ppn + (gpa >> 12) % level_pages(l)) * 4096 + gpa % 4096;
+          g.pte = pte;
+          return g;
+        end
+      end else if (!bad) begin
+        if (l == 0 || pte[7] || pte[6] || pte[4]) bad = 1;
+      end
+      if (bad) begin
+        g.fault = 1;
+        return g;
+      end
+      table_ppn = ppn;
+    end
+    g.fault = 1;
+    return g;
+  endfunction
+
+  function automatic ref_t guest_fault(ref_t res, longint gpa, bit implicit, int level);
+    res.fault       = 1;
+    res.cause       = CauseLoadGuestPage;
+    res.implicit    = implicit;
+    res.gpa         = gpa;
+    res.fault_level = level;
+    return res;
+  endfunction
+
+  function automatic ref_t reference(int space, vpn_t vpn, bit needs_d, int core,
+                                     bit before_change);
+    ref_t          res;
+    g_ref_t        g;
+    longint        table_ppn;
+    longint        pte_gpa;
+    longint        addr;
+    logic   [63:0] pte;
+    longint        ppn;
+    longint        gpa_page;
     bit            path_global;
+    bit            nested;
     int            level;
-    res         = '{default: '0};
-    res.cause   = CauseLoadPage;
-    path_global = 0;
-    table_ppn   = spaces[space].root;
-    if (spaces[space].mode == SatpSv39 && vpn[35:26] != '0 && vpn[35:26] != '1) begin
+    int            entry_lvl;
+    res          = '{cause_e: CauseNone, level_e: Level4K, default: '0};
+    res.cause    = CauseLoadPage;
+    path_global  = 0;
+    nested       = two_stage(space);
+    table_ppn    = spaces[space].root;
+    res.entry.asid = spaces[space].asid;
+    res.entry.core = core_id_t'(core);
+    res.entry.virt = spaces[space].virt;
+    res.entry.vmid = spaces[space].vmid;
+    if ((spaces[space].mode == SatpSv39 && vpn[37:26] != '0 && vpn[37:26] != '1) ||
+        (spaces[space].mode == SatpSv48 && vpn[37:35] != '0 && vpn[37:35] != '1)) begin
       res.fault = 1;
       return res;
     end
+
+    // vsatp and hgatp Bare: the guest VA is the host address
+    if (spaces[space].mode == SatpBare && !nested) begin
+      res.entry.level   = Level1G;
+      res.entry.vpn     = vpn & level_mask(Level1G);
+      res.entry.ppn     = longint'(vpn) >> 18 << 18;
+      res.entry.perm    = '1;
+      res.entry.gperm   = '1;
+      res.entry.vs_bare = 1;
+      res.gpa           = longint'(vpn) * 4096;
+      return res;
+    end
+
+    // vsatp Bare: a G-stage walk of the guest VA
+    if (spaces[space].mode == SatpBare) begin
+      res.entry.perm    = '1;
+      res.entry.vs_bare = 1;
+      g = g_translate(space, longint'(vpn) * 4096, 0, needs_d, before_change, res);
+      if (g.fault) begin
+        res.fault       = 1;
+        res.cause       = g.cause;
+        res.fault_level = g.level;
+        if (g.cause == CauseLoadGuestPage) res = guest_fault(res, longint'(vpn) * 4096, 0, g.level);
+        return res;
+      end
+      entry_lvl          = (g.level > 2) ? 2 : g.level;
+      res.entry.level    = level_e'(entry_lvl);
+      res.entry.vpn      = vpn & level_mask(res.entry.level);
+      res.entry.ppn      = (g.hpa >> 12) >> (9 * entry_lvl) << (9 * entry_lvl);
+      res.entry.perm     = '{r: 1, w: 1, x: 1, u: 1, a: 1, d: g.pte[7]};
+      res.entry.gperm    = '{r: g.pte[1], w: g.pte[2], x: g.pte[3]};
+      res.entry.vs_bare  = 1;
+      res.gpa            = longint'(vpn) * 4096;
+      return res;
+    end
+
     for (level = spaces[space].top; level >= 0; level--) begin
-      addr = table_ppn * 4096 + vpn_part(vpn, level) * 8;
+      pte_gpa = table_ppn * 4096 + vpn_part(vpn, level) * 8;
+      addr    = pte_gpa;
+      if (nested) begin
+        if (pte_gpa >> 50 != 0) begin
+          res = guest_fault(res, pte_gpa, 1, level);
+          return res;
+        end
+        g = g_translate(space, pte_gpa, 1, 0, before_change, res);
+        if (g.fault) begin
+          res.fault       = 1;
+          res.cause       = g.cause;
+          res.fault_level = g.level;
+          if (g.cause == CauseLoadGuestPage) res = guest_fault(res, pte_gpa, 1, g.level);
+          return res;
+        end
+        addr = g.hpa;
+      end
       res.reads++;
+      res.fault_level = level;
       if (poison.exists(addr)) begin
         res.fault = 1;
         res.cause = CauseLoadAccess;
@@ -408,34 +748,100 @@ module tb_walk;
       if (!pte[0] || (pte[2] && !pte[1]) || pte[63:54] != 0) break;
       path_global |= pte[5];
       if (pte[1] || pte[3]) begin
-        if (ppn % (64'd1 << (9 * level)) != 0) break;
+        if (ppn % level_pages(level) != 0) break;
         if (!pte[6] || (needs_d && !pte[7])) break;
-        res.entry.level = level_e'((level > 2) ? 2 : level);
+        gpa_page        = ppn + longint'(vpn) % level_pages(level);
+        entry_lvl       = (level > 2) ? 2 : level;
+        res.entry.perm  = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
+        res.entry.g     = path_global;
+        res.entry.gperm = spaces[space].virt ? 3'b111 : 3'b000;
+        res.gpa         = spaces[space].virt ? gpa_page * 4096 : 0;
+        if (nested) begin
+          if (gpa_page >> 38 != 0) begin
+            res = guest_fault(res, gpa_page * 4096, 0, level);
+            return res;
+          end
+          g = g_translate(space, gpa_page * 4096, 0, needs_d, before_change, res);
+          if (g.fault) begin
+            res.fault       = 1;
+            res.cause       = g.cause;
+            res.gpa         = 0;
+            res.fault_level = g.level;
+            if (g.cause == CauseLoadGuestPage) res = guest_fault(res, gpa_page * 4096, 0, g.level);
+            return res;
+          end
+          if (g.level < entry_lvl) entry_lvl = g.level;
+          gpa_page          = g.hpa >> 12;
+          res.entry.perm.d  = pte[7] && g.pte[7];
+          res.entry.gperm   = '{r: g.pte[1], w: g.pte[2], x: g.pte[3]};
+        end
+        res.entry.level = level_e'(entry_lvl);
         res.entry.vpn   = vpn & level_mask(res.entry.level);
-        if (level == 3) ppn = ppn | (longint'(vpn) & 64'h7fc0000);
-        res.entry.ppn  = ppn;
-        res.entry.perm = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
-        res.entry.g    = path_global;
-        res.entry.asid = spaces[space].asid;
-        res.entry.core = core_id_t'(core);
+        res.entry.ppn   = gpa_page >> (9 * entry_lvl) << (9 * entry_lvl);
         return res;
       end
       if (level == 0 || pte[7] || pte[6] || pte[4]) break;
       table_ppn = ppn;
     end
     res.fault = 1;
+    res.gpa   = 0;
     return res;
   endfunction
 
+  function automatic outcome_e outcome_of(walk_rsp_t rsp);
+    if (!rsp.fault) return OutLeaf;
+    if (rsp.cause == CauseLoadAccess) return OutAccess;
+    if (rsp.cause == CauseLoadPage) return OutPage;
+    return rsp.implicit ? OutGuestImplicit : OutGuestFinal;
+  endfunction
+
+  // Every outcome of the nested walks, and the faults of both stages at
+  // every level
+  task automatic check_cover();
+    int g_levels[4];
+    int vs_levels[4];
+    for (int sp = FirstGuest; sp < NumSpaces; sp++) begin
+      int total[NumOutcomes];
+      for (int o = 0; o < NumOutcomes; o++) begin
+        total[o] = 0;
+        for (int l = 0; l < 4; l++) total[o] += seen[sp][o][l];
+      end
+      $display("space %0d: %0d leaves, %0d page, %0d implicit and %0d final guest-page, %0d access faults",
+               sp, total[OutLeaf], total[OutPage], total[OutGuestImplicit], total[OutGuestFinal],
+               total[OutAccess]);
+      if (total[OutLeaf] == 0) $error("space %0d: no translation", sp);
+      if (spaces[sp].mode != SatpBare && total[OutPage] == 0) $error("space %0d: no page fault", sp);
+      if (two_stage(sp) && total[OutGuestFinal] == 0) $error("space %0d: no guest-page fault", sp);
+      if (two_stage(sp) && spaces[sp].mode != SatpBare && total[OutGuestImplicit] == 0)
+        $error("space %0d: no implicit guest-page fault", sp);
+    end
+    for (int l = 0; l < 4; l++) begin
+      g_levels[l]  = 0;
+      vs_levels[l] = 0;
+      for (int sp = FirstGuest; sp < NumSpaces; sp++) begin
+        g_levels[l]  += seen[sp][OutGuestImplicit][l] + seen[sp][OutGuestFinal][l];
+        vs_levels[l] += seen[sp][OutPage][l];
+      end
+      if (g_levels[l] == 0) $error("no guest-page fault at G-stage level %0d", l);
+      if (vs_levels[l] == 0) $error("no guest page fault at VS-stage level %0d", l);
+    end
+  endtask
+
   function automatic bit same_result(walk_rsp_t rsp, ref_t exp, bit check_core);
     if (rsp.fault != exp.fault) return 0;
-    if (exp.fault) return rsp.cause == exp.cause;
+    if (rsp.gpa != pa_t'(exp.gpa) || rsp.implicit != exp.implicit) return 0;
+    // a fault of the final translation reports the VS-stage leaf
+    if (exp.fault) begin
+      return rsp.cause == exp.cause && rsp.entry.perm == exp.entry.perm &&
+             rsp.entry.vs_bare == exp.entry.vs_bare;
+    end
     if (rsp.cause != CauseNone) return 0;
     if (check_core && rsp.entry.core != exp.entry.core) return 0;
     return rsp.entry.vpn == exp.entry.vpn && rsp.entry.level == exp.entry.level &&
            rsp.entry.ppn == exp.entry.ppn && rsp.entry.perm == exp.entry.perm &&
            rsp.entry.g == exp.entry.g && rsp.entry.asid == exp.entry.asid &&
-           !rsp.entry.virt && rsp.entry.vmid == '0 && rsp.entry.gperm == '0;
+           rsp.entry.virt == exp.entry.virt && rsp.entry.vmid == exp.entry.vmid &&
+           rsp.entry.gperm == exp.entry.gperm && rsp.entry.vs_bare == exp.entry.vs_bare;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -512,8 +918,8 @@ module tb_walk;
     end
     space = map.space;
     if ($urandom_range(0, 19) == 0) begin
-      space = $urandom_range(0, RateSpace - 1);
-      vpn   = random_vpn(space);
+      do space = $urandom_range(0, NumSpaces - 1); while (space == RateSpace);
+      vpn = random_vpn(space);
       if ($urandom_range(0, 3) == 0) vpn[35] = ~vpn[35];
     end
     present(k, m, space, vpn, 1'($urandom_range(0, 3) == 0), rob_idx_t'($urandom()),
@@ -532,8 +938,13 @@ module tb_walk;
     req.ctx.core   = core_id_t'(k);
     req.shared_ids = spaces[e.space].shared;
     req.needs_d    = e.needs_d;
+    req.ctx.virt   = spaces[e.space].virt;
+    req.ctx.vmid   = spaces[e.space].vmid;
     req.mode       = spaces[e.space].mode;
     req.root_ppn   = spaces[e.space].root;
+    req.g_mode     = spaces[e.space].g_mode;
+    req.g_root_ppn = spaces[e.space].g_root;
+    req.g_mxr      = spaces[e.space].g_mxr;
     req.age        = e.age;
     req.nonspec    = e.nonspec;
     return req;
@@ -550,6 +961,7 @@ module tb_walk;
   int        groups;
   int        acks;
   bit        change_open;
+  int        gpa_changes;
   epoch_t    cover_epoch;  // the scope that covers the open change
 
   function automatic scope_t random_scope();
@@ -558,8 +970,66 @@ module tb_walk;
     sc.kind = scope_kind_e'($urandom_range(0, 6));
     sc.vpn  = vpn_t'({$urandom(), $urandom()});
     sc.asid = asid_t'($urandom_range(5, 8));
-    sc.vmid = vmid_t'($urandom());
-    sc.virt = (sc.kind inside {ScopeVmid, ScopeVmidAddr, ScopeGpa});
+    sc.vmid = $urandom_range(0, 1) ? vmid_t'($urandom()) : vmid_t'($urandom_range(FirstGuest - 1, 6));
+    sc.virt = (sc.kind inside {ScopeVmid, ScopeVmidAddr, ScopeGpa}) || $urandom_range(0, 3) == 0;
+    return sc;
+  endfunction
+
+  // A change in a guest space: a VS-stage PTE, or a G-stage PTE that its
+  // walk read, with a scope that covers it
+  function automatic scope_t change_guest(mapping_t m);
+    scope_t sc;
+    ref_t   walk;
+    longint slot;
+    int     level;
+    int     pick;
+    sc      = '0;
+    sc.virt = 1;
+    sc.vmid = spaces[m.space].vmid;
+    sc.asid = spaces[m.space].asid;
+    sc.kind = ScopeVmid;
+    walk    = reference(m.space, m.base, 0, 0, 0);
+    // Only the G-stage translation of the final page is changed, because the
+    // G-stage tables of VS-stage tables are shared by most walks of the space.
+    // Every change is a toggle, which a later change can take back.
+    if (two_stage(m.space) && walk.traced != 0 && walk.gpa != 0 && !walk.implicit &&
+        walk.trace_gpa[walk.traced-1] == walk.gpa >> 12 && $urandom_range(0, 1)) begin
+      do pick = $urandom_range(0, walk.traced - 1);
+      while (walk.trace_gpa[pick] != walk.trace_gpa[walk.traced-1]);
+      slot  = walk.trace_slot[pick];
+      level = walk.trace_level[pick];
+      old_mem[slot] = read_word(slot, 0);
+      mem[slot]     = old_mem[slot];
+      case ($urandom_range(0, 3))
+        0: mem[slot] ^= 64'h1;
+        1: mem[slot] ^= 64'h10;
+        2: mem[slot] ^= 64'h40;
+        default: mem[slot] ^= 64'h1 << (10 + 9 * level);
+      endcase
+      change_open = 1;
+      // a scope by guest physical address covers a G-stage leaf only
+      if (walk.trace_leaf[pick] && $urandom_range(0, 3) != 0) begin
+        gpa_changes++;
+        sc.kind = ScopeGpa;
+        sc.vpn  = vpn_t'(walk.trace_gpa[pick] >> (9 * level) << (9 * level)) |
+                  vpn_t'(longint'({$urandom(), $urandom()}) % level_pages(level));
+      end else if ($urandom_range(0, 1)) begin
+        sc.kind = ScopeAll;
+      end
+      return sc;
+    end
+    if (spaces[m.space].mode == SatpBare) return sc;
+    level = ($urandom_range(0, 3) == 0) ? $urandom_range(m.level, spaces[m.space].top) : m.level;
+    slot  = pte_slot(m.space, m.base, level, 0);
+    if (slot < 0) return sc;
+    old_mem[slot] = read_word(slot, 0);
+    if (level == m.level) mem[slot] = make_leaf(level, 1, two_stage(m.space));
+    else mem[slot] = mem[slot] ^ PteV;
+    change_open = 1;
+    sc.vpn = m.base | vpn_t'($urandom_range(0, (1 << (9 * ((m.level > 1) ? 1 : m.level))) - 1));
+    if (level != m.level) sc.kind = $urandom_range(0, 1) ? ScopeAll : ScopeVmid;
+    else if (walk.entry.g || walk.fault) sc.kind = $urandom_range(0, 1) ? ScopeVmid : ScopeAddr;
+    else sc.kind = scope_kind_e'($urandom_range(0, 5));
     return sc;
   endfunction
 
@@ -577,8 +1047,10 @@ module tb_walk;
     end
     sc      = random_scope();
     sc.virt = 0;
-    if (with_change) begin
-      m = maps[$urandom_range(0, maps.size()-1)];
+    if (with_change) m = maps[$urandom_range(0, maps.size()-1)];
+    if (with_change && spaces[m.space].virt) begin
+      sc = change_guest(m);
+    end else if (with_change) begin
       level = ($urandom_range(0, 3) == 0) ? $urandom_range(m.level, spaces[m.space].top) : m.level;
       slot = pte_slot(m.space, m.base, level, 0);
       old_walk = reference(m.space, m.base, 0, 0, 0);
@@ -714,6 +1186,7 @@ module tb_walk;
                     now_ref.entry.g);
               end
               if (groups > 0 && !change_open) walks_checked_after_fence++;
+              seen[ent[k][m].space][outcome_of(walk_rsp)][now_ref.fault_level]++;
               if (walk_rsp.fault) fault_results++;
               walks_done++;
               ent[k][m].busy = 0;
@@ -1197,7 +1670,7 @@ module tb_walk;
           for (int k = 0; k < NumCores; k++) wait_taken(k, 50);
         end
       end
-      while (!(rd_rsp_valid && rd_rsp_ctx < NumCores && step_level == 2)) @(negedge clk);
+      while (!(rd_rsp_valid && rd_rsp_ctx < NumCores && step_state.vs_level == 2)) @(negedge clk);
       for (int k = 0; k < NumCores; k++) ent[k][5].live = 0;
       for (int i = 0; i < NumCores; i++) begin
         if (!old_mem.exists(burst[i].slot)) old_mem[burst[i].slot] = mem[burst[i].slot];
@@ -1221,6 +1694,140 @@ module tb_walk;
       drain(3000);
     end
     if (stale_results == 0) $error("no fence landed on a finished walk");
+  endtask
+
+  // A scope by guest physical address restarts exactly the guest walks of
+  // its VMID that used a page it covers. Then the walks that end before
+  // their first read.
+  task automatic test_gpa();
+    mapping_t m;
+    ref_t     exp;
+    int       reads_before;
+    int       reads;
+    bit       restart;
+    scope_t   sc;
+    ppn_t     saved_root;
+    lat_min = 60;
+    lat_max = 60;
+    for (int kind = 0; kind < 8; kind++) begin
+      m   = pick_map(NestedSpace + kind % 2, 0);
+      exp = reference(m.space, m.base, 0, 0, 0);
+      reads_before = ar_count;
+      @(negedge clk);
+      present(0, kind, m.space, m.base, 0, 8'd1, 0);
+      // while the root table read is in flight, after its G-stage translation
+      while (!(ar_valid && ar_ready && (longint'(ar.addr) >> 12) >= guest_offset(m.space)))
+        @(negedge clk);
+      sc      = '0;
+      sc.kind = ScopeGpa;
+      sc.virt = 1;
+      sc.vmid = spaces[m.space].vmid;
+      sc.vpn  = vpn_t'(exp.gleaf_page[0]);
+      restart = 1;
+      case (kind / 2)
+        0: ;
+        1: begin
+          sc.vmid = spaces[FirstGuest + 2].vmid;
+          restart = 0;
+        end
+        2: begin
+          bit clash;
+          do begin
+            sc.vpn = vpn_t'({$urandom(), $urandom()});
+            clash  = 0;
+            for (int i = 0; i < exp.gleaves; i++) begin
+              if (sc.vpn[37:27] == vpn_t'(exp.gleaf_page[i]) >> 27) clash = 1;
+            end
+          end while (clash);
+          restart = 0;
+        end
+        default: begin
+          // another page under the same G-stage leaf, or a page the walk
+          // has not used yet
+          restart = exp.gleaf_level[0] > 0;
+          if (restart) sc.vpn ^= vpn_t'($urandom_range(1, 511)) << (9 * exp.gleaf_level[0] - 9);
+          else sc.vpn ^= vpn_t'(1);
+        end
+      endcase
+      flits.push_back('{kind: FlitScope, leaf: '0, last: 1, epoch: next_epoch + 1, scope: sc});
+      next_epoch++;
+      groups++;
+      wait_result(0, kind, 5000);
+      reads = ar_count - reads_before;
+      $display("kind %0d: G leaf %h level %0d, scope %h vmid %0d, %0d reads for %0d", kind,
+               exp.gleaf_page[0], exp.gleaf_level[0], sc.vpn, sc.vmid, reads, exp.reads);
+      if (restart && reads <= exp.reads) $error("kind %0d: the covered walk did not restart", kind);
+      if (!restart && reads != exp.reads) begin
+        $error("kind %0d: a walk outside the scope read %0d PTEs, expected %0d", kind, reads,
+               exp.reads);
+      end
+      drain(3000);
+    end
+    if (walks_done < 8) $error("only %0d walks checked", walks_done);
+
+    // A change to the G-stage leaf of the root table once the walk has used
+    // it, then to the final page's G-stage leaf while its read is in flight.
+    // The covering scope must restart the walk, so its result is the new
+    // one, which the result check compares once the scope is applied.
+    for (int kind = 0; kind < 2; kind++) begin
+      longint slot;
+      int     last;
+      m    = pick_map(NestedSpace, 0);
+      exp  = reference(m.space, m.base, 0, 0, 0);
+      last = exp.traced - 1;
+      slot = kind ? exp.trace_slot[last] : exp.trace_slot[0];
+      for (int t = 0; t < exp.traced && !kind; t++) begin
+        if (exp.trace_leaf[t]) begin
+          slot = exp.trace_slot[t];
+          break;
+        end
+      end
+      reads_before = ar_count;
+      @(negedge clk);
+      present(2, kind, m.space, m.base, 0, 8'd1, 0);
+      if (kind) begin
+        while (!(ar_valid && ar_ready && longint'(ar.addr) == slot)) @(negedge clk);
+        @(negedge clk);
+      end else begin
+        while (!(ar_valid && ar_ready && (longint'(ar.addr) >> 12) >= guest_offset(m.space)))
+          @(negedge clk);
+      end
+      old_mem[slot] = mem[slot];
+      mem[slot] ^= 64'h10;
+      change_open = 1;
+      cover_epoch = next_epoch + 1;
+      sc          = '0;
+      sc.kind     = ScopeGpa;
+      sc.virt     = 1;
+      sc.vmid     = spaces[m.space].vmid;
+      sc.vpn      = vpn_t'(kind ? exp.gpa >> 12 : exp.gleaf_page[0]);
+      flits.push_back('{kind: FlitScope, leaf: '0, last: 1, epoch: next_epoch + 1, scope: sc});
+      next_epoch++;
+      groups++;
+      wait_result(2, kind, 5000);
+      if (change_open) $error("change %0d still open at its result", kind);
+      drain(3000);
+      mem[slot] ^= 64'h10;
+    end
+
+    // a vsatp root beyond the guest physical width, and vsatp and hgatp Bare
+    for (int kind = 0; kind < 2; kind++) begin
+      int space;
+      space        = kind ? FirstGuest + 3 : NestedSpace;
+      saved_root   = spaces[space].root;
+      reads_before = ar_count;
+      if (kind) spaces[space].g_mode = SatpBare;
+      else spaces[space].root = saved_root | (ppn_t'(1) << 40);
+      exp = reference(space, random_vpn(space), 0, 0, 0);
+      if (exp.fault != !kind || exp.implicit != !kind) $error("the reference missed the case");
+      @(negedge clk);
+      present(1, kind, space, random_vpn(space), 0, 8'd1, 0);
+      wait_result(1, kind, 200);
+      if (ar_count != reads_before) $error("kind %0d: a walk that ends at once read memory", kind);
+      spaces[space].root   = saved_root;
+      spaces[space].g_mode = HgatpSv48x4;
+      drain(1000);
+    end
   endtask
 
   // Walk rate for independent 4 KiB misses
@@ -1329,12 +1936,16 @@ module tb_walk;
         if (fence_rate != 0 && walks_checked_after_fence == 0)
           $error("no walk checked after a fence");
         if (bad_beat_rate != 0 && bad_beats == 0) $error("no stray beat was sent");
+        if ($test$plusargs("COVER")) check_cover();
+        if ($test$plusargs("COVER") && fence_rate != 0 && gpa_changes == 0)
+          $error("no G-stage leaf was changed under a scope by guest physical address");
       end
       "age":     test_age();
       "abandon": test_abandon();
       "spec":    test_spec();
       "fence":   test_fence_directed();
       "rate":    test_rate();
+      "gpa":     test_gpa();
       "reset":   test_reset();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase

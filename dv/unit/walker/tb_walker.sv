@@ -2,7 +2,7 @@
 module tb_walker;
   import gdt_pkg::*;
 
-  localparam int unsigned MaxCycles = 40000;
+  localparam int unsigned MaxCycles = 80000;
 
   // PTE kinds the generator draws from
   typedef enum int {
@@ -17,63 +17,72 @@ module tb_walker;
     KindNoAccessed,
     KindNoDirty,
     KindBusError,
+    KindNoUser,
+    KindNoRead,
+    KindWide,
     NumKinds
   } pte_kind_e;
 
+  // Where the PTE sits in the walk
+  typedef enum int {
+    StageSingle,
+    StageVsBareG,
+    StageVsNested,
+    StageGTable,
+    StageGFinal,
+    NumStages
+  } stage_e;
+
   typedef struct {
-    ctx_id_t               ctx;
-    bit                    fault;
-    cause_e                cause;
-    bit                    leaf;
-    logic [LevelWidth-1:0] level;
-    pa_t                   next_addr;
-    ppn_t                  ppn;
-    perm_t                 perm;
-    bit                    is_global;
+    ctx_id_t     ctx;
+    bit          walk_end;
+    walk_end_t   result;
+    walk_state_t next;
+    bit          gleaf;
+    vpn_t        gleaf_page;
+    int          gleaf_level;
+    stage_e      stage;
+    pte_kind_e   kind;
+    int          level;
+    bit          sv39;
   } expect_t;
 
-  logic                     clk;
-  logic                     rst_n;
+  logic                  clk;
+  logic                  rst_n;
 
-  logic                     step_valid;
-  ctx_id_t                  step_ctx;
-  logic    [      XLEN-1:0] step_pte;
-  logic                     step_error;
-  logic    [LevelWidth-1:0] step_level;
-  vpn_t                     step_vpn;
-  logic                     step_needs_d;
+  logic                  step_valid;
+  ctx_id_t               step_ctx;
+  logic     [XLEN-1:0]   step_pte;
+  logic                  step_error;
+  walk_state_t           step_state;
+  walk_info_t            step_info;
 
-  logic                     done_valid;
-  ctx_id_t                  done_ctx;
-  logic                     done_leaf;
-  logic                     done_fault;
-  cause_e                   done_cause;
-  logic    [LevelWidth-1:0] done_level;
-  pa_t                      done_next_addr;
-  ppn_t                     done_ppn;
-  perm_t                    done_perm;
-  logic                     done_global;
+  logic                  done_valid;
+  ctx_id_t               done_ctx;
+  logic                  done_end;
+  walk_state_t           done_state;
+  walk_end_t             done_result;
+  logic                  done_gleaf_valid;
+  vpn_t                  done_gleaf_page;
+  logic [LevelWidth-1:0] done_gleaf_level;
 
   gdt_walker dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .step_valid_i    (step_valid),
-      .step_ctx_i      (step_ctx),
-      .step_pte_i      (step_pte),
-      .step_error_i    (step_error),
-      .step_level_i    (step_level),
-      .step_vpn_i      (step_vpn),
-      .step_needs_d_i  (step_needs_d),
-      .done_valid_o    (done_valid),
-      .done_ctx_o      (done_ctx),
-      .done_leaf_o     (done_leaf),
-      .done_fault_o    (done_fault),
-      .done_cause_o    (done_cause),
-      .done_level_o    (done_level),
-      .done_next_addr_o(done_next_addr),
-      .done_ppn_o      (done_ppn),
-      .done_perm_o     (done_perm),
-      .done_global_o   (done_global)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .step_valid_i      (step_valid),
+      .step_ctx_i        (step_ctx),
+      .step_pte_i        (step_pte),
+      .step_error_i      (step_error),
+      .step_state_i      (step_state),
+      .step_info_i       (step_info),
+      .done_valid_o      (done_valid),
+      .done_ctx_o        (done_ctx),
+      .done_end_o        (done_end),
+      .done_state_o      (done_state),
+      .done_result_o     (done_result),
+      .done_gleaf_valid_o(done_gleaf_valid),
+      .done_gleaf_page_o (done_gleaf_page),
+      .done_gleaf_level_o(done_gleaf_level)
   );
 
   initial clk = 1'b0;
@@ -82,81 +91,200 @@ module tb_walker;
   // ---------------------------------------------------------------------------
   // Reference step
   // ---------------------------------------------------------------------------
-  function automatic expect_t reference(ctx_id_t ctx, logic [63:0] pte, bit bus_error, int level,
-                                        vpn_t vpn, bit needs_d);
+  function automatic longint unsigned pages_of(int level);
+    return 64'd1 << (9 * level);
+  endfunction
+
+  function automatic longint unsigned sv48x4_root_slot(longint unsigned g_root,
+                                                       longint unsigned gpa);
+    return (g_root >> 2 << 2) * 4096 + ((gpa >> 39) & 2047) * 8;
+  endfunction
+
+  function automatic expect_t reference(ctx_id_t ctx, logic [63:0] pte, bit bus_error,
+                                        walk_state_t st, walk_info_t info);
     expect_t         e;
     bit              leaf;
     bit              bad;
+    bit              g_stage;
+    bit              two_stage;
+    int              level;
     longint unsigned ppn;
-    longint unsigned page_pages;
+    longint unsigned va_page;
+    longint unsigned gpa_page;
+    longint unsigned page;
+    longint unsigned table_addr;
+    int              entry_lvl;
 
-    e          = '{default: '0};
-    e.ctx      = ctx;
-    ppn        = pte[53:10];
-    leaf       = pte[1] || pte[3];
-    bad        = 0;
-    page_pages = 64'd1 << (9 * level);
+    e            = '{stage_e: StageSingle, pte_kind_e: KindPointer, cause_e: CauseNone,
+                     level_e: Level4K, default: '0};
+    e.ctx        = ctx;
+    e.next       = st;
+    e.result     = '0;
+    e.result.cause = CauseNone;
+    ppn          = pte[53:10];
+    leaf         = pte[1] || pte[3];
+    g_stage      = st.g_stage;
+    two_stage    = info.virt && info.g_mode == HgatpSv48x4;
+    level        = g_stage ? st.g_level : st.vs_level;
+    va_page      = info.vpn;
+    gpa_page     = st.gpa >> 12;
 
-    if (!pte[0]) bad = 1;
-    if (pte[2] && !pte[1]) bad = 1;
-    if (pte[63:54] != 0) bad = 1;
+    // a fault in the final translation reports the VS-stage leaf
+    if (g_stage && st.g_final) begin
+      e.result.perm    = st.vs_perm;
+      e.result.perm.a  = 1;
+      e.result.vs_bare = info.mode == SatpBare;
+    end
+    if (bus_error) begin
+      e.walk_end     = 1;
+      e.result.fault = 1;
+      e.result.cause = CauseLoadAccess;
+      return e;
+    end
+
+    bad = !pte[0] || (pte[2] && !pte[1]) || pte[63:54] != 0;
     if (leaf) begin
-      if (ppn % page_pages != 0) bad = 1;
+      if (ppn % pages_of(level) != 0) bad = 1;
       if (!pte[6]) bad = 1;
-      if (needs_d && !pte[7]) bad = 1;
+      if (info.needs_d && !pte[7] && (!g_stage || st.g_final)) bad = 1;
+      // every G-stage access is a user access, and table reads are loads
+      if (g_stage && !pte[4]) bad = 1;
+      if (g_stage && !st.g_final && !(pte[1] || (info.g_mxr && pte[3]))) bad = 1;
     end else begin
-      if (level == 0) bad = 1;
-      if (pte[7] || pte[6] || pte[4]) bad = 1;
+      if (level == 0 || pte[7] || pte[6] || pte[4]) bad = 1;
+    end
+    if (bad) begin
+      e.walk_end     = 1;
+      e.result.fault = 1;
+      e.result.cause = g_stage ? CauseLoadGuestPage : CauseLoadPage;
+      if (g_stage) begin
+        e.result.implicit = !st.g_final;
+        e.result.gpa      = st.gpa;
+      end
+      return e;
     end
 
-    e.fault = bus_error || bad;
-    e.cause = bus_error ? CauseLoadAccess : CauseLoadPage;
-    e.leaf = leaf;
-    e.is_global = pte[5];
-    e.perm = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
-    if (leaf) begin
-      e.level = level;
-      e.ppn   = ppn;
-      // a 512 GiB page comes back as the 1 GiB page holding the VPN
-      if (level == 3) e.ppn = (ppn >> 27 << 27) | (longint'(vpn) & 64'h7fc0000);
-    end else begin
-      e.level     = level - 1;
-      e.next_addr = (ppn << 12) + ((longint'(vpn) >> (9 * (level - 1))) & 511) * 8;
+    if (g_stage) begin
+      if (!leaf) begin
+        e.next.g_level = level - 1;
+        e.next.addr    = ppn * 4096 + ((gpa_page >> (9 * (level - 1))) & 511) * 8;
+        return e;
+      end
+      e.gleaf       = 1;
+      e.gleaf_page  = vpn_t'(gpa_page);
+      e.gleaf_level = level;
+      page          = ppn + gpa_page % pages_of(level);
+      if (!st.g_final) begin
+        e.next.g_stage = 0;
+        e.next.addr    = page * 4096 + st.gpa % 4096;
+        return e;
+      end
+      entry_lvl              = (st.vs_level < level) ? st.vs_level : level;
+      if (entry_lvl > 2) entry_lvl = 2;
+      e.walk_end             = 1;
+      e.result.level         = level_e'(entry_lvl);
+      e.result.ppn           = page >> (9 * entry_lvl) << (9 * entry_lvl);
+      e.result.perm          = st.vs_perm;
+      e.result.perm.a        = 1;
+      e.result.perm.d        = st.vs_perm.d && pte[7];
+      e.result.gperm         = '{r: pte[1], w: pte[2], x: pte[3]};
+      e.result.vs_bare       = info.mode == SatpBare;
+      e.result.g             = st.any_global;
+      e.result.gpa           = st.gpa;
+      return e;
     end
+
+    if (!leaf) begin
+      table_addr               = ppn * 4096 + ((va_page >> (9 * (level - 1))) & 511) * 8;
+      e.next.vs_level     = level - 1;
+      e.next.any_global   = st.any_global || pte[5];
+      e.next.addr         = table_addr;
+      if (two_stage) begin
+        if (table_addr >> 50 != 0) begin
+          e.walk_end        = 1;
+          e.result.fault    = 1;
+          e.result.cause    = CauseLoadGuestPage;
+          e.result.implicit = 1;
+          e.result.gpa      = table_addr;
+          return e;
+        end
+        e.next.g_stage = 1;
+        e.next.g_final = 0;
+        e.next.g_level = 3;
+        e.next.gpa     = table_addr;
+        e.next.addr    = sv48x4_root_slot(info.g_root_ppn, table_addr);
+      end
+      return e;
+    end
+
+    page = ppn + va_page % pages_of(level);
+    if (two_stage) begin
+      if (page >> 38 != 0) begin
+        e.walk_end     = 1;
+        e.result.fault = 1;
+        e.result.cause = CauseLoadGuestPage;
+        e.result.gpa   = page * 4096;
+        e.result.perm  = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
+        return e;
+      end
+      e.next.g_stage    = 1;
+      e.next.g_final    = 1;
+      e.next.g_level    = 3;
+      e.next.gpa        = page * 4096;
+      e.next.addr       = sv48x4_root_slot(info.g_root_ppn, page * 4096);
+      e.next.any_global = st.any_global || pte[5];
+      e.next.vs_perm    = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
+      return e;
+    end
+    entry_lvl        = (level > 2) ? 2 : level;
+    e.walk_end       = 1;
+    e.result.level   = level_e'(entry_lvl);
+    e.result.ppn     = page >> (9 * entry_lvl) << (9 * entry_lvl);
+    e.result.perm    = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
+    e.result.gperm   = info.virt ? 3'b111 : 3'b000;
+    e.result.g       = st.any_global || pte[5];
+    e.result.gpa     = info.virt ? page * 4096 : 0;
     return e;
   endfunction
 
   // ---------------------------------------------------------------------------
   // PTE generator
   // ---------------------------------------------------------------------------
-  function automatic logic [43:0] random_ppn();
-    return {$urandom(), $urandom()};
+  function automatic logic [43:0] random_ppn(bit narrow);
+    logic [43:0] ppn;
+    ppn = {$urandom(), $urandom()};
+    if (narrow) ppn[43:38] = '0;
+    return ppn;
   endfunction
 
-  function automatic logic [43:0] aligned_ppn(int level);
+  function automatic logic [43:0] aligned_ppn(int level, bit narrow);
     logic [43:0] ppn;
-    ppn = random_ppn();
+    ppn = random_ppn(narrow);
     for (int i = 0; i < 9 * level; i++) ppn[i] = 1'b0;
     return ppn;
   endfunction
 
   // A clean PTE of the given kind: V set, reserved bits clear, and for a
-  // leaf A set, D set when needed and the PPN aligned to the level.
-  function automatic logic [63:0] make_pte(pte_kind_e kind, int level, bit needs_d);
+  // leaf A set, D set when needed, U set at the G-stage and the PPN aligned
+  // to the level. Then the one flaw of the kind.
+  function automatic logic [63:0] make_pte(pte_kind_e kind, int level, bit needs_d, stage_e stage);
     logic [63:0] pte;
     logic [ 2:0] rwx;
+    bit          narrow;
+    bit          g_stage;
+    narrow   = (stage == StageVsNested);
+    g_stage  = stage inside {StageGTable, StageGFinal};
     pte      = '0;
     pte[0]   = 1'b1;
     pte[5]   = $urandom_range(0, 1);
     pte[9:8] = $urandom_range(0, 3);
     do rwx = $urandom_range(1, 7); while (rwx[1] && !rwx[0]);
+    if (stage == StageGTable) rwx[0] = 1'b1;
     case (kind)
       KindPointer, KindPointerAdu, KindPointerLast: begin
-        pte[53:10] = random_ppn();
+        pte[53:10] = random_ppn(narrow);
         if (kind == KindPointerAdu) begin
-          case ($urandom_range(
-              0, 2
-          ))
+          case ($urandom_range(0, 2))
             0: pte[4] = 1'b1;
             1: pte[6] = 1'b1;
             default: pte[7] = 1'b1;
@@ -165,22 +293,28 @@ module tb_walker;
       end
       default: begin
         pte[3:1]   = {rwx[2], rwx[1], rwx[0]};
-        pte[4]     = $urandom_range(0, 1);
+        pte[4]     = g_stage ? 1'b1 : 1'($urandom_range(0, 1));
         pte[6]     = 1'b1;
         pte[7]     = needs_d ? 1'b1 : 1'($urandom_range(0, 1));
-        pte[53:10] = aligned_ppn(level);
+        pte[53:10] = aligned_ppn(level, narrow);
       end
     endcase
     case (kind)
-      KindInvalid:   pte[0] = 1'b0;
+      KindInvalid:    pte[0] = 1'b0;
       KindWriteOnly: begin
         pte[1] = 1'b0;
         pte[2] = 1'b1;
       end
-      KindReserved:  pte[$urandom_range(54, 63)] = 1'b1;
-      KindMisaligned: pte[10 + $urandom_range(0, 9 * level - 1)] = 1'b1;
+      KindReserved:   pte[$urandom_range(54, 63)] = 1'b1;
+      KindMisaligned: pte[10+$urandom_range(0, 9*level-1)] = 1'b1;
       KindNoAccessed: pte[6] = 1'b0;
       KindNoDirty:    pte[7] = 1'b0;
+      KindNoUser:     pte[4] = 1'b0;
+      KindNoRead:     pte[3:1] = 3'b100;
+      KindWide: begin
+        pte[53:48] = $urandom_range(1, 63);
+        if (level > 0 && $urandom_range(0, 1)) pte[7:1] = '0;
+      end
       default: ;
     endcase
     return pte;
@@ -189,39 +323,128 @@ module tb_walker;
   // ---------------------------------------------------------------------------
   // Stimulus and checks
   // ---------------------------------------------------------------------------
-  expect_t expected  [       $];
-  int      kind_count[NumKinds];
-  int      leaf_count[       4];
+  expect_t expected                                    [$];
+  int      fault_seen [NumStages][NumKinds][4];
+  int      leaf_count [NumStages][4];
+  int      mode_count [2];
   int      checked;
   int      cycle;
 
+  function automatic bit kind_fits(pte_kind_e kind, stage_e stage, int level);
+    bit g_stage;
+    g_stage = stage inside {StageGTable, StageGFinal};
+    case (kind)
+      KindPointer, KindPointerAdu, KindMisaligned: return level > 0;
+      KindPointerLast: return level == 0;
+      KindNoDirty:     return stage != StageGTable;
+      KindNoUser:      return g_stage;
+      KindNoRead:      return stage == StageGTable;
+      KindWide:        return stage == StageVsNested;
+      default:         return 1;
+    endcase
+  endfunction
+
+  // The kinds that end a walk in a fault
+  function automatic bit kind_faults(pte_kind_e kind);
+    return !(kind inside {KindPointer, KindLeaf});
+  endfunction
+
+  stage_e    pending_stage;
+  pte_kind_e pending_kind;
+  int        pending_level;
+  bit        pending_sv39;
+
   task automatic drive_one();
-    pte_kind_e kind;
-    int        level;
-    bit        needs_d;
-    kind  = pte_kind_e'($urandom_range(0, NumKinds - 1));
-    level = $urandom_range(0, 3);
-    if (kind == KindPointerLast) level = 0;
-    if (kind == KindMisaligned && level == 0) level = $urandom_range(1, 3);
-    if (kind == KindPointer && level == 0) level = $urandom_range(1, 3);
+    pte_kind_e   kind;
+    stage_e      stage;
+    int          level;
+    bit          needs_d;
+    walk_state_t st;
+    walk_info_t  info;
+    bit          sv39;
+    logic [63:0] pte;
+
+    stage = stage_e'($urandom_range(0, NumStages - 1));
+    do begin
+      kind  = pte_kind_e'($urandom_range(0, NumKinds - 1));
+      level = $urandom_range(0, 3);
+    end while (!kind_fits(kind, stage, level));
+    sv39 = $urandom_range(0, 1);
+    if (stage inside {StageSingle, StageVsBareG, StageVsNested} && sv39 && level == 3) sv39 = 0;
     needs_d = (kind == KindNoDirty) ? 1'b1 : 1'($urandom_range(0, 1));
 
-    step_valid   <= 1'b1;
-    step_ctx     <= ctx_id_t'($urandom());
-    step_pte     <= make_pte(kind, level, needs_d);
-    step_error   <= (kind == KindBusError);
-    step_level   <= level;
-    step_vpn     <= vpn_t'({$urandom(), $urandom()});
-    step_needs_d <= needs_d;
-    kind_count[kind]++;
+    info            = '0;
+    info.vpn        = vpn_t'({$urandom(), $urandom()});
+    info.virt       = stage != StageSingle;
+    info.needs_d    = needs_d;
+    info.mode       = sv39 ? SatpSv39 : SatpSv48;
+    info.root_ppn   = random_ppn(0);
+    info.g_mode     = (stage == StageVsBareG) ? SatpBare : HgatpSv48x4;
+    info.g_root_ppn = random_ppn(0);
+    info.g_mxr      = (kind == KindNoRead) ? 1'b0 : 1'($urandom_range(0, 1));
+    if (stage == StageGFinal && $urandom_range(0, 3) == 0) info.mode = SatpBare;
+
+    st            = '0;
+    st.any_global = $urandom_range(0, 1);
+    // the VS leaf kept for the final G-stage walk passed its own checks
+    do st.vs_perm = perm_t'($urandom());
+    while (!(st.vs_perm.r || st.vs_perm.x) || (st.vs_perm.w && !st.vs_perm.r));
+    st.vs_perm.a  = 1'b1;
+    st.addr       = pa_t'({$urandom(), $urandom()});
+    if (stage inside {StageGTable, StageGFinal}) begin
+      st.g_stage  = 1'b1;
+      st.g_final  = stage == StageGFinal;
+      st.g_level  = level;
+      st.vs_level = $urandom_range(0, sv39 ? 2 : 3);
+      st.gpa      = pa_t'({$urandom(), $urandom()}) & ((64'd1 << 50) - 1);
+      if (st.g_final) st.gpa[11:0] = '0;
+      else st.gpa[2:0] = '0;
+      if (info.mode == SatpBare) begin
+        st.vs_level = 3;
+        st.vs_perm  = '1;
+      end
+    end else begin
+      st.vs_level = level;
+    end
+
+    pte = make_pte(kind, level, needs_d, stage);
+    // an execute-only page holds VS-stage tables under mstatus.MXR
+    if (stage == StageGTable && info.g_mxr && (pte[1] || pte[3]) && kind != KindWriteOnly &&
+        $urandom_range(0, 1)) begin
+      pte[3:1] = 3'b100;
+    end
+    step_valid <= 1'b1;
+    step_ctx   <= ctx_id_t'($urandom());
+    step_pte   <= pte;
+    step_error <= (kind == KindBusError);
+    step_state <= st;
+    step_info  <= info;
+    pending_stage <= stage;
+    pending_kind  <= kind;
+    pending_level <= level;
+    pending_sv39  <= sv39;
   endtask
 
   always @(posedge clk) begin
     if (rst_n && step_valid) begin
-      expected.push_back(reference(
-                         step_ctx, step_pte, step_error, step_level, step_vpn, step_needs_d));
+      expect_t e;
+      e       = reference(step_ctx, step_pte, step_error, step_state, step_info);
+      e.stage = pending_stage;
+      e.kind  = pending_kind;
+      e.level = pending_level;
+      e.sv39  = pending_sv39;
+      expected.push_back(e);
     end
   end
+
+  function automatic bit same_end(walk_end_t got, walk_end_t exp);
+    if (got.fault != exp.fault || got.cause != exp.cause) return 0;
+    if (exp.fault) begin
+      return got.implicit == exp.implicit && got.gpa == exp.gpa && got.perm == exp.perm &&
+             got.vs_bare == exp.vs_bare;
+    end
+    return got == exp;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && done_valid) begin
@@ -230,23 +453,28 @@ module tb_walker;
         $error("outcome with nothing expected");
       end else begin
         e = expected.pop_front();
-        if (done_ctx != e.ctx || done_fault != e.fault) begin
-          $error("ctx %0d fault %0d, expected ctx %0d fault %0d", done_ctx, done_fault, e.ctx,
-                 e.fault);
-        end else if (e.fault) begin
-          if (done_cause != e.cause) $error("cause %0d, expected %0d", done_cause, e.cause);
-        end else if (done_leaf != e.leaf || done_level != e.level) begin
-          $error("leaf %0d level %0d, expected leaf %0d level %0d", done_leaf, done_level, e.leaf,
-                 e.level);
-        end else if (e.leaf) begin
-          if (done_ppn != e.ppn || done_perm != e.perm || done_global != e.is_global) begin
-            $error("leaf ppn %h perm %b g %0d, expected %h %b %0d", done_ppn, done_perm,
-                   done_global, e.ppn, e.perm, e.is_global);
+        if (done_ctx != e.ctx || done_end != e.walk_end) begin
+          $error("%s %s level %0d: ctx %0d end %0d, expected ctx %0d end %0d", e.stage.name(),
+                 e.kind.name(), e.level, done_ctx, done_end, e.ctx, e.walk_end);
+        end else if (e.walk_end && !same_end(done_result, e.result)) begin
+          $error("%s %s level %0d: result %p, expected %p", e.stage.name(), e.kind.name(), e.level,
+                 done_result, e.result);
+        end else if (!e.walk_end && done_state != e.next) begin
+          $error("%s %s level %0d: next state %p, expected %p", e.stage.name(), e.kind.name(),
+                 e.level, done_state, e.next);
+        end else if (done_gleaf_valid != e.gleaf || (e.gleaf && (done_gleaf_page != e.gleaf_page ||
+                     done_gleaf_level != e.gleaf_level))) begin
+          $error("%s %s level %0d: G leaf %0d page %h level %0d, expected %0d %h %0d",
+                 e.stage.name(), e.kind.name(), e.level, done_gleaf_valid, done_gleaf_page,
+                 done_gleaf_level, e.gleaf, e.gleaf_page, e.gleaf_level);
+        end else begin
+          if (kind_faults(e.kind) != (e.walk_end && e.result.fault)) begin
+            $error("%s %s level %0d: the bench drew a fault kind that did not fault",
+                   e.stage.name(), e.kind.name(), e.level);
           end
-          leaf_count[e.level]++;
-        end else if (done_next_addr != e.next_addr || done_global != e.is_global) begin
-          $error("next %h g %0d, expected %h %0d", done_next_addr, done_global, e.next_addr,
-                 e.is_global);
+          if (e.walk_end && e.result.fault) fault_seen[e.stage][e.kind][e.level]++;
+          if (e.walk_end && !e.result.fault) leaf_count[e.stage][e.level]++;
+          if (e.stage inside {StageSingle, StageVsBareG, StageVsNested}) mode_count[e.sv39]++;
         end
         checked++;
       end
@@ -255,7 +483,7 @@ module tb_walker;
 
   initial begin
     int steps;
-    if (!$value$plusargs("STEPS=%d", steps)) steps = 20000;
+    if (!$value$plusargs("STEPS=%d", steps)) steps = 40000;
     rst_n      = 1'b0;
     step_valid = 1'b0;
     repeat (3) @(posedge clk);
@@ -270,14 +498,28 @@ module tb_walker;
     repeat (4) @(posedge clk);
 
     if (expected.size() != 0) $error("%0d steps never came back", expected.size());
-    for (int k = 0; k < NumKinds; k++) begin
-      if (kind_count[k] == 0) $error("PTE kind %s never drawn", pte_kind_e'(k));
+    // every fault of each stage at every level it can occur at
+    for (int s = 0; s < NumStages; s++) begin
+      for (int k = 0; k < NumKinds; k++) begin
+        for (int l = 0; l < 4; l++) begin
+          if (kind_faults(pte_kind_e'(k)) && kind_fits(pte_kind_e'(k), stage_e'(s), l) &&
+              fault_seen[s][k][l] == 0) begin
+            $error("%s never faulted on %s at level %0d", stage_e'(s), pte_kind_e'(k), l);
+          end
+        end
+      end
     end
-    for (int l = 0; l < 4; l++) begin
-      if (leaf_count[l] == 0) $error("no good leaf at level %0d", l);
+    for (int s = 0; s < NumStages; s++) begin
+      if (s == StageVsNested || s == StageGTable) continue;
+      for (int l = 0; l < 4; l++) begin
+        if (leaf_count[s][l] == 0) $error("%s: no good leaf at level %0d", stage_e'(s), l);
+      end
     end
-    $display("checked %0d steps, good leaves by level %0d %0d %0d %0d", checked, leaf_count[0],
-             leaf_count[1], leaf_count[2], leaf_count[3]);
+    if (mode_count[0] == 0 || mode_count[1] == 0) $error("Sv39 or Sv48 never stepped");
+    $display("checked %0d steps, single-stage leaves by level %0d %0d %0d %0d, nested %0d %0d %0d %0d",
+             checked, leaf_count[StageSingle][0], leaf_count[StageSingle][1],
+             leaf_count[StageSingle][2], leaf_count[StageSingle][3], leaf_count[StageGFinal][0],
+             leaf_count[StageGFinal][1], leaf_count[StageGFinal][2], leaf_count[StageGFinal][3]);
     if (checked < steps / 2) $error("only %0d steps checked", checked);
     $display("TEST PASSED");
     $finish;
