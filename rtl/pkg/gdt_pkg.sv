@@ -370,6 +370,47 @@ package gdt_pkg;
   } promo_t;
 
   // ---------------------------------------------------------------------------
+  // Walk caches
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    WcVs  = 2'd0,   // VS-stage and single-stage non-leaf entries, tagged by VA
+    WcG   = 2'd1,   // G-stage non-leaf entries, tagged by GPA
+    WcGpa = 2'd2    // a guest page-table page, GPA to host page
+  } wc_kind_e;
+
+  // One walk-cache entry. A non-leaf entry holds the PTE read at level
+  // (page keeps the VPN or GPA page bits that index that level and above,
+  // the rest clear) and ppn is the table it points to, a GPA page for the
+  // VS-stage of a nested walk. A GPA entry holds one 4 KiB guest page-table
+  // page and its host PPN, with the G-stage leaf's R and X so that the
+  // mstatus.MXR check can be made again at a hit.
+  typedef struct packed {
+    wc_kind_e              kind;
+    logic [LevelWidth-1:0] level;
+    vpn_t                  page;
+    logic                  virt;
+    asid_t                 asid;
+    vmid_t                 vmid;
+    logic                  g;
+    core_id_t              core;
+    ppn_t                  ppn;
+    gperm_t                gperm;
+  } wc_entry_t;
+
+  localparam int unsigned WalkFills = 3;
+
+  typedef struct packed {
+    logic      [WalkFills-1:0] valid;
+    wc_entry_t [WalkFills-1:0] entry;
+  } wc_fills_t;
+
+  // Walk-cache fill promoted by a core, with the epoch of its shadow entry
+  typedef struct packed {
+    wc_entry_t entry;
+    epoch_t    epoch;
+  } wc_fill_t;
+
+  // ---------------------------------------------------------------------------
   // Walks
   // ---------------------------------------------------------------------------
   typedef struct packed {
@@ -445,6 +486,7 @@ package gdt_pkg;
     logic       implicit;    // guest-page fault on a VS-stage page-table access
     pa_t        gpa;
     tlb_entry_t entry;
+    wc_fills_t  fills;       // walk-cache entries to promote, none on a fault
     epoch_t     epoch;
   } walk_rsp_t;
 
