@@ -85,12 +85,16 @@ Lookup path
 A request accepted in cycle T is compared in T+1 against the ITLB (fetches)
 or the DTLB (everything else) and against the shadow buffer. The lowest
 usable hit of each is picked in T+1 too, and its entry is registered with
-the hit. An entry is usable when A is set and, for a store, D is set, so a
-store prefers a dirty entry and walks when it finds only clean ones. In T+2
+the hit. An entry is usable when A is set, D is set for a store, and a guest
+entry's G-stage permissions allow the access, so a store prefers a dirty
+entry and walks when it finds only clean ones. In T+2
 the L1 hit wins over the shadow hit, the permissions are
 checked against the request, and the hit lane is driven. A store that finds
-D clear counts as a miss. M-mode and Bare translations and non-canonical
-addresses are answered in T+2 without a lookup.
+D clear counts as a miss. M-mode and Bare translations, non-canonical
+addresses, unsupported modes and a guest VA beyond 50 bits under vsatp Bare
+are answered in T+2 without a lookup. The decode in T picks satp for V = 0
+and vsatp and hgatp for V = 1, with SUM and MXR from mstatus, or from vsstatus
+with mstatus.MXR added, and keeps mstatus.MXR apart for the G-stage check.
 
 Every entry carries the number of its core besides the ASID, VMID, V and G
 tags. The privileged specification makes an ASID local to its hart, so two
@@ -214,6 +218,44 @@ access checks (privilege, U, SUM, MXR, R, W, X) are made per waiter by the
 miss handler on the leaf's permissions, because one walk serves waiters of
 different access types and privileges. A 512 GiB leaf is split to the 1 GiB
 page that holds the address.
+
+Nested walks
+~~~~~~~~~~~~
+
+A guest walk (V = 1) interleaves the two stages. Each context holds a walk
+state (``walk_state_t``): whether the next read is a G-stage PTE, whether the
+G-stage is translating the final GPA or a VS-stage table address, the next
+level of each stage, the GPA under translation, the host address of the next
+read, and the VS-stage leaf's permissions while its GPA is translated. The
+walker advances that state by one PTE per step, so a nested walk needs no
+state machine of its own and the eight contexts interleave freely on the one
+step unit and the one AXI read port.
+
+Take an Sv48 guest over Sv48x4. The walk starts by translating the vsatp root
+table address, a GPA, through the G-stage (four reads from the 16 KiB hgatp
+root). The G-stage leaf gives the host address of the level-3 VS-stage PTE,
+which is read next. Its PPN is the GPA of the level-2 table, so the G-stage
+runs again, and so on down to the VS-stage leaf, whose PPN and the VA give
+the final GPA. A last G-stage walk translates it. That is 4 x (4 + 1) + 4 = 24
+reads. With hgatp Bare the VS-stage reads go straight to the GPA, and with
+vsatp Bare the walk is the final G-stage walk alone.
+
+The walk result combines both leaves into one entry. Its page is the smaller
+of the two, its PPN is the host PPN of the walk's page cut to that size, its
+permissions are the VS-stage ones with D cleared unless both stages have D
+set, and ``gperm`` holds the G-stage R, W and X. The entry does not hold the
+GPA, so a cached guest entry that the G-stage check would fail is not used at
+all (``entry_usable``). The access walks, and the walk result carries the GPA
+of its 4 KiB page, which the miss handler reports with the waiter's own page
+offset. A VS-stage failure on a cached entry is answered at T+2 as before,
+because the VS-stage check comes first and a page fault carries no GPA.
+
+Each context also records the GPA pages it has had translated, with the
+level of the G-stage leaf that mapped each: up to four VS-stage table pages
+and the final GPA. An HFENCE.GVMA by guest physical address restarts exactly
+the walks whose record it hits. The cached entries themselves cannot be found
+by GPA, so the L1s, shadow buffers and slices remove every guest entry of
+the VMID instead.
 
 A walk whose requesters have all been squashed is abandoned. It leaves the
 merge table in that cycle and sends a dropped result to every miss entry it
@@ -342,10 +384,9 @@ fixed, and a change to one of them must be made in the testbench too.
 PLRU bit 0 picks the half (0 means ways 0 and 1), bits 1 and 2 pick the way
 within each half, and a touch points the bits away from the touched way.
 
-Release 1 limits
-----------------
+Limits of this release
+----------------------
 
-Release 1 translates under satp Sv48 with V = 0. Sv39, the hypervisor
-accesses and nested walks, the walk caches, hardware A/D updates, the HFENCE
-and Svinval forms with their exact scopes, the AXI write channels and the
-fabric port come in later releases. doc/known_issues.rst lists each one.
+The walk caches, hardware A/D updates, the HFENCE and Svinval forms with
+their exact scopes, the AXI write channels and the fabric port are not built
+yet. doc/known_issues.rst lists each one.

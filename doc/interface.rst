@@ -7,8 +7,8 @@ states what those ports do, well enough to verify the cluster without
 reading its RTL. Where two requests meet on one address or resource, it gives
 the outcome, or says that the order is free and which outcomes are legal.
 
-This is release 1. Where a later release changes what is seen, the text says
-so, and doc/known_issues.rst lists what is not built yet.
+Where a later release changes what is seen, the text says so, and
+doc/known_issues.rst lists what is not built yet.
 
 Ports
 -----
@@ -59,7 +59,7 @@ Types are those of ``gdt_pkg``. The top is ``gdt_cluster`` with parameters
    * - ``core_csr_i``
      - in
      - ``csr_t``
-     - satp, vsatp, hgatp and the SUM and MXR bits
+     - satp, vsatp, hgatp, and SUM and MXR of mstatus and vsstatus
    * - ``axi_aw_*``, ``axi_w_*``, ``axi_b_*``
      - 
      - ``axi_aw_t``, ``axi_w_t``, ``axi_b_t``
@@ -139,7 +139,10 @@ presented, or in any later cycle. An answer carries the request's ROB index.
    * - ``pa``
      - physical address (56 bits) when ``cause`` is ``CauseNone``
    * - ``gpa``
-     - guest physical address of a guest-page fault (release 2), else zero
+     - guest physical address (64 bits) of a guest-page fault, else zero
+   * - ``implicit``
+     - the guest-page fault was taken on the G-stage read of a VS-stage
+       page-table page, so the core writes the pseudoinstruction to htinst
 
 The hit lane carries, exactly at T+2, the answer for a request that hit an
 L1 TLB or the shadow buffer, and every answer decided without a lookup: M-mode
@@ -168,51 +171,120 @@ free.
 Translation
 -----------
 
-In release 1 a request translates under satp Sv48 with V = 0. The outcome at
-the port is:
+A request translates under the privilege and V that the core presents (the
+effective ones, after MPRV and, for HLV, HLVX and HSV, after hstatus.SPVP).
+With V = 0 the cluster follows satp, and with V = 1 it follows vsatp for the
+VS-stage and hgatp for the G-stage. The supported modes are Bare, Sv39 and
+Sv48 for satp and vsatp, and Bare and Sv48x4 for hgatp. The outcome at the
+port is:
 
 .. list-table::
    :header-rows: 1
 
    * - case
      - answer
-   * - privilege M, or satp MODE Bare
+   * - privilege M, or V = 0 and satp MODE Bare
      - hit lane at T+2, ``pa`` = ``va[55:0]``; access fault if
        ``va[63:56]`` is not zero
-   * - Sv48 and ``va[63:47]`` not all equal
+   * - V = 1, vsatp and hgatp both Bare
+     - the same
+   * - an unsupported MODE in satp (V = 0), or in vsatp or hgatp (V = 1)
      - page fault of the access type at T+2
-   * - V = 1, the hypervisor accesses, or satp MODE Sv39 (release 2)
+   * - Sv39 and ``va[63:38]`` not all equal, Sv48 and ``va[63:47]`` not all
+       equal
      - page fault of the access type at T+2
-   * - Sv48, canonical
-     - the translation or fault of the page walk below
+   * - V = 1, vsatp Bare, hgatp Sv48x4 and ``va[63:50]`` not zero
+     - guest-page fault at T+2, ``gpa`` = ``va``
+   * - anything else
+     - the translation or fault of the walk below
 
-The walk follows the privileged specification for Sv48. The PTE of level i is
-read at ``ppn * 4096 + vpn[i] * 8`` with a single 8-byte AXI read. A walk
-faults with a page fault when a PTE has V clear, W set with R clear, any of
-bits 63 to 54 set (no Svnapot or Svpbmt), or when a non-leaf PTE has D, A or
-U set, when a leaf is a misaligned superpage, when level 0 holds a non-leaf,
-when the leaf has A clear, or when a store or AMO finds D clear (hardware
-A/D update comes in release 2). An AXI error response on a PTE read gives an
-access fault. A 512 GiB leaf is legal and translates as its 1 GiB part.
+A core never writes an unsupported MODE, because the CSR logic ignores such a
+write, so the fault only makes the outcome defined.
 
-The leaf is then checked for the access: a fetch needs X, a load needs R (or
-X when MXR is set), a store or AMO needs W; in U-mode the leaf needs U, and in
-S-mode a U leaf is allowed only for loads and stores with SUM set, never for
-fetches. SUM and MXR come from ``mstatus`` in the CSR sideband. A failed check
-is a page fault of the access type. Fault causes are the RISC-V codes:
-fetch 1 and 12, load 5 and 13, store and AMO 7 and 15.
+The walk follows the privileged specification. A PTE of level i is read at
+``ppn * 4096 + vpn[i] * 8`` with a single 8-byte AXI read. Sv48 starts at
+level 3 and Sv39 at level 2. The Sv48x4 root is a 16 KiB table at
+``hgatp.PPN * 4096`` (the two low PPN bits are taken as zero), indexed by
+GPA bits 49:39, and the levels below it are those of Sv48.
+
+A single-stage walk faults with a page fault when a PTE has V clear, W set
+with R clear, or any of bits 63 to 54 set (no Svnapot or Svpbmt), when a
+non-leaf PTE has D, A or U set, when level 0 holds a non-leaf, when a leaf is
+a misaligned superpage, or when the leaf has A clear or a store, AMO or HSV
+finds D clear (hardware A/D update is not built yet). A 512 GiB leaf is
+legal and translates as its 1 GiB part.
+
+A nested walk (V = 1) runs the VS-stage in guest physical space. Every
+VS-stage table address (the vsatp root and each non-leaf PPN) and finally the
+guest physical address (GPA) of the access are translated by a G-stage walk
+from the hgatp root before they are used, so an Sv48 over Sv48x4 walk makes
+at most 24 reads. The G-stage applies the checks above to its own PTEs, and
+in addition its leaf must have U set, and every GPA it translates must have
+bits 63 to 50 clear. The G-stage reads of a VS-stage table page are checked
+as loads, which need R (or X with mstatus.MXR) and A at the G-stage leaf. A
+G-stage failure is a guest-page fault. When it happens while translating a
+VS-stage table address, the answer has ``implicit`` set and ``gpa`` is the
+GPA of the PTE being read. Otherwise ``gpa`` is the GPA of the access itself,
+page offset included. With hgatp Bare the GPA is the physical address and
+nothing is checked at the G-stage. With vsatp Bare the GPA is the VA and
+nothing is checked at the VS-stage.
+
+The leaf is then checked for the access. At the VS-stage (or the single
+stage) a fetch needs X, a load or HLV needs R (or X when MXR is set), HLVX
+needs X, and a store, AMO or HSV needs W. In U-mode or VU-mode the leaf needs
+U. In S-mode or VS-mode a U leaf is allowed only for loads and stores with
+SUM set, never for fetches. For V = 0, SUM and MXR are those of mstatus. For
+V = 1, SUM is that of vsstatus and MXR is set when either vsstatus.MXR or
+mstatus.MXR is. A failure is a page fault. At the G-stage the leaf of the
+final GPA is checked as a user access with mstatus.MXR alone. A fetch or
+HLVX needs X, a load or HLV needs R (or X with mstatus.MXR), and a store, AMO
+or HSV needs W. A failure is a guest-page fault. The VS-stage checks come
+first.
+
+Fault causes are the RISC-V codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - access fault
+     - page fault
+     - guest-page fault
+   * - fetch
+     - 1
+     - 12
+     - 20
+   * - load, HLV, HLVX
+     - 5
+     - 13
+     - 21
+   * - store, AMO, HSV
+     - 7
+     - 15
+     - 23
+
+An AXI error response on any PTE read gives an access fault.
 
 Faults are never cached. A store that finds a cached translation with D
-clear walks again. Entries are tagged with the core number, so two cores with
-one ASID never share a translation, unless the control register declares
-ASIDs and VMIDs cluster-wide.
+clear walks again. A guest translation is cached as one entry that covers the
+smaller of the VS-stage and G-stage pages, carries the VMID, and is checked
+against both stages at T+2. An access that a cached guest translation allows
+at the VS-stage but not at the G-stage walks, because the answer must carry
+the GPA, so its guest-page fault comes on the refill lane. The hit lane and L2
+latencies of guest translations are those of any other translation.
+Entries are tagged with the core number, so two cores with one ASID never
+share a translation, unless the control register declares ASIDs and VMIDs
+cluster-wide.
 
 Translations may be cached from the moment they are read until a fence that
 covers them is acknowledged. Take the last fence that covers a request's
 address and was acknowledged (on any core) before the request was accepted.
 The request may get the translation of any page-table contents that existed
 between that fence's acceptance and the answer. With no such fence, any
-contents since reset are legal.
+contents since reset are legal. For a guest translation this holds for the
+VS-stage and G-stage tables together: a fence covers the request when its
+scope covers the VS-stage entry (HFENCE.VVMA) or the G-stage entries the walk
+used (HFENCE.GVMA).
 
 Retire and squash
 -----------------
@@ -258,6 +330,12 @@ pending, that core's other requests are refused.
      - acknowledged at once
    * - HFENCE.VVMA, HFENCE.GVMA, HINVAL
      - guest entries of the VMID (release 3 gives their exact scopes)
+
+An HFENCE.GVMA with rs1 not x0 names a guest physical address (rs1 holds it
+shifted right by two). Cached guest translations are indexed by guest VA, so
+every guest entry of the VMID is removed. A walk in flight is restarted only
+when it has used a G-stage leaf that maps that address, either for a VS-stage
+table page or for the final GPA.
 
 A fence cleans every core's TLBs, every slice and every walk in flight, not
 only those of the issuing core. After its acknowledgment, no core answers a
@@ -355,6 +433,8 @@ Errors
      - page fault at T+2
    * - invalid or malformed PTE, failed permission check
      - page fault of the access type, not cached
+   * - the same at the G-stage, or a GPA beyond 50 bits
+     - guest-page fault with the GPA, not cached
    * - AXI error on a PTE read
      - access fault for every waiter, sticky error bit
    * - AXI response with no outstanding ID
