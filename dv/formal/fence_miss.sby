@@ -1,0 +1,36 @@
+# Miss handler at a fence: from the cycle after the leaf applies a symbolic
+# scope, no refill answer and no miss entry carries a translation that the
+# scope covers from an older epoch, and a shadow insert that does still
+# carries its old epoch
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+cover: mode cover
+cover: depth 20
+timeout 900
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv
+prep -top gdt_fence_miss_fv
+memory_map
+opt -fast
+
+[files]
+../../rtl/pkg/gdt_pkg.sv
+../../rtl/pkg/gdt_tree_table.svh
+../../rtl/core/gdt_miss_oldest.sv
+../../rtl/core/gdt_miss_insert.sv
+../../rtl/core/gdt_miss_refill.sv
+../../rtl/core/gdt_miss_waiters.sv
+../../rtl/core/gdt_miss_entries.sv
+../../rtl/core/gdt_miss_walk_req.sv
+../../rtl/core/gdt_miss_handler.sv
+gdt_fence_miss_fv.sv
