@@ -263,6 +263,180 @@ served, so a request that merged in at the last moment repeats its lookup
 instead of waiting forever. Its context and AXI ID stay reserved until the
 outstanding read returns, and that read is discarded.
 
+Walk caches
+-----------
+
+Three fully associative caches in flops keep the upper levels of recent
+walks, so that a miss near a recently walked page skips most of its reads.
+All three are instances of ``gdt_walk_cache`` inside the scheduler.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - entries
+     - holds
+     - looked up by
+   * - ``u_wc_vs``
+     - 32
+     - VS-stage and single-stage non-leaf PTEs
+     - VPN prefix, at the start of a walk
+   * - ``u_wc_g``
+     - 32
+     - G-stage non-leaf PTEs
+     - GPA prefix, at the start of every G-stage translation
+   * - ``u_wc_gpa``
+     - 64
+     - host page of a guest page-table page
+     - whole 4 KiB GPA page, with ``u_wc_g``
+
+A non-leaf entry (``wc_entry_t``) holds the level of the PTE, the page bits
+that index that level and above, and the PPN of the table it points to. For a
+nested walk that PPN is a guest physical page. A GPA entry holds a 4 KiB
+guest page-table page, its host PPN, the R, W and X bits of the G-stage leaf
+and that leaf's level.
+
+Lookup
+~~~~~~
+
+A walk starts with a lookup of the VS cache. Every level is compared at
+once and the deepest match wins, so a hit at level L resumes the walk at
+level L - 1 with the entry's PPN as the table. Take an Sv48 4 KiB miss whose
+level-1 PTE is cached: the walk makes one read instead of four. When a
+nested walk needs a G-stage translation (the vsatp root, any other VS-stage
+table address, or the final GPA), the GPA and G caches are looked up
+together. A GPA hit gives the host address of the table at once. Otherwise
+a G hit at level L resumes the G-stage walk at level L - 1. The final GPA is
+looked up in the G cache only, because GPA entries hold table pages.
+
+A hit needs the tags below. The core number is ignored when IDs are
+cluster-wide, and a VS entry above the walk's top level (level 3 for an
+Sv39 walk) is never used. The tags hold no satp or hgatp MODE or root, so
+software that changes either under one ASID or VMID must fence it, as the
+privileged specification requires anyway.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - tags that must match
+   * - VS, single-stage
+     - prefix at the entry's level, ASID unless the path is global, core
+   * - VS, guest
+     - prefix, ASID unless global, VMID, core
+   * - G
+     - GPA prefix at the entry's level, VMID, core
+   * - GPA
+     - whole GPA page, VMID, core, and R (or X with mstatus.MXR) in the
+       entry's G-stage permissions, checked with the walk's own MXR
+
+A G bit on any non-leaf PTE of the path makes the entry global, as it makes
+every leaf below it global.
+
+The VS cache has one lookup port and the GPA and G caches share a second.
+Each port takes one lookup per cycle, chosen round-robin among the contexts
+that wait for it, and a context makes one lookup at a time, the VS cache
+first. The compare is registered, and in the next cycle the deepest match is
+selected and applied to the walk state. A context whose lookups all missed
+keeps its read address and may take the AXI read port in that same cycle,
+so a miss costs one cycle and a hit saves at least one memory read. A nested
+walk whose VS lookup hits goes on to look up the new table's guest physical
+page.
+
+Fills
+~~~~~
+
+A walk collects the entries it read from memory, never the ones it found in
+a cache, and its result carries up to three of them in
+``walk_rsp_t.fills``:
+
+- a single-stage walk (or a guest walk under hgatp Bare) keeps its non-leaf
+  PTEs by level, levels 1 to 3 in slots 0 to 2;
+- a nested walk keeps its deepest VS-stage non-leaf PTE, the GPA entry of
+  the last VS-stage table page it translated through the G-stage, and the
+  deepest G-stage non-leaf PTE of the final GPA.
+
+A result that faults or is dropped carries no fills. The shadow buffer keeps
+the records with the translation and promotes them when the first owner
+retires, through one fill port per core on the scheduler (``wc_fill_valid_i``,
+``wc_fill_ready_o``, ``wc_fill_i``). Each record carries the epoch of its
+shadow entry, and the shadow buffer must check every record it holds
+against each scope it applies, as it does its entries. The scheduler takes
+one fill per cycle, round-robin among the cores, and sends it to the cache
+of its kind.
+
+A fill is dropped when its epoch is older than the one the walker leaf takes
+on in that cycle, or when the scope applied in that cycle covers it.
+Otherwise it replaces every entry it overlaps (same kind, level and page,
+same VMID, and the same ASID unless one of them is global), and takes the
+first of those slots. Without an overlap it takes the first invalid slot,
+and in a full cache the slot of the round-robin pointer, which moves only
+when its slot is used. The core number takes no part in the overlap, so a
+change of the shared-IDs control can never leave two entries that answer one
+lookup. A cache refuses lookups in any cycle in which a fill or a scope
+reaches it, so the select cycle reads exactly the entries that were
+compared, and maintenance is never delayed by lookups.
+
+Fences
+~~~~~~
+
+The scheduler applies each scope to the three caches in place, in the cycle
+it applies the scope to its contexts. An entry is removed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - scope
+     - VS cache, single-stage entries
+     - VS cache, guest entries
+     - G and GPA caches
+   * - ``ScopeAll``, virt = 0
+     - all
+     - all
+     - all
+   * - ``ScopeAll``, virt = 1
+     - none
+     - all
+     - all
+   * - ``ScopeAsid``
+     - virt = 0: non-global entries of the ASID
+     - virt = 1: non-global entries of the ASID and VMID
+     - none
+   * - ``ScopeAddr``
+     - virt = 0: entries whose prefix covers the address
+     - virt = 1: the same, in the VMID
+     - none
+   * - ``ScopeAddrAsid``
+     - virt = 0: covering non-global entries of the ASID
+     - virt = 1: the same, in the VMID
+     - none
+   * - ``ScopeVmid``
+     - none
+     - entries of the VMID
+     - entries of the VMID
+   * - ``ScopeVmidAddr``
+     - none
+     - covering entries of the VMID
+     - none
+   * - ``ScopeGpa``
+     - none
+     - entries of the VMID
+     - entries of the VMID whose range covers the GPA page
+
+The range of a G entry is its prefix, and the range of a GPA entry is the
+page of the G-stage leaf that mapped it. ``ScopeGpa`` removes every guest VS
+entry of its VMID because such an entry was read through a G-stage
+translation that the cache does not record, which the privileged
+specification allows as extra invalidation.
+
+Walks in flight follow the rules of the section on nested walks, with two
+additions. A GPA hit adds its page and leaf level to the context's record,
+and a guest walk that took a VS entry restarts on a ``ScopeGpa`` of its
+VMID. A walk that took an entry by VA needs nothing more, because a VA scope
+that covers the entry also covers the walk at the level it started from.
+Entries a context has read but not yet sent are checked against every scope
+too, and the covered ones are left out of its result.
+
 Shootdown and epochs
 --------------------
 
@@ -380,6 +554,8 @@ fixed, and a change to one of them must be made in the testbench too.
        row s / 4 in bank s % 4
    * - ``u_walk_scheduler``
      - ``ctx_valid_q``
+   * - ``u_walk_scheduler.u_wc_vs``, ``.u_wc_g``, ``.u_wc_gpa``
+     - ``valid_q``, ``entry_q``, ``repl_q``
 
 PLRU bit 0 picks the half (0 means ways 0 and 1), bits 1 and 2 pick the way
 within each half, and a touch points the bits away from the touched way.
@@ -387,6 +563,6 @@ within each half, and a touch points the bits away from the touched way.
 Limits of this release
 ----------------------
 
-The walk caches, hardware A/D updates, the HFENCE and Svinval forms with
+Hardware A/D updates, the HFENCE and Svinval forms with
 their exact scopes, the AXI write channels and the fabric port are not built
 yet. doc/known_issues.rst lists each one.

@@ -2,3 +2,4 @@ rtl/walk/gdt_walker.sv
 rtl/walk/gdt_axi_master.sv
 rtl/walk/gdt_walk_gpa_record.sv
 rtl/walk/gdt_walk_scheduler.sv
+rtl/walk/gdt_walk_cache.sv

@@ -34,7 +34,10 @@ module gdt_walker
     output walk_end_t             done_result_o,
     output logic                  done_gleaf_valid_o,
     output vpn_t                  done_gleaf_page_o,
-    output logic [LevelWidth-1:0] done_gleaf_level_o
+    output logic [LevelWidth-1:0] done_gleaf_level_o,
+    // walk-cache entry read by this step, tags left to the scheduler
+    output logic                  done_fill_valid_o,
+    output wc_entry_t             done_fill_o
 );
 
   // PTE fields
@@ -121,6 +124,8 @@ module gdt_walker
   walk_state_t next_state;
   walk_end_t   result;
   logic        gleaf;
+  logic        fill_valid;
+  wc_entry_t   fill;
 
   // A fault in the G-stage translation of the final page comes after the
   // VS-stage leaf, so it carries that leaf: the miss handler answers a page
@@ -130,6 +135,8 @@ module gdt_walker
     next_state = state;
     result     = '0;
     gleaf      = 1'b0;
+    fill_valid = 1'b0;
+    fill       = '0;
     result.cause = CauseLoadPage;
     if (state.g_stage && state.g_final) begin
       result.perm    = state.vs_perm;
@@ -152,6 +159,12 @@ module gdt_walker
     end else if (state.g_stage && !is_leaf) begin
       next_state.g_level = g_next_level;
       next_state.addr    = g_table;
+      fill_valid         = state.g_final;
+      fill.kind          = WcG;
+      fill.level         = state.g_level;
+      fill.page          = state.gpa[GpaWidth-1:PageOffWidth] & wc_level_mask(state.g_level);
+      fill.virt          = 1'b1;
+      fill.ppn           = pte_ppn;
     end else if (state.g_stage) begin
       gleaf = 1'b1;
       if (state.g_final) begin
@@ -169,17 +182,31 @@ module gdt_walker
       end else begin
         next_state.g_stage = 1'b0;
         next_state.addr    = {page_ppn, state.gpa[PageOffWidth-1:0]};
+        fill_valid         = 1'b1;
+        fill.kind          = WcGpa;
+        fill.level         = state.g_level;
+        fill.page          = state.gpa[GpaWidth-1:PageOffWidth];
+        fill.virt          = 1'b1;
+        fill.ppn           = page_ppn;
+        fill.gperm         = '{r: pte_r, w: pte_w, x: pte_x};
       end
     end else if (!is_leaf) begin
       next_state.vs_level   = vs_next_level;
       next_state.any_global = state.any_global || pte_g;
       next_state.addr       = vs_table;
+      fill_valid            = 1'b1;
+      fill.kind             = WcVs;
+      fill.level            = state.vs_level;
+      fill.page             = info.vpn & wc_level_mask(state.vs_level);
+      fill.g                = state.any_global || pte_g;
+      fill.ppn              = pte_ppn;
       if (g_translated && gpa_too_wide(vs_table)) begin
         step_end        = 1'b1;
         result.fault    = 1'b1;
         result.cause    = CauseLoadGuestPage;
         result.implicit = 1'b1;
         result.gpa      = vs_table;
+        fill_valid      = 1'b0;
       end else if (g_translated) begin
         next_state.g_stage = 1'b1;
         next_state.g_final = 1'b0;
@@ -233,6 +260,8 @@ module gdt_walker
       done_gleaf_valid_o <= gleaf;
       done_gleaf_page_o  <= state.gpa[GpaWidth-1:PageOffWidth];
       done_gleaf_level_o <= state.g_level;
+      done_fill_valid_o  <= fill_valid;
+      done_fill_o        <= fill;
     end
   end
 
@@ -266,6 +295,9 @@ module gdt_walker
   a_single_stage :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_valid_i && !info.virt |-> !state.g_stage);
+  a_fill_not_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_fill_valid_o |-> !done_end_o);
   a_gpa_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_valid_i && state.g_stage |-> !gpa_too_wide(state.gpa));

@@ -70,6 +70,11 @@ module tb_walk;
   logic                                             done_gleaf_valid;
   vpn_t                                             done_gleaf_page;
   logic      [  LevelWidth-1:0]                     done_gleaf_level;
+  logic                                             done_fill_valid;
+  wc_entry_t                                        done_fill;
+  logic      [    NumCores-1:0]                     wc_fill_valid;
+  logic      [    NumCores-1:0]                     wc_fill_ready;
+  wc_fill_t  [    NumCores-1:0]                     wc_fill;
 
   logic                                             aw_valid;
   axi_aw_t                                          aw;
@@ -101,6 +106,9 @@ module tb_walk;
       .miss_nonspec_i  (miss_nonspec),
       .walk_rsp_valid_o(walk_rsp_valid),
       .walk_rsp_o      (walk_rsp),
+      .wc_fill_valid_i (wc_fill_valid),
+      .wc_fill_ready_o (wc_fill_ready),
+      .wc_fill_i       (wc_fill),
       .inv_valid_i     (inv_valid),
       .inv_flit_i      (inv_flit),
       .ack_valid_o     (ack_valid),
@@ -128,7 +136,9 @@ module tb_walk;
       .done_result_i   (done_result),
       .done_gleaf_valid_i(done_gleaf_valid),
       .done_gleaf_page_i (done_gleaf_page),
-      .done_gleaf_level_i(done_gleaf_level)
+      .done_gleaf_level_i(done_gleaf_level),
+      .done_fill_valid_i (done_fill_valid),
+      .done_fill_i       (done_fill)
   );
 
   gdt_walker u_walker (
@@ -147,7 +157,9 @@ module tb_walk;
       .done_result_o   (done_result),
       .done_gleaf_valid_o(done_gleaf_valid),
       .done_gleaf_page_o (done_gleaf_page),
-      .done_gleaf_level_o(done_gleaf_level)
+      .done_gleaf_level_o(done_gleaf_level),
+      .done_fill_valid_o (done_fill_valid),
+      .done_fill_o       (done_fill)
   );
 
   gdt_axi_master #(
@@ -202,6 +214,9 @@ module tb_walk;
   int    bad_beat_rate;  // per 10,000 cycles, R or B beats nobody asked for
   bit    auto_requests;
   bit    auto_fences;
+  bit    fills_on;  // promote the walk-cache entries of every result
+  int    fill_drop;  // percent of results whose owner is squashed before promotion
+  int    fill_delay;  // cycles from a result to its promotion, at most
   // checked results by space, outcome and the level of the fault
   int    seen[NumSpaces][NumOutcomes][4];
 
@@ -873,6 +888,17 @@ module tb_walk;
   int     fault_results;
   int     kills;
   int     core_sel;
+  int     fills_sent;
+  int     fills_queued;
+  int     vs_hits;
+  int     g_hits;
+  int     gpa_hits;
+  // walk-cache fills waiting in each core's shadow buffer, in retire order
+  typedef struct {
+    wc_fill_t fill;
+    longint   due;
+  } queued_fill_t;
+  queued_fill_t fill_queue[NumCores][$];
   longint rate_next;
 
   function automatic void present(int k, int m, int space, vpn_t vpn, bit needs_d, rob_idx_t age,
@@ -991,11 +1017,14 @@ module tb_walk;
     walk    = reference(m.space, m.base, 0, 0, 0);
     // Only the G-stage translation of the final page is changed, because the
     // G-stage tables of VS-stage tables are shared by most walks of the space.
-    // Every change is a toggle, which a later change can take back.
+    // Every change is a toggle, which a later change can take back. Until
+    // one G-stage leaf has been changed, the final page's leaf is taken.
     if (two_stage(m.space) && walk.traced != 0 && walk.gpa != 0 && !walk.implicit &&
-        walk.trace_gpa[walk.traced-1] == walk.gpa >> 12 && $urandom_range(0, 1)) begin
+        walk.trace_gpa[walk.traced-1] == walk.gpa >> 12 &&
+        (gpa_changes == 0 || $urandom_range(0, 1))) begin
       do pick = $urandom_range(0, walk.traced - 1);
       while (walk.trace_gpa[pick] != walk.trace_gpa[walk.traced-1]);
+      if (gpa_changes == 0) pick = walk.traced - 1;
       slot  = walk.trace_slot[pick];
       level = walk.trace_level[pick];
       old_mem[slot] = read_word(slot, 0);
@@ -1008,7 +1037,7 @@ module tb_walk;
       endcase
       change_open = 1;
       // a scope by guest physical address covers a G-stage leaf only
-      if (walk.trace_leaf[pick] && $urandom_range(0, 3) != 0) begin
+      if (walk.trace_leaf[pick] && (gpa_changes == 0 || $urandom_range(0, 3) != 0)) begin
         gpa_changes++;
         sc.kind = ScopeGpa;
         sc.vpn  = vpn_t'(walk.trace_gpa[pick] >> (9 * level) << (9 * level)) |
@@ -1108,6 +1137,7 @@ module tb_walk;
     foreach (presenting[k]) begin
       presenting[k] = -1;
       requeue[k].delete();
+      fill_queue[k].delete();
     end
     reads.delete();
     foreach (id_out[i]) id_out[i] = 0;
@@ -1196,6 +1226,23 @@ module tb_walk;
         end
         if (targets > 1) merged_results++;
         if (cores > 1) cross_core_results++;
+        if ((walk_rsp.fault || walk_rsp.dropped) && walk_rsp.fills.valid != '0) begin
+          $error("a result without a translation carries walk-cache fills");
+        end
+        queue_fills(stale);
+      end
+
+      // walk-cache answers
+      if (u_sched.vs_rsp_q && u_sched.vs_found) vs_hits++;
+      if (u_sched.g_rsp_q && u_sched.gpa_found) gpa_hits++;
+      else if (u_sched.g_rsp_q && u_sched.g_found) g_hits++;
+
+      // promoted fills
+      for (int k = 0; k < NumCores; k++) begin
+        if (wc_fill_valid[k] && wc_fill_ready[k]) begin
+          void'(fill_queue[k].pop_front());
+          fills_sent++;
+        end
       end
 
       // AXI reads
@@ -1298,6 +1345,25 @@ module tb_walk;
     drive_inputs();
   end
 
+  // The first target core keeps the result's walk-cache entries and
+  // promotes them later, unless its owner is squashed first.
+  function automatic void queue_fills(bit stale);
+    int k;
+    k = -1;
+    for (int c = NumCores - 1; c >= 0; c--) if (walk_rsp.targets[c] != '0) k = c;
+    if (!fills_on || stale || walk_rsp.dropped || k < 0) return;
+    if ($urandom_range(0, 99) < fill_drop) return;
+    for (int f = 0; f < WalkFills; f++) begin
+      queued_fill_t q;
+      if (!walk_rsp.fills.valid[f]) continue;
+      q.fill.entry = walk_rsp.fills.entry[f];
+      q.fill.epoch = walk_rsp.epoch;
+      q.due        = cycle + $urandom_range(1, fill_delay);
+      fill_queue[k].push_back(q);
+      fills_queued++;
+    end
+  endfunction
+
   task automatic drive_inputs();
     logic      [NumCores-1:0]                     req_valid;
     walk_req_t [NumCores-1:0]                     req;
@@ -1327,6 +1393,14 @@ module tb_walk;
     end
     walk_req_valid <= req_valid;
     walk_req       <= req;
+    for (int k = 0; k < NumCores; k++) begin
+      if (rst_n && fill_queue[k].size() != 0 && fill_queue[k][0].due <= cycle) begin
+        wc_fill_valid[k] <= 1'b1;
+        wc_fill[k]       <= fill_queue[k][0].fill;
+      end else begin
+        wc_fill_valid[k] <= 1'b0;
+      end
+    end
     miss_live      <= live;
     miss_nonspec   <= nonspec;
 
@@ -1830,7 +1904,9 @@ module tb_walk;
     end
   endtask
 
-  // Walk rate for independent 4 KiB misses
+  // Walk rate for independent 4 KiB misses from all four cores, first with
+  // the walk caches cold, then with their upper levels warm. ASIDs are
+  // cluster-wide here, so the four cores share one address space.
   task automatic test_rate();
     int     start_done;
     longint start_cycle;
@@ -1838,18 +1914,32 @@ module tb_walk;
     real    floor;
     lat_min = 40;
     lat_max = 40;
+    ctrl.shared_ids = 1'b1;
     auto_requests = 1;
     wait_cycles(500);
     start_done  = walks_done;
     start_cycle = cycle;
-    wait_cycles(4000);
+    wait_cycles(2000);
     rate  = real'(walks_done - start_done) / real'(cycle - start_cycle);
     // eight contexts, four reads of the latency plus a few cycles of step each
     floor = 0.8 * NumCtx / (4.0 * (lat_max + 8));
+    $display("walk rate, cold walk caches: %0.4f walks per cycle (%0d walks in %0d cycles)", rate,
+             walks_done - start_done, cycle - start_cycle);
+    if (rate < floor) $error("cold walk rate %0.4f below %0.4f", rate, floor);
+
+    fills_on   = 1;
+    fill_drop  = 0;
+    fill_delay = 20;
+    wait_cycles(1000);
+    start_done  = walks_done;
+    start_cycle = cycle;
+    wait_cycles(4000);
+    rate = real'(walks_done - start_done) / real'(cycle - start_cycle);
     $display(
-        "walk rate: %0.4f walks per cycle (%0d walks in %0d cycles, 40-cycle memory, no walk caches)",
+        "walk rate, warm walk caches: %0.4f walks per cycle (%0d walks in %0d cycles, 40-cycle memory, target 0.14)",
         rate, walks_done - start_done, cycle - start_cycle);
-    if (rate < floor) $error("walk rate %0.4f below %0.4f", rate, floor);
+    if (rate < 0.14) $error("warm walk rate %0.4f below 0.14", rate);
+    if (vs_hits == 0) $error("the warm walks never hit the VS cache");
     drain(3000);
   endtask
 
@@ -1883,6 +1973,7 @@ module tb_walk;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
+    ctrl = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("CYCLES=%d", cycles_limit)) cycles_limit = 20000;
     if (!$value$plusargs("LAT_MIN=%d", lat_min)) lat_min = 40;
@@ -1894,9 +1985,12 @@ module tb_walk;
     if (!$value$plusargs("HOT=%d", hot_rate)) hot_rate = 0;
     if (!$value$plusargs("BAD_BEATS=%d", bad_beat_rate)) bad_beat_rate = 0;
     in_order      = $test$plusargs("IN_ORDER");
+    fills_on      = $test$plusargs("FILLS");
+    if (!$value$plusargs("FILL_DROP=%d", fill_drop)) fill_drop = 10;
+    if (!$value$plusargs("FILL_DELAY=%d", fill_delay)) fill_delay = 40;
+    if ($test$plusargs("SHARED_IDS")) ctrl.shared_ids = 1'b1;
     auto_requests = 0;
     auto_fences   = 0;
-    ctrl          = '0;
     retire_ptr    = '0;
     cycle         = 0;
     rate_next     = 0;
@@ -1915,6 +2009,8 @@ module tb_walk;
     inv_flit       = '0;
     ack_ready      = 1'b0;
     ar_ready       = 1'b0;
+    wc_fill_valid  = '0;
+    wc_fill        = '0;
     r_valid        = 1'b0;
     r              = '0;
     r_is_bad       = 1'b0;
@@ -1937,6 +2033,16 @@ module tb_walk;
           $error("no walk checked after a fence");
         if (bad_beat_rate != 0 && bad_beats == 0) $error("no stray beat was sent");
         if ($test$plusargs("COVER")) check_cover();
+        if (fills_on) begin
+          $display("walk caches: %0d fills promoted, %0d VS, %0d G and %0d GPA hits, %0d VS, %0d G and %0d GPA entries valid at the end",
+                   fills_sent, vs_hits, g_hits, gpa_hits, $countones(u_sched.u_wc_vs.valid_q),
+                   $countones(u_sched.u_wc_g.valid_q), $countones(u_sched.u_wc_gpa.valid_q));
+          // fences clean the G-stage caches often, so they may miss all along
+          if (vs_hits == 0 || g_hits + gpa_hits == 0 || (fence_rate == 0 && (g_hits == 0 || gpa_hits == 0)))
+            $error("a walk cache never hit");
+        end else if (vs_hits + g_hits + gpa_hits != 0) begin
+          $error("a walk cache hit without fills");
+        end
         if ($test$plusargs("COVER") && fence_rate != 0 && gpa_changes == 0)
           $error("no G-stage leaf was changed under a scope by guest physical address");
       end

@@ -41,6 +41,8 @@ module tb_walker;
     bit          gleaf;
     vpn_t        gleaf_page;
     int          gleaf_level;
+    bit          fill;        // walk-cache entry read by the step
+    wc_entry_t   fill_entry;
     stage_e      stage;
     pte_kind_e   kind;
     int          level;
@@ -65,6 +67,8 @@ module tb_walker;
   logic                  done_gleaf_valid;
   vpn_t                  done_gleaf_page;
   logic [LevelWidth-1:0] done_gleaf_level;
+  logic                  done_fill_valid;
+  wc_entry_t             done_fill;
 
   gdt_walker dut (
       .clk_i             (clk),
@@ -82,7 +86,9 @@ module tb_walker;
       .done_result_o     (done_result),
       .done_gleaf_valid_o(done_gleaf_valid),
       .done_gleaf_page_o (done_gleaf_page),
-      .done_gleaf_level_o(done_gleaf_level)
+      .done_gleaf_level_o(done_gleaf_level),
+      .done_fill_valid_o (done_fill_valid),
+      .done_fill_o       (done_fill)
   );
 
   initial clk = 1'b0;
@@ -166,6 +172,13 @@ module tb_walker;
 
     if (g_stage) begin
       if (!leaf) begin
+        // the final page's G-stage pointers go to the G cache
+        e.fill               = st.g_final;
+        e.fill_entry.kind    = WcG;
+        e.fill_entry.level   = level;
+        e.fill_entry.page    = vpn_t'(gpa_page >> (9 * level) << (9 * level));
+        e.fill_entry.virt    = 1;
+        e.fill_entry.ppn     = ppn;
         e.next.g_level = level - 1;
         e.next.addr    = ppn * 4096 + ((gpa_page >> (9 * (level - 1))) & 511) * 8;
         return e;
@@ -175,6 +188,14 @@ module tb_walker;
       e.gleaf_level = level;
       page          = ppn + gpa_page % pages_of(level);
       if (!st.g_final) begin
+        // a table page goes to the GPA cache
+        e.fill               = 1;
+        e.fill_entry.kind    = WcGpa;
+        e.fill_entry.level   = level;
+        e.fill_entry.page    = vpn_t'(gpa_page);
+        e.fill_entry.virt    = 1;
+        e.fill_entry.ppn     = page;
+        e.fill_entry.gperm   = '{r: pte[1], w: pte[2], x: pte[3]};
         e.next.g_stage = 0;
         e.next.addr    = page * 4096 + st.gpa % 4096;
         return e;
@@ -214,6 +235,12 @@ module tb_walker;
         e.next.gpa     = table_addr;
         e.next.addr    = sv48x4_root_slot(info.g_root_ppn, table_addr);
       end
+      e.fill             = 1;
+      e.fill_entry.kind  = WcVs;
+      e.fill_entry.level = level;
+      e.fill_entry.page  = vpn_t'(va_page >> (9 * level) << (9 * level));
+      e.fill_entry.g     = st.any_global || pte[5];
+      e.fill_entry.ppn   = ppn;
       return e;
     end
 
@@ -462,6 +489,9 @@ module tb_walker;
         end else if (!e.walk_end && done_state != e.next) begin
           $error("%s %s level %0d: next state %p, expected %p", e.stage.name(), e.kind.name(),
                  e.level, done_state, e.next);
+        end else if (done_fill_valid != e.fill || (e.fill && done_fill != e.fill_entry)) begin
+          $error("%s %s level %0d: walk-cache entry %0d %p, expected %0d %p", e.stage.name(),
+                 e.kind.name(), e.level, done_fill_valid, done_fill, e.fill, e.fill_entry);
         end else if (done_gleaf_valid != e.gleaf || (e.gleaf && (done_gleaf_page != e.gleaf_page ||
                      done_gleaf_level != e.gleaf_level))) begin
           $error("%s %s level %0d: G leaf %0d page %h level %0d, expected %0d %h %0d",
