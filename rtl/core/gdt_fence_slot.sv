@@ -1,10 +1,14 @@
-// Fence slot of one core. It holds one fence from acceptance until its
-// answer, sends it to the shootdown engine once its ROB index reaches the
-// retire pointer and hands the engine's completion to the refill lane.
+// Fence queue of one core. Fences are held in program order and sent to the
+// shootdown engine one at a time, each once it has reached the retire
+// pointer. The Svinval invalidations (SINVAL.VMA, HINVAL.VVMA, HINVAL.GVMA)
+// are answered as soon as they are queued, so a run of them only holds the
+// core port when the queue is full. Every other fence holds the port from
+// its acceptance until its answer, which comes when the engine completes it.
 module gdt_fence_slot
   import gdt_pkg::*;
 #(
-  parameter int unsigned CoreId = 0
+  parameter int unsigned CoreId     = 0,
+  parameter int unsigned QueueDepth = 4
 ) (
   input  logic       clk_i,
   input  logic       rst_ni,
@@ -37,19 +41,15 @@ module gdt_fence_slot
   input  logic       ack_taken_i
 );
 
+  localparam int unsigned PtrWidth = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
+
   typedef logic [PageOffWidth+VpnWidth-1:PageOffWidth-2] fence_addr_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [PtrWidth:0]   count_t;
 
-  typedef enum logic [2:0] {
-    SlotIdle,
-    SlotWait,
-    SlotSend,
-    SlotRun,
-    SlotAck
-  } slot_state_e;
-
-  // Scope of a fence. The VVMA forms use the VMID of hgatp, and the
-  // HFENCE.GVMA address (rs1 holds the guest physical address shifted right
-  // by two) only reaches the slices, which clean the whole VMID.
+  // Scope of a fence. The VVMA forms (and SFENCE.VMA with V = 1) use the VMID
+  // of hgatp. HFENCE.GVMA takes its VMID from rs2, and rs1 holds the guest
+  // physical address shifted right by two, so its page is rs1[47:10].
   function automatic scope_t fence_scope(access_e access, fence_addr_t rs1, asid_t rs2,
                                          logic rs1_zero, logic rs2_zero, logic virt,
                                          vmid_t vmid);
@@ -68,107 +68,208 @@ module gdt_fence_slot
       end
       AccHfenceGvma, AccHinvalGvma: begin
         scope.virt = 1'b1;
+        scope.asid = '0;
         scope.vpn  = rs1[PageOffWidth+VpnWidth-3:PageOffWidth-2];
         scope.vmid = vmid_t'(rs2);
         if (rs2_zero)       scope.kind = ScopeAll;
         else if (rs1_zero)  scope.kind = ScopeVmid;
         else                scope.kind = ScopeGpa;
+        if (rs2_zero || rs1_zero) scope.vpn = '0;
+      end
+      AccSfenceWInval, AccSfenceInvalIr: begin
+        scope.kind = ScopeAll;
+        scope.vpn  = '0;
+        scope.asid = '0;
+        scope.vmid = '0;
       end
       default: begin
         scope.virt = virt;
+        if (!virt) scope.vmid = '0;
         if (rs1_zero && rs2_zero) scope.kind = virt ? ScopeVmid : ScopeAll;
         else if (rs1_zero)        scope.kind = ScopeAsid;
         else if (rs2_zero)        scope.kind = ScopeAddr;
         else                      scope.kind = ScopeAddrAsid;
       end
     endcase
+    if (rs1_zero && !(access inside {AccHfenceGvma, AccHinvalGvma})) scope.vpn = '0;
+    if (rs2_zero && !(access inside {AccHfenceGvma, AccHinvalGvma})) scope.asid = '0;
     return scope;
   endfunction
 
-  slot_state_e state_q;
-  slot_state_e state_d;
-  fence_req_t  fence_q;
-  logic        squashed_q;
-  logic        squashed_d;
-  logic        squash_now;
-  logic        answer_at_once;
+  function automatic logic answered_at_queue(access_e access);
+    return access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma};
+  endfunction
 
-  assign squash_now     = squash_valid_i && rob_squashed(fence_q.rob, squash_idx_i, retire_ptr_i);
-  assign answer_at_once = (access_i == AccSfenceWInval) || (access_i == AccSfenceInvalIr);
+  // Queue entries
+  logic       [QueueDepth-1:0] valid_q;
+  fence_req_t [QueueDepth-1:0] req_q;
+  logic       [QueueDepth-1:0] started_q;   // reached the retire pointer, can no longer be dropped
+  logic       [QueueDepth-1:0] answer_q;    // answer still owed to the core
+  logic       [QueueDepth-1:0] silent_q;    // squashed after it started: completes unanswered
+  ptr_t                        head_q;
+  count_t                      count_q;
+  logic                        sent_q;      // the head is with the engine
+  logic                        done_q;      // the engine has completed the head
+  logic       [QueueDepth-1:0] holds_q;     // holds the port until its answer
 
-  // A fence squashed before it is presented is dropped. Once presented it
-  // is held until the engine takes it and runs to completion, and the
-  // answer is left out.
+  logic       [QueueDepth-1:0] squash_hit;
+  logic       [QueueDepth-1:0] reach;
+  logic       [QueueDepth-1:0] kept;
+  ptr_t                        tail;
+  logic                        full;
+  logic                        push;
+  logic                        pop;
+  logic                        send;
+  logic       [QueueDepth-1:0] ack_pick;
+  ptr_t                        ack_idx;
+  logic                        ack_any;
+  logic                        head_complete;
+  logic       [QueueDepth-1:0] answer_now;
+  logic       [QueueDepth-1:0] answer_left;
+
+  function automatic ptr_t wrap(int unsigned position);
+    return ptr_t'(position % QueueDepth);
+  endfunction
+
+  assign tail = wrap(int'(head_q) + int'(count_q));
+  assign full = count_q == count_t'(QueueDepth);
+  assign push = accept_i;
+
+  // Squash and retirement
+  // An entry starts when its ROB index is at the retire pointer or behind
+  // it. The flag is sticky because a queued entry can outlive a lap of the
+  // ROB. Squashed entries form the young end of the queue, so dropping them
+  // only pulls the tail back.
   always_comb begin
-    state_d       = state_q;
-    squashed_d    = squashed_q || (squash_now && (state_q != SlotIdle));
-    fence_valid_o = 1'b0;
-    ack_valid_o   = 1'b0;
-    case (state_q)
-      SlotIdle: begin
-        squashed_d = 1'b0;
-        if (accept_i) state_d = answer_at_once ? SlotAck : SlotWait;
-      end
-      SlotWait: begin
-        if (squash_now) begin
-          state_d = SlotIdle;
-        end else if (fence_q.rob == retire_ptr_i) begin
-          fence_valid_o = 1'b1;
-          state_d       = fence_ready_i ? SlotRun : SlotSend;
-        end
-      end
-      SlotSend: begin
-        fence_valid_o = 1'b1;
-        if (fence_ready_i) state_d = SlotRun;
-      end
-      SlotRun: begin
-        if (fence_done_i) begin
-          ack_valid_o = !squashed_d;
-          if (squashed_d || ack_taken_i) state_d = SlotIdle;
-          else                           state_d = SlotAck;
-        end
-      end
-      SlotAck: begin
-        ack_valid_o = !squashed_d;
-        if (squashed_d || ack_taken_i) state_d = SlotIdle;
-      end
-      default: state_d = SlotIdle;
-    endcase
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      reach[i]      = valid_q[i] && ((req_q[i].rob == retire_ptr_i) ||
+                                     rob_retired(req_q[i].rob, retire_ptr_i));
+      squash_hit[i] = valid_q[i] && squash_valid_i &&
+                      rob_squashed(req_q[i].rob, squash_idx_i, retire_ptr_i);
+      kept[i]       = valid_q[i] && !(squash_hit[i] && !started_q[i]);
+    end
   end
 
+  // Engine handshake
+  assign send          = valid_q[head_q] && !sent_q && (started_q[head_q] || reach[head_q]) &&
+                         kept[head_q];
+  assign fence_valid_o = send;
+  assign fence_o       = req_q[head_q];
+  assign head_complete = sent_q && (done_q || fence_done_i);
+
+  // The answer of a fence that holds the port leaves in the cycle the
+  // engine completes it.
+  always_comb begin
+    answer_now = answer_q;
+    if (fence_done_i && holds_q[head_q] && !silent_q[head_q] && !squash_hit[head_q]) begin
+      answer_now[head_q] = 1'b1;
+    end
+  end
+
+  assign answer_left = answer_now & ~(ack_pick & {QueueDepth{ack_taken_i}});
+  assign pop         = head_complete && !answer_left[head_q];
+
+  // Answers, oldest first
+  always_comb begin
+    ack_pick = '0;
+    ack_idx  = head_q;
+    ack_any  = 1'b0;
+    for (int unsigned k = 0; k < QueueDepth; k++) begin
+      if (!ack_any && answer_now[wrap(int'(head_q) + k)] &&
+          !squash_hit[wrap(int'(head_q) + k)]) begin
+        ack_any  = 1'b1;
+        ack_idx  = wrap(int'(head_q) + k);
+      end
+    end
+    if (ack_any) ack_pick[ack_idx] = 1'b1;
+  end
+
+  assign ack_valid_o = ack_any;
+  assign ack_rob_o   = req_q[ack_idx].rob;
+
+  // A fence that holds the port is answered once the engine completes it,
+  // so its answer flag is raised here. Svinval forms owe theirs from the
+  // start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= SlotIdle;
-      squashed_q <= 1'b0;
+      valid_q   <= '0;
+      holds_q   <= '0;
+      started_q <= '0;
+      answer_q  <= '0;
+      silent_q  <= '0;
+      head_q    <= '0;
+      count_q   <= '0;
+      sent_q    <= 1'b0;
+      done_q    <= 1'b0;
     end else begin
-      state_q    <= state_d;
-      squashed_q <= squashed_d;
+      logic [QueueDepth-1:0] valid_n;
+      logic [QueueDepth-1:0] answer_n;
+      logic [QueueDepth-1:0] started_n;
+      logic [QueueDepth-1:0] silent_n;
+
+      valid_n   = kept;
+      answer_n  = answer_left & kept & ~squash_hit;
+      started_n = started_q | reach;
+      silent_n  = silent_q | (squash_hit & started_q);
+
+      if (fence_done_i) done_q <= 1'b1;
+      if (send && fence_ready_i) sent_q <= 1'b1;
+
+      if (pop) begin
+        valid_n[head_q] = 1'b0;
+        head_q <= wrap(int'(head_q) + 1);
+        sent_q <= 1'b0;
+        done_q <= 1'b0;
+      end
+
+      if (push) begin
+        valid_n[tail]   = 1'b1;
+        answer_n[tail]  = answered_at_queue(access_i);
+        started_n[tail] = 1'b0;
+        silent_n[tail]  = 1'b0;
+        holds_q[tail]   <= !answered_at_queue(access_i);
+      end
+
+      valid_q   <= valid_n;
+      answer_q  <= answer_n;
+      started_q <= started_n & valid_n;
+      silent_q  <= silent_n & valid_n;
+      count_q   <= count_t'($countones(kept)) - count_t'(pop) + count_t'(push);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept_i && state_q == SlotIdle) begin
-      fence_q.core   <= core_id_t'(CoreId);
-      fence_q.rob    <= rob_i;
-      fence_q.access <= access_i;
-      fence_q.scope  <= fence_scope(access_i, rs1_i, rs2_i, rs1_zero_i, rs2_zero_i, virt_i,
-                                    vmid_i);
+    if (push) begin
+      req_q[tail].core   <= core_id_t'(CoreId);
+      req_q[tail].rob    <= rob_i;
+      req_q[tail].access <= access_i;
+      req_q[tail].scope  <= fence_scope(access_i, rs1_i, rs2_i, rs1_zero_i, rs2_zero_i, virt_i,
+                                        vmid_i);
     end
   end
 
-  assign busy_o    = (state_q != SlotIdle);
-  assign fence_o   = fence_q;
-  assign ack_rob_o = fence_q.rob;
+  // Port hold
+  // A fence that holds the port blocks every request. A full queue only
+  // refuses further fences, and an owed answer is taken on the refill lane
+  // first, so it never waits long.
+  assign busy_o = ((valid_q & holds_q) != '0) || (full && is_fence(access_i));
 
 `ifndef SYNTHESIS
-  a_accept_when_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    accept_i |-> state_q == SlotIdle);
+  a_accept_when_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept_i |-> !busy_o);
   a_fence_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fence_valid_o && !fence_ready_i |=> fence_valid_o && $stable(fence_o));
-  a_done_when_running : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fence_done_i |-> state_q == SlotRun);
+  a_done_when_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_done_i |-> sent_q && !done_q);
   a_taken_when_offered : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ack_taken_i |-> ack_valid_o);
+  a_count_matches : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q <= count_t'(QueueDepth) && $countones(valid_q) == int'(count_q));
+  a_sent_is_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sent_q |-> valid_q[head_q] && started_q[head_q]);
+  a_no_answer_when_squashed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_valid_o |-> !(squash_valid_i && rob_squashed(ack_rob_o, squash_idx_i, retire_ptr_i) &&
+                      !started_q[ack_idx]));
 `endif
 
 endmodule

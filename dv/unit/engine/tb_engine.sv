@@ -11,7 +11,6 @@ module tb_engine;
   localparam int unsigned NumLeaves = Cfg.NumLeaves;
   localparam int unsigned FabricLeaf = NumLeaves - 1;
   localparam int unsigned NumModels  = FabricModel ? NumLeaves : NumLeaves - 1;
-  localparam int unsigned EngineLeaf = 15;
   localparam int unsigned DoneDelay = 2;     // answer at most this long after the last ack
   localparam int unsigned Watchdog  = 400;
 
@@ -46,6 +45,10 @@ module tb_engine;
   logic [FabricWidth-1:0]     fabric_tx_data;
   logic                       fabric_rx_ready;
   logic                       fabric_err;
+  logic                       bcast_room;
+  logic      [NumCores-1:0]   bcast_pending;
+  logic      [NumClusters-1:0] fabric_synced;
+  logic      [TagWidth:0]     fabric_outstanding;
 
   gdt_shootdown_engine #(
     .Cfg(Cfg)
@@ -56,6 +59,8 @@ module tb_engine;
     .fence_ready_o(fence_ready),
     .fence_i      (fence),
     .fence_done_o (fence_done),
+    .bcast_room_i (bcast_room),
+    .bcast_pending_i(bcast_pending),
     .down_valid_o (down_valid),
     .down_ready_i (down_ready),
     .down_flit_o  (down_flit),
@@ -91,19 +96,27 @@ module tb_engine;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .cluster_id_i   (ClusterIdWidth'(3)),
+      .ctrl_i         (ctrl),
       .inv_valid_i    (leaf_valid[FabricLeaf]),
       .inv_flit_i     (leaf_flit[FabricLeaf]),
       .ack_valid_o    (ack_valid[FabricLeaf]),
       .ack_ready_i    (ack_ready[FabricLeaf]),
       .ack_flit_o     (ack_flit[FabricLeaf]),
+      .bcast_room_o   (bcast_room),
+      .bcast_pending_o(bcast_pending),
       .tx_valid_o     (fabric_tx_valid),
       .tx_ready_i     (1'b1),
       .tx_data_o      (fabric_tx_data),
       .rx_valid_i     (1'b0),
       .rx_ready_o     (fabric_rx_ready),
       .rx_data_i      ('0),
+      .synced_o       (fabric_synced),
+      .outstanding_o  (fabric_outstanding),
       .err_malformed_o(fabric_err)
     );
+  end else begin : g_no_fabric
+    assign bcast_room    = 1'b1;
+    assign bcast_pending = '0;
   end
 
   for (genvar l = 0; l < NumModels; l++) begin : g_leaf_model
@@ -191,6 +204,9 @@ module tb_engine;
   int unsigned ack_wait [NumLeaves];     // cycles left before the ack, -1 when none
   bit          ack_owed [NumLeaves];
   logic [NumLeaves-1:0] ack_taken;
+  bit          credit;               // the fabric model may send a remote request
+  int unsigned remote_sent;
+  int unsigned remote_answered;
 
   always @(posedge clk) ack_taken <= ack_valid & ack_ready;
 
@@ -200,9 +216,14 @@ module tb_engine;
         leaf_epoch[l] = '0;
         ack_owed[l]   = 0;
       end
+      credit = 1;
     end else begin
       for (int unsigned l = 0; l < NumLeaves; l++) begin
-        if (leaf_valid[l]) begin
+        if (leaf_valid[l] && leaf_flit[l].kind == FlitFrame && l == FabricLeaf && FabricModel) begin
+          if (credit) fail("answer frame while the fabric model holds its credit");
+          credit = 1;
+          remote_answered++;
+        end else if (leaf_valid[l]) begin
           if (leaf_flit[l].kind != FlitScope) begin
             fail($sformatf("leaf %0d received a %s", l, leaf_flit[l].kind.name()));
           end else if (leaf_flit[l].epoch !== epoch_t'(leaf_epoch[l] + 1'b1)) begin
@@ -232,11 +253,15 @@ module tb_engine;
           model_ack_flit[l].leaf  = leaf_id_t'(l);
           model_ack_flit[l].epoch = leaf_epoch[l];
           ack_owed[l]       = 0;
-        end else if (leaf_frames && $urandom_range(0, 99) < 10) begin
-          model_ack_valid[l]     = 1'b1;
-          model_ack_flit[l]      = '0;
-          model_ack_flit[l].kind = FlitFrame;
-          model_ack_flit[l].leaf = leaf_id_t'(EngineLeaf);
+        end else if (leaf_frames && l == FabricLeaf && credit && $urandom_range(0, 99) < 30) begin
+          model_ack_valid[l]           = 1'b1;
+          model_ack_flit[l]            = '0;
+          model_ack_flit[l].kind       = FlitFrame;
+          model_ack_flit[l].leaf       = leaf_id_t'(FabricLeaf);
+          model_ack_flit[l].scope.kind = ScopeAddr;
+          model_ack_flit[l].scope.vpn  = {4'hf, 34'(remote_sent)};
+          credit = 0;
+          remote_sent++;
         end
         if (ack_owed[l] && ack_wait[l] != 0) ack_wait[l]--;
       end
@@ -259,6 +284,15 @@ module tb_engine;
   int unsigned         group_sizes [5];
 
   int unsigned reset_cycle;
+  bit          remote_waiting;      // the engine holds a remote request not yet in a group
+  fence_rec_t  remote_rec;
+  bit          frame_due;           // the group's remote request is answered by a frame
+  int unsigned remote_done;
+
+  function automatic bit group_has_remote();
+    foreach (members[i]) if (members[i].core == NumCores) return 1;
+    return 0;
+  endfunction
 
   task automatic clear_model();
     reset_cycle = cycle;
@@ -267,6 +301,8 @@ module tb_engine;
     flits_sent  = 0;
     acked       = '0;
     model_epoch = '0;
+    remote_waiting = 0;
+    frame_due   = 0;
     for (int unsigned c = 0; c < NumCores; c++) outstanding[c] = 0;
   endtask
 
@@ -278,7 +314,7 @@ module tb_engine;
       idle_cycles++;
       if (!up_ready && cycle > reset_cycle + 1) fail("engine refused the up channel");
       if (fence_event) events++;
-      if (!FabricModel && (fabric_tx_valid || fabric_rx_ready || fabric_err)) begin
+      if (!FabricModel && (fabric_tx_valid || fabric_err)) begin
         fail("the fabric side is not idle");
       end
 
@@ -286,21 +322,26 @@ module tb_engine;
       if (fence_done != '0) begin
         logic [NumCores-1:0] expect_done;
         expect_done = '0;
-        foreach (members[i]) expect_done[members[i].core] = 1'b1;
+        foreach (members[i]) if (members[i].core < NumCores) expect_done[members[i].core] = 1'b1;
         if (!in_flight || acked != '1) begin
           fail($sformatf("fence_done %b before every leaf acknowledged", fence_done));
         end else if (fence_done != expect_done) begin
           fail($sformatf("fence_done %b, group holds %b", fence_done, expect_done));
         end else begin
+          if (group_has_remote()) begin
+            frame_due = 1;
+            remote_done++;
+          end
           foreach (members[i]) begin
             int unsigned latency;
+            if (members[i].core == NumCores) continue;
             latency = cycle - members[i].presented;
             latency_q.push_back(latency);
             if (latency > max_latency) max_latency = latency;
             outstanding[members[i].core] = 0;
           end
-          fences_done += members.size();
-          group_sizes[members.size()]++;
+          fences_done += members.size() - int'(group_has_remote());
+          if (members.size() <= NumCores) group_sizes[members.size()]++;
           in_flight   = 0;
           idle_cycles = 0;
           members.delete();
@@ -311,8 +352,23 @@ module tb_engine;
         in_flight = 0;
       end
 
+      // answer frames of remote requests
+      if (down_valid && down_ready && down_flit.kind == FlitFrame) begin
+        if (frame_due) begin
+          frame_due = 0;
+        end else if (in_flight && acked == '1 && members.size() == 1 && group_has_remote()) begin
+          remote_done++;
+          in_flight   = 0;
+          idle_cycles = 0;
+          members.delete();
+        end else begin
+          fail("answer frame with no remote request answered");
+        end
+        if (int'(down_flit.leaf) != FabricLeaf) fail("answer frame not addressed to the fabric leaf");
+      end
+
       // launch: every fence accepted before this cycle joins the group
-      if (down_valid && !in_flight) begin
+      if (down_valid && down_flit.kind == FlitScope && !in_flight) begin
         in_flight    = 1;
         launch_cycle = cycle;
         flits_sent   = 0;
@@ -325,8 +381,12 @@ module tb_engine;
             members.push_back(current[c]);
           end
         end
+        if (remote_waiting && remote_rec.accepted < cycle) begin
+          remote_waiting = 0;
+          members.push_back(remote_rec);
+        end
         if (members.size() == 0) fail("a group launched with no fence waiting");
-      end else if (!in_flight) begin
+      end else if (!in_flight && !frame_due && !(down_valid && down_flit.kind == FlitFrame)) begin
         for (int unsigned c = 0; c < NumCores; c++) begin
           if (outstanding[c] && !fence_valid[c] && !current[c].launched &&
               current[c].accepted < cycle) begin
@@ -336,13 +396,19 @@ module tb_engine;
       end
 
       // scope flits: every member once, consecutive epochs, last marked
-      if (down_valid && down_ready) begin
+      if (down_valid && down_ready && down_flit.kind == FlitScope) begin
         int found;
         found = -1;
         foreach (members[i]) begin
           if (members[i].req.scope == down_flit.scope) found = i;
         end
-        if (down_flit.kind != FlitScope) fail("engine sent a non-scope flit");
+        if (found >= 0 && members[found].core < NumCores &&
+            int'(down_flit.leaf) != members[found].core) begin
+          fail("scope flit does not name its core");
+        end
+        if (found >= 0 && members[found].core == NumCores && int'(down_flit.leaf) != FabricLeaf) begin
+          fail("remote scope flit does not name the fabric leaf");
+        end
         if (found < 0) fail($sformatf("scope flit %h is no member of the group", down_flit));
         flits_sent++;
         model_epoch++;
@@ -364,6 +430,16 @@ module tb_engine;
         else if (acked[l]) fail($sformatf("second ack from leaf %0d in one group", l));
         else acked[l] = 1'b1;
         if (acked == '1) all_acked_cycle = cycle;
+      end
+
+      // remote requests at the root
+      if (up_valid && up_ready && up_flit.kind == FlitFrame) begin
+        if (remote_waiting || group_has_remote() || frame_due) fail("remote request beyond the credit");
+        remote_waiting        = 1;
+        remote_rec            = '{default: 0};
+        remote_rec.core       = NumCores;
+        remote_rec.req.scope  = up_flit.scope;
+        remote_rec.accepted   = cycle;
       end
 
       // accepted fences
@@ -391,7 +467,8 @@ module tb_engine;
   task automatic wait_idle();
     int unsigned guard;
     guard = 0;
-    while ((in_flight || fence_valid != '0 || outstanding.or() != 0) && guard < 2000) begin
+    while ((in_flight || fence_valid != '0 || outstanding.or() != 0 || remote_waiting ||
+            frame_due || (FabricModel && !credit)) && guard < 2000) begin
       @(posedge clk);
       guard++;
     end
@@ -491,7 +568,8 @@ module tb_engine;
         repeat (1500) @(posedge clk);
         $display("full queue with frames climbing beside the acks: longest answer %0d cycles",
                  max_latency);
-        fence_pct = 0;
+        fence_pct   = 0;
+        leaf_frames = 0;
         wait_idle();
       end
 
@@ -518,8 +596,13 @@ module tb_engine;
     for (int unsigned g = 1; g <= NumCores; g++) $write(" %0d:%0d", g, group_sizes[g]);
     $display("");
     if (in_flight || outstanding.or() != 0) fail("fences left unanswered");
-    if (!$test$plusargs("RESET") && events != fences_done) begin
-      fail($sformatf("%0d fence events for %0d fences", events, fences_done));
+    if (FabricModel && !$test$plusargs("RESET") && remote_answered != remote_sent) begin
+      fail($sformatf("%0d remote requests sent, %0d answered", remote_sent, remote_answered));
+    end
+    $display("%0d remote requests applied", remote_done);
+    if (!$test$plusargs("RESET") && events != fences_done + remote_done) begin
+      fail($sformatf("%0d fence events for %0d fences and %0d remote requests", events,
+                     fences_done, remote_done));
     end
     if (fences_done <= NumCores) fail("too few fences");
     if (test == "random" && group_sizes[NumCores] == 0) fail("no group held a fence from every core");
