@@ -6,11 +6,18 @@ MODEL_CFLAGS  ?= -O2 -mcx16
 MODEL_THREADS ?= 2
 MODEL_BUILD   ?= $(BUILD_DIR)/model
 
-MODEL_BINS := fence_messages fence_epoch_path fence_epoch_per_group fence_epoch_old_arrival
+MODEL_BINS := fence_messages fence_epoch_path fence_epoch_per_group fence_epoch_old_arrival \
+              fabric_protocol fabric_stale_answer fabric_late_ack fabric_no_apply \
+              fabric_absent_notice
+
+# The fabric variants that must fail run with one fence and no reset where
+# that is enough to show the fault
+FABRIC_SMALL := -e 's/^  FenceBudget: 3;/  FenceBudget: 1;/' -e 's/^  ResetBudget: 1;/  ResetBudget: 0;/'
+FABRIC_HANG  := 'liveness property "every broadcast completes and both links settle" violated'
 
 .PHONY: model
 
-# The epoch model must hold as written and must fail with either rule undone
+# The models must hold as written and fail with any rule that a constant selects undone
 model: $(addprefix $(MODEL_BUILD)/,$(MODEL_BINS))
 	$(MODEL_BUILD)/fence_messages >$(MODEL_BUILD)/fence_messages.log
 	grep -q 'No error found' $(MODEL_BUILD)/fence_messages.log
@@ -20,6 +27,16 @@ model: $(addprefix $(MODEL_BUILD)/,$(MODEL_BINS))
 	grep -q 'invariant "no stale translation' $(MODEL_BUILD)/fence_epoch_per_group.log
 	! $(MODEL_BUILD)/fence_epoch_old_arrival >$(MODEL_BUILD)/fence_epoch_old_arrival.log
 	grep -q 'invariant "no stale translation' $(MODEL_BUILD)/fence_epoch_old_arrival.log
+	$(MODEL_BUILD)/fabric_protocol >$(MODEL_BUILD)/fabric_protocol.log
+	grep -q 'No error found' $(MODEL_BUILD)/fabric_protocol.log
+	! $(MODEL_BUILD)/fabric_stale_answer >$(MODEL_BUILD)/fabric_stale_answer.log
+	grep -q 'answer without a notice' $(MODEL_BUILD)/fabric_stale_answer.log
+	! $(MODEL_BUILD)/fabric_late_ack >$(MODEL_BUILD)/fabric_late_ack.log
+	grep -qE '^\s+acknowledgment (for a free tag|the table does not expect|of another fence)' $(MODEL_BUILD)/fabric_late_ack.log
+	! $(MODEL_BUILD)/fabric_no_apply >$(MODEL_BUILD)/fabric_no_apply.log
+	grep -q $(FABRIC_HANG) $(MODEL_BUILD)/fabric_no_apply.log
+	! $(MODEL_BUILD)/fabric_absent_notice >$(MODEL_BUILD)/fabric_absent_notice.log
+	grep -q $(FABRIC_HANG) $(MODEL_BUILD)/fabric_absent_notice.log
 	@echo "model: every check behaved as expected"
 
 $(MODEL_BUILD)/%: $(MODEL_BUILD)/%.c
@@ -45,3 +62,32 @@ $(MODEL_BUILD)/fence_epoch_old_arrival.m: model/fence_epoch_path.m
 	@mkdir -p $(MODEL_BUILD)
 	sed 's/^  ArrivalSeesNewEpoch: true;/  ArrivalSeesNewEpoch: false;/' $< >$@
 	grep -q '^  ArrivalSeesNewEpoch: false;' $@
+
+$(MODEL_BUILD)/fabric_%.c: $(MODEL_BUILD)/fabric_%.m
+	$(RUMUR) --threads $(MODEL_THREADS) --deadlock-detection off --output $@ $<
+
+$(MODEL_BUILD)/fabric_protocol.m: model/fabric_protocol.m
+	@mkdir -p $(MODEL_BUILD)
+	cp $< $@
+
+$(MODEL_BUILD)/fabric_stale_answer.m: model/fabric_protocol.m
+	@mkdir -p $(MODEL_BUILD)
+	sed 's/^  ResetWhenSettled: true;/  ResetWhenSettled: false;/' $< >$@
+	grep -q '^  ResetWhenSettled: false;' $@
+
+$(MODEL_BUILD)/fabric_late_ack.m: model/fabric_protocol.m
+	@mkdir -p $(MODEL_BUILD)
+	sed 's/^  CancelAcks: true;/  CancelAcks: false;/' $< >$@
+	grep -q '^  CancelAcks: false;' $@
+
+$(MODEL_BUILD)/fabric_no_apply.m: model/fabric_protocol.m
+	@mkdir -p $(MODEL_BUILD)
+	sed $(FABRIC_SMALL) -e 's/^  ApplyWhileWaiting: true;/  ApplyWhileWaiting: false;/' $< >$@
+	grep -q '^  ApplyWhileWaiting: false;' $@
+	grep -q '^  FenceBudget: 1;' $@
+
+$(MODEL_BUILD)/fabric_absent_notice.m: model/fabric_protocol.m
+	@mkdir -p $(MODEL_BUILD)
+	sed $(FABRIC_SMALL) -e 's/^  AnswerAbsent: true;/  AnswerAbsent: false;/' $< >$@
+	grep -q '^  AnswerAbsent: false;' $@
+	grep -q '^  FenceBudget: 1;' $@
