@@ -67,7 +67,7 @@ Units
      - three-port switches placed from the package's tree table
    * - ``gdt_fabric_port``
      - 1
-     - tree leaf for inter-cluster traffic (release 3)
+     - inter-cluster fences, acknowledgments and reset notices
    * - ``gdt_apb_regs``
      - 1
      - configuration, status and counters
@@ -149,9 +149,11 @@ Shadow buffer and promotion
 
 A shadow entry holds a translation, its epoch, two owners (one per L1, each a
 ROB index with a retired flag, or empty), and where it came from: a slice
-position for the LRU touch, or a walk for a slice fill. The miss handler
-inserts every translation it receives, owned by the oldest live fetch waiter
-for the ITLB and the oldest live data waiter for the DTLB.
+position for the LRU touch, or a walk for a slice fill. An entry from a walk
+also keeps the walk's walk-cache fills, up to three complete walk-cache
+entries, each with its own valid bit. The miss handler inserts every
+translation it receives, owned by the oldest live fetch waiter for the ITLB
+and the oldest live data waiter for the DTLB. An L2 hit brings no fills.
 
 A hit moves the owner of its L1 to the older of the two instructions, at the
 T+1 match, so a squash in the same cycle already sees the older owner. A
@@ -162,14 +164,36 @@ the translation only into an L1 whose owner retired, and sends the slice
 fill or LRU touch when the first owner retires. A wrong-path hit therefore
 cannot add an L1 to an entry's promotion.
 
-Promotion runs as three streams, each in retire order and each taking at
-most one entry per cycle: ITLB inserts, DTLB inserts and slice records. An
-entry whose ITLB and DTLB owners retire apart is inserted into each L1 when
-its own owner retires. With a single stream the order of L1 inserts would
-depend on timing, and the squash comparison could not match bit for bit.
-An L1 insert takes the first overlapping slot, else the first invalid slot,
-else the round-robin pointer, which advances only when its slot is used. An
-insert that a fence covers in the same cycle is dropped.
+Promotion runs as four streams, each in retire order: ITLB inserts, DTLB
+inserts, slice records and walk-cache fills. An entry whose ITLB and DTLB
+owners retire apart is inserted into each L1 when its own owner retires.
+With a single stream the order of L1 inserts would depend on timing, and the
+squash comparison could not match bit for bit. An L1 insert takes the first
+overlapping slot, else the first invalid slot, else the round-robin pointer,
+which advances only when its slot is used. An insert that a fence covers in
+the same cycle is dropped.
+
+The walk-cache fills of an entry join their stream when the first owner
+retires, in the same order as the slice record. The head entry sends its
+valid fills lowest index first, one per cycle, into a register that holds the
+record (``wc_fill_t``, the fill and the entry's epoch) until the walk
+scheduler takes it. We keep the fills in a stream of their own rather than
+behind the slice record because the slices and the walk scheduler apply
+backpressure independently. In one shared stream a stalled walk-cache port
+would delay slice records, and which record went out first would depend on
+both ports. With separate streams every destination receives its records in
+retire order whatever the timing. The entry is freed once its slice record
+and its last fill have been taken by their registers, so an entry with three
+fills behind a stalled port stays valid until the port moves again.
+
+A squash that removes the last owner drops the entry with its fills before
+any fill has gone out. A fence that cleans the entry drops the fills still in
+it. A fence also drops every fill it covers by the rule the walk caches apply
+to their own entries (``wc_scope_match``), since a fill is an entry that has
+not reached its cache yet. For example, SFENCE.VMA with an ASID keeps a
+global translation and its global fills, but drops its other fills. A record
+already in the register keeps the epoch it was loaded with, so a walk
+scheduler that has applied the fence drops it as stale.
 
 When the buffer is full, a new translation replaces the entry with the
 youngest speculative owner if that owner is younger than the new one, and is
@@ -509,26 +533,48 @@ inputs by their traffic ratios, with a counter that bounds how long the
 weaker input waits (section 3.5 of the same paper). The register block can
 override the counter loads, clamped to the range the bounds were shown for.
 
-Fabric port (release 3)
------------------------
+Fabric port
+-----------
 
-The fabric port is a tree leaf in release 1 and acknowledges each group like
-any other leaf. Release 3 carries fences between clusters over it, and the
-rules below are already fixed so that the port needs no change then.
+The fabric port carries fences between clusters in the message format of
+doc/interface.rst. A request is two flits (a header with the source cluster,
+the tag, the kind and the scope, then the address) and an acknowledgment is
+one flit. While broadcast is enabled, each local fence also takes an entry
+of the eight-entry broadcast table, and its entry number is the tag of the
+requests sent to the present clusters. The core's fence is answered once this
+cluster has applied it, and the remote acknowledgments are only counted in
+the table, so two clusters broadcasting at once never wait on each other
+(review finding DR-10). The engine starts a group of local fences only while
+at least four entries are free, so a full table holds fences back and never
+drops one. SFENCE.W.INVAL and SFENCE.INVAL.IR wait until every earlier
+broadcast of their core has freed its entry.
 
-A request is two flits (a header with the source cluster, a tag, the kind and
-the scope, then the address) and an acknowledgment is one flit. A local fence
-sent out while broadcast is enabled is answered once this cluster has applied
-it, and its remote acknowledgments are counted in a small table of
-outstanding broadcast fences, so two clusters broadcasting at once never wait
-on each other. After reset the port sends a reset notice to every present
-cluster. Until a peer has answered that notice, everything received from it
-is discarded. A peer that receives a notice answers it, drops any partial
-message from that cluster, and then sends again every fence it has not had
-acknowledged by that cluster, instead of counting those fences as
-acknowledged. Counting them as acknowledged would let an acknowledgment from
-before the reset complete a later fence that reuses its tag, while the
-restarted cluster could already hold a translation the fence must remove.
+A remote request is queued in the port (four places) and reaches the engine
+as a frame up the tree, one at a time, because the port holds a single
+credit. The engine gives it a slot of its own beside the cores' slots, so it
+joins the next group whatever the local fences are waiting for, and answers
+it with a frame down to the fabric leaf, which returns the credit. The
+acknowledgment leaves the port only then, after every leaf has applied the
+scope. An owed acknowledgment is kept as a flag per cluster and tag, not as
+a queued flit, so applying a remote request never waits for the transmit
+side.
+
+After reset the port sends a reset notice to every present cluster, and
+until a peer has answered it, everything received from that peer except a
+notice is discarded. A cluster that receives a notice answers it (even when
+the sender's mask bit is still clear, because after a chip reset every
+cluster writes its mask at its own time), cancels every acknowledgment it
+owes the sender, drops any partial message from it, and sends again every
+fence that the sender has not acknowledged, instead of counting those as
+acknowledged. Counting them would let an acknowledgment from before the
+reset complete a later fence that reuses its tag, while the restarted
+cluster could already hold a translation the fence must remove.
+
+The Murphi model of this protocol (model/README.rst) forced one rule that the
+architecture lacked. A cluster must not be reset again while its notice is
+unanswered or it owes an answer. An answer does not say which notice it
+answers, so an answer to a notice from before the second reset would end the
+new handshake early and let old requests in.
 
 Verification hooks
 ------------------
@@ -547,7 +593,8 @@ fixed, and a change to one of them must be made in the testbench too.
    * - ``g_core[c].u_core_tlb.u_itlb``, ``.u_dtlb``
      - ``valid_q``, ``entry_q``, ``rr_ptr_q``
    * - ``g_core[c].u_core_tlb.u_shadow``
-     - ``valid_q``, ``entry_q``, ``itlb_owner_q``, ``dtlb_owner_q``
+     - ``valid_q``, ``entry_q``, ``itlb_owner_q``, ``dtlb_owner_q``,
+       ``fill_valid_q`` (entry, fill), ``fill_entry_q`` (entry, fill)
    * - ``g_slice[s].u_slice``
      - ``valid_q`` (set, way), ``plru_q`` (set), and the bank RAMs
        ``g_bank[b].u_ram.mem_q``; way w of set s is bits w * 128 and up of
@@ -563,6 +610,6 @@ within each half, and a touch points the bits away from the touched way.
 Limits of this release
 ----------------------
 
-Hardware A/D updates, the HFENCE and Svinval forms with
-their exact scopes, the AXI write channels and the fabric port are not built
-yet. doc/known_issues.rst lists each one.
+Hardware A/D update by AtomicCompare is not built yet, so the AXI write
+channels are idle and a leaf with A clear, or D clear for a store, is a
+fault. doc/known_issues.rst lists this and every other open point.

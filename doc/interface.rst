@@ -71,7 +71,7 @@ Types are those of ``gdt_pkg``. The top is ``gdt_cluster`` with parameters
    * - ``fabric_tx_*``, ``fabric_rx_*``
      - 
      - 64 bits
-     - inter-cluster invalidations, idle in release 1
+     - inter-cluster invalidations and acknowledgments (see Fabric port)
    * - ``apb_*``
      - 
      - APB4, 12-bit address, 32-bit data
@@ -114,9 +114,10 @@ presented, whatever younger work holds. A core never presents a request that
 a squash in the same cycle covers.
 
 Ready is low while reset is asserted and for two cycles after ``rst_ni``
-rises (the reset synchronizer), while this core's fence is pending (from its
-acceptance until its acknowledgment), and for single cycles in which the
-refill lane needs a free slot.
+rises (the reset synchronizer), while this core has a fence pending other
+than a SINVAL form (from its acceptance until its acknowledgment), for a
+fence while the core's fence queue is full, and for single cycles in which
+the refill lane needs a free slot.
 
 Answers
 -------
@@ -308,34 +309,71 @@ Fences
 A fence is a request with a fence access kind. Its ``va`` is rs1 and its
 ``operand`` is rs2. The core presents it when it reaches the fence in program
 order; the cluster starts it once its ROB index equals the retire pointer,
-and answers it on the refill lane with ``fence_ack`` set. While a fence is
-pending, that core's other requests are refused.
+and answers it on the refill lane with ``fence_ack`` set. While a fence other
+than a SINVAL form is pending, that core's other requests are refused.
 
 .. list-table::
    :header-rows: 1
 
    * - kind
-     - scope in release 1
-   * - SFENCE.VMA x0, x0
-     - everything
-   * - SFENCE.VMA rs1, x0
-     - the page of rs1, every ASID
-   * - SFENCE.VMA x0, rs2
-     - every entry of ASID rs2 except global ones
-   * - SFENCE.VMA rs1, rs2
-     - the page of rs1 in ASID rs2, except global ones
-   * - SINVAL.VMA
-     - as SFENCE.VMA
+     - operands
+     - entries removed, and walks in flight restarted
+   * - SFENCE.VMA (V = 0)
+     - x0, x0
+     - every entry, guest entries included
+   * - SFENCE.VMA (V = 0)
+     - rs1, x0
+     - host entries (V = 0) that map the page of rs1, every ASID
+   * - SFENCE.VMA (V = 0)
+     - x0, rs2
+     - host entries of ASID rs2 except global ones
+   * - SFENCE.VMA (V = 0)
+     - rs1, rs2
+     - host entries of ASID rs2 that map the page of rs1, except global ones
+   * - HFENCE.VVMA, and SFENCE.VMA with V = 1
+     - x0, x0
+     - every guest entry of the VMID in the issuing core's hgatp
+   * - HFENCE.VVMA, and SFENCE.VMA with V = 1
+     - rs1, x0
+     - guest entries of that VMID that map the guest VA page of rs1, every guest ASID
+   * - HFENCE.VVMA, and SFENCE.VMA with V = 1
+     - x0, rs2
+     - guest entries of that VMID and of guest ASID rs2, except global ones
+   * - HFENCE.VVMA, and SFENCE.VMA with V = 1
+     - rs1, rs2
+     - guest entries of that VMID and guest ASID rs2 that map the page of rs1,
+       except global ones
+   * - HFENCE.GVMA
+     - x0, x0
+     - every guest entry, and every nested walk restarts
+   * - HFENCE.GVMA
+     - rs1, x0
+     - the same as x0, x0 (the scope names no VMID, so it is widened to every
+       VMID)
+   * - HFENCE.GVMA
+     - x0, rs2
+     - every guest entry of VMID rs2, and every nested walk of that VMID
+       restarts
+   * - HFENCE.GVMA
+     - rs1, rs2
+     - every guest entry of VMID rs2, and only those walks of that VMID that
+       used a G-stage leaf mapping the guest physical page rs1 * 4
+   * - SINVAL.VMA, HINVAL.VVMA, HINVAL.GVMA
+     - as SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA
+     - the same scope, queued (see below)
    * - SFENCE.W.INVAL, SFENCE.INVAL.IR
-     - acknowledged at once
-   * - HFENCE.VVMA, HFENCE.GVMA, HINVAL
-     - guest entries of the VMID (release 3 gives their exact scopes)
+     - none
+     - nothing; they order the Svinval forms (see below)
 
-An HFENCE.GVMA with rs1 not x0 names a guest physical address (rs1 holds it
-shifted right by two). Cached guest translations are indexed by guest VA, so
-every guest entry of the VMID is removed. A walk in flight is restarted only
-when it has used a G-stage leaf that maps that address, either for a VS-stage
-table page or for the final GPA.
+A host entry is one made with V = 0, and a guest entry one made with V = 1.
+Entries are also tagged with the core, so a fence that names an ASID or VMID
+removes the entries of that ASID or VMID on every core. An HFENCE.GVMA with
+rs1 not x0 names a guest physical address (rs1 holds it shifted right by
+two). Cached guest translations are indexed by guest VA, so every guest entry
+of the VMID is removed, and the walk caches are cleaned by guest physical
+address. A walk in flight is restarted only when it has used a G-stage leaf
+that maps that address, either for a VS-stage table page or for the final
+GPA.
 
 A fence cleans every core's TLBs, every slice and every walk in flight, not
 only those of the issuing core. After its acknowledgment, no core answers a
@@ -345,21 +383,60 @@ for is allowed. A fence that was squashed before it started is dropped; one
 that is squashed after it started still completes inside the cluster, but is
 not answered.
 
-Bounds, measured from the cycle the fence is accepted at the retire pointer
-to its acknowledgment, with all eight walks in flight and all shadow buffers
-full:
+Svinval forms
+~~~~~~~~~~~~~
+
+Each core has a queue of four fences. SINVAL.VMA, HINVAL.VVMA and
+HINVAL.GVMA are answered on the refill lane as soon as they are queued, and
+they do not hold the core's other requests. The queue sends them to the
+shootdown engine in program order, each once its ROB index has reached the
+retire pointer, so a SINVAL that is squashed before it retires is dropped
+without effect. A fence that finds the queue full is refused until an entry
+frees.
+
+Every other fence (SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, SFENCE.W.INVAL and
+SFENCE.INVAL.IR) holds the core's requests from its acceptance until its
+answer. SFENCE.W.INVAL and SFENCE.INVAL.IR are answered only after every
+earlier invalidation of the same core has been applied in this cluster and,
+when broadcast is enabled, acknowledged by every present cluster. For
+example, a core that issues SFENCE.W.INVAL, two SINVAL.VMA and
+SFENCE.INVAL.IR gets the first answer at once (nothing is queued), the two
+SINVAL answers within a few cycles, and the last answer only after both
+invalidations have been applied here and at every present cluster. Requests
+after the SFENCE.INVAL.IR are accepted after its answer, so none of them can
+use a translation that either SINVAL removed. For the rule under Translation, a SINVAL
+form therefore counts as acknowledged only when the next SFENCE.W.INVAL or
+SFENCE.INVAL.IR of its core is answered, and a request accepted before that
+may still get a translation in its scope.
+
+Bounds
+~~~~~~
+
+Bounds are measured from the cycle the fence is accepted at the retire
+pointer to its acknowledgment, with all eight walks in flight and all shadow
+buffers full. A SINVAL form counts from the cycle it leaves the queue. Up to
+four fences from different cores that arrive together form one group and
+share the first row.
 
 .. list-table::
    :header-rows: 1
 
    * - fence
      - bound
-   * - address-scoped, no other fence in flight
+   * - address-scoped (rs1 not x0, except HFENCE.GVMA), no other fence in
+       flight
      - 24 cycles
+   * - VMID-wide (HFENCE.GVMA, and HFENCE.VVMA with rs1 x0), no other fence
+       in flight
+     - 300 cycles
    * - ASID-wide or everything, no other fence in flight
      - 300 cycles
    * - any fence behind one group already in flight
      - 48 cycles
+
+A fence of a core that still has SINVAL forms queued ahead of it waits for
+them, one group each. Remote requests from the fabric add one scope to a
+group each, and at most one is applied per group.
 
 Slices acknowledge a wide fence when its scope is in their filter and sweep
 afterwards. A sweep takes the banks for sixteen cycles out of every twenty,
@@ -392,7 +469,215 @@ whenever the cluster is out of reset.
 Fabric port
 -----------
 
-Idle in release 1: ``fabric_tx_valid_o`` and ``fabric_rx_ready_o`` stay low.
+The fabric port carries fence requests and their acknowledgments between
+clusters, in a format of our own. It is idle until the release that builds it
+(release 3): until then ``fabric_tx_valid_o`` and ``fabric_rx_ready_o`` stay
+low, and the rest of this section describes that release.
+
+Both directions are valid/ready channels of one 64-bit flit
+(``fabric_tx_valid_o``, ``fabric_tx_ready_i``, ``fabric_tx_data_o`` out and
+``fabric_rx_valid_i``, ``fabric_rx_ready_o``, ``fabric_rx_data_i`` in). A flit
+is transferred when valid and ready are both high at a rising edge. Once
+``fabric_tx_valid_o`` is high it stays high with the same data until the flit
+is taken. The fabric routes each flit by its destination field and keeps the
+flits between any two clusters in the order they were sent. Flits from
+different sources may be interleaved at a receiver.
+
+Flit format
+~~~~~~~~~~~
+
+Every flit starts with the same four fields, and the kind decides what the
+remaining 48 bits hold. Bits that a kind does not use are sent as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 63:60
+     - kind
+     - 1 request header, 2 request address, 3 acknowledgment, 4 reset
+       notice, 5 answer to a reset notice
+   * - 59:56
+     - destination
+     - cluster number of the receiver
+   * - 55:52
+     - source
+     - cluster number of the sender (``cluster_id_i``)
+   * - 51:48
+     - tag
+     - entry of the requester's broadcast table, 0 to 7. A request carries
+       its own entry and an acknowledgment returns it. Zero in notices and
+       answers
+
+A request is two flits, sent back to back by the requester: the header, then
+the address flit with the same tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flit
+     - bits
+     - field
+   * - header
+     - 47:45
+     - scope kind (``scope_kind_e``: 0 everything, 1 ASID, 2 address,
+       3 address and ASID, 4 VMID, 5 guest address in a VMID, 6 guest
+       physical address in a VMID)
+   * - header
+     - 44
+     - the scope applies to guest entries only (``scope_t.virt``)
+   * - header
+     - 43:30
+     - VMID
+   * - header
+     - 29:14
+     - ASID
+   * - header
+     - 13:0
+     - zero
+   * - address
+     - 47:38
+     - zero
+   * - address
+     - 37:0
+     - page number (``scope_t.vpn``): VA bits 49:12, or GPA bits 49:12 for
+       scope kind 6. Zero for a scope without an address
+
+An acknowledgment, a reset notice and an answer are one flit each, with bits
+47:0 zero. Take cluster 2 sending an HFENCE.VVMA of guest page 0x8000_3000
+in VMID 5 to cluster 9 from table entry 1. The header is
+``0x1921_b001_4000_0000`` and the address flit is
+``0x2921_0000_0008_0003``. Cluster 9 answers with the acknowledgment
+``0x3291_0000_0000_0000`` once it has applied the fence.
+
+Broadcast fences
+~~~~~~~~~~~~~~~~
+
+While ``CTRL.BROADCAST`` is set, every fence that a core of this cluster
+issues is also sent to every cluster whose bit is set in ``CLUSTER_MASK``
+(this cluster's own bit is ignored). The fence takes an entry of the
+broadcast table, which has eight entries, and the entry number is the tag of
+its requests. The shootdown engine launches a fence only when it can take an
+entry, so a full table holds fences back and never drops one. The core's
+fence is answered as usual, once this cluster has applied it. It does not
+wait for the other clusters. The entry is freed when every cluster it was
+sent to has acknowledged it, and only then can its tag be used again.
+SFENCE.W.INVAL and SFENCE.INVAL.IR from a core are answered only once every
+earlier broadcast fence of that core has freed its entry.
+
+A request received from another cluster is queued (four places) and applied
+through the invalidation tree like a local fence. Its acknowledgment is sent
+only after this cluster has applied it, that is after every leaf has
+acknowledged the group that carried it. The engine keeps applying remote
+requests while broadcasts of its own wait for acknowledgments. Applying one
+never waits for the transmit side either, because an owed acknowledgment is
+kept as a flag and not as a queued flit. So two clusters that broadcast at
+once never wait on each other.
+
+``fabric_rx_ready_o`` is low only while an address flit arrives and the queue
+of remote requests is full. Every other flit is taken at once.
+
+Transmit order
+~~~~~~~~~~~~~~
+
+The port sends one flit per cycle at most. The address flit of a request
+always follows its header directly. To a given cluster, a reset notice goes
+before anything else that is due. Requests to a cluster are sent only after
+that cluster has answered our notice and while no notice or answer to it is
+still due. Apart from these rules the order is free.
+
+Reset notices
+~~~~~~~~~~~~~
+
+Fences and acknowledgments from before a reset must never be counted after
+it. When a bit of ``CLUSTER_MASK`` goes from 0 to 1, which after reset
+happens when software first writes the register, the port sends a reset
+notice to that cluster. Until the cluster answers, every request and
+acknowledgment from it is discarded without an error, and no request is sent
+to it.
+
+A port that receives a notice does the following, in this order:
+
+#. It drops any header from that cluster that is still waiting for its
+   address flit.
+#. It cancels every acknowledgment it still owes that cluster, including
+   those of requests from it that are queued or being applied. The requests
+   themselves are still applied.
+#. It answers the notice.
+#. It sends again every broadcast fence of its own that the cluster has not
+   acknowledged. A fence unacknowledged by a cluster that was reset is resent,
+   never counted as acknowledged, because the restarted cluster may already
+   hold translations that the fence must remove.
+
+A notice is answered even when the sender's bit in ``CLUSTER_MASK`` is clear,
+because after a chip reset every cluster writes its mask at its own time. A
+cluster that has not yet set the bit still discards the sender's requests and
+acknowledgments, and the sender resends them once that cluster's own notice
+has arrived.
+
+A cluster must not be reset again while its handshake is open, that is while
+a notice it sent is unanswered or it owes an answer. The first half is
+closed when ``FABRIC_STATUS.SYNCED`` covers every cluster of
+``CLUSTER_MASK``. An owed answer is sent ahead of every flit except this
+cluster's own notices, but no register shows it, so the reset controller
+must also know that no peer has just sent a notice. A notice taken but not yet answered
+would be lost in the reset, and its sender would wait forever. An answer
+carries nothing that tells which notice it answers, so an answer to a notice
+from before a second reset would end the new handshake early and let old
+requests in. A request that then arrives twice is acknowledged twice, and
+the second acknowledgment can be counted for a later fence that reuses the
+tag.
+
+Clearing a bit of ``CLUSTER_MASK`` removes that cluster. Every outstanding
+broadcast stops waiting for it, and everything it sends except a notice is
+discarded. Software changes the mask only while ``CTRL.BROADCAST`` is
+clear.
+
+Malformed flits
+~~~~~~~~~~~~~~~
+
+A malformed flit is dropped and sets ``ERR_STATUS.FABRIC_MALFORMED``. A flit
+is malformed when:
+
+* its kind is 0 or above 5, its destination is not this cluster, or its
+  source is this cluster;
+* a bit that its kind sends as zero is set, its scope kind is 7, or an
+  acknowledgment has a tag above 7;
+* it is a header from a cluster whose previous header still waits for its
+  address flit, or an address flit with no header waiting or with another tag;
+* it is an acknowledgment for a table entry that is free or is not waiting
+  for that cluster's acknowledgment;
+* it is an answer from a cluster to which no notice is outstanding.
+
+A flit that is malformed for one of the last three reasons also drops the
+header its sender may have waiting. Flits that are discarded because their
+sender has not answered our notice, or is not in ``CLUSTER_MASK``, are not
+malformed.
+
+Where fabric traffic meets
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two clusters broadcast in the same cycle
+     - each applies the other's request and acknowledges it, and both
+       fences complete
+   * - a remote request and a local fence at once
+     - the engine takes both, in either order
+   * - a cluster is reset with fences of ours unacknowledged by it
+     - they are sent again after we answer its notice and counted only when
+       the resent copy is acknowledged
+   * - a cluster is reset while we still owe it acknowledgments
+     - they are never sent, and its queued requests are still applied
+   * - a cluster is reset between the two flits of a request
+     - its notice drops the waiting header, without an error
+   * - a notice arrives from a cluster whose mask bit is clear
+     - it is answered
 
 Where requests meet
 -------------------

@@ -47,6 +47,11 @@ Register map
      - RO
      - 0x0000_0000
      - fence events of the shootdown engine
+   * - 0x018
+     - ``FABRIC_STATUS``
+     - RO
+     - 0x0000_0000
+     - reset notice state and outstanding broadcasts of the fabric port
    * - 0x040 + 4s
      - ``LOAD_s``
      - RW, clamped
@@ -58,7 +63,7 @@ Register map
      - 0x0000_0000
      - event counter e of core c, for e from 0 to 5
 
-Offsets 0x018 to 0x03C, the ``LOAD_s`` words past the last switch, and the ``EVENT`` words 6 and 7 of each core and past the last core are unmapped.
+Offsets 0x01C to 0x03C, the ``LOAD_s`` words past the last switch, and the ``EVENT`` words 6 and 7 of each core and past the last core are unmapped.
 
 ID and CONFIG
 -------------
@@ -124,7 +129,7 @@ Control
      - ``BROADCAST``
      - RW
      - 0
-     - local fences are also sent to the clusters in ``CLUSTER_MASK`` (release 3)
+     - local fences are also sent to the clusters in ``CLUSTER_MASK``
    * - 8
      - ``CLEAR_EVENTS``
      - WO
@@ -133,7 +138,25 @@ Control
 
 Bits 0 to 2 change only when PSTRB[0] is set, and ``CLEAR_EVENTS`` acts only when PSTRB[1] is set.
 
-``CLUSTER_MASK`` bit n is set when cluster n is present (release 3). Bits 15:0 are writable by byte lane, and bits 31:16 read as zero.
+``CLUSTER_MASK`` bit n is set when cluster n is present on the fabric. Bits 15:0 are writable by byte lane, and bits 31:16 read as zero. The bit of this cluster's own number is ignored. When a bit is set, the fabric port sends a reset notice to that cluster and discards everything from it until it has answered. When a bit is cleared, the port forgets that cluster. Everything from it is discarded without an error, and no broadcast waits for its acknowledgment any longer. Because the mask resets to zero, software sets it after every cluster reset, and that is what sends the notices.
+
+Fabric status
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``SYNCED``
+     - bit n is set when cluster n is present and has answered this cluster's reset notice
+   * - 20:16
+     - ``OUTSTANDING``
+     - broadcast fences still waiting for an acknowledgment from a present cluster (0 to 8)
+
+The other bits read as zero. A local fence is broadcast only to the present clusters, and the engine starts a group of local fences only while at least four of the eight broadcast entries are free.
 
 Error status
 ------------
@@ -189,7 +212,7 @@ The formal build has switches 0 to 3 only, with the reset word 0x0003_0202 for s
 Event counters
 --------------
 
-Every counter is 32 bits wide, counts one per cycle in which its event is signalled, and wraps to zero. ``CTRL.CLEAR_EVENTS`` clears all of them at once, and an event in the cycle of the clear is not counted.
+Every counter is 32 bits wide and wraps to zero. ``BANK_CONFLICTS`` adds the number of conflicts of each cycle, and every other counter adds one per cycle in which its event is signalled. ``CTRL.CLEAR_EVENTS`` clears all of them at once, and an event in the cycle of the clear is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -213,7 +236,8 @@ Every counter is 32 bits wide, counts one per cycle in which its event is signal
    * - 3
      - 0x0C
      - ``BANK_CONFLICTS``
-     - lost slice admission cycles, each adding two cycles to a lookup
+     - conflicts of the core's slice lookups, the sum of k over its lookups (see
+       below)
    * - 4
      - 0x10
      - ``WALKS``
@@ -224,3 +248,5 @@ Every counter is 32 bits wide, counts one per cycle in which its event is signal
      - fences the core sent to the shootdown engine
 
 For example, the L2 hits of core 2 are at 0x100 + 0x40 + 0x08 = 0x148. ``FENCE_COUNT`` counts the fence events of the shootdown engine in the same way.
+
+``BANK_CONFLICTS`` counts the k of the core port's L2-hit latency T+8+2k, summed over every lookup of the core, whether or not the lookup ends in an L2 hit. A lookup adds one for every presentation cycle it loses (the slice refused it, or an older retry of the same core took the cycle) and three when its slice answer is dropped because a fence overtook it, since it is then presented again. A lookup stops counting in the cycle after its last waiter is squashed. For example, a lookup refused once and then overtaken by a fence adds four.
