@@ -10,10 +10,9 @@ active-low reset, which is asserted asynchronously and deasserted
 synchronously inside the cluster.
 
 One rule shapes the design: nothing speculative writes shared state. A walk
-result, an L2 hit and an LRU touch are parked in the requesting core's shadow
-buffer. They are applied when the instruction that owns them retires, and
-dropped when it is squashed. Walk-cache fills follow the same path in
-release 2.
+result, an L2 hit, an LRU touch and a walk-cache fill are parked in the
+requesting core's shadow buffer. They are applied when the instruction that
+owns them retires, and dropped when it is squashed.
 
 What the ports do is specified in doc/interface.rst. This document explains
 how the units produce it, for a designer joining the team.

@@ -9,6 +9,7 @@
 #define GDT_REG_CLUSTER_MASK  0x00Cu
 #define GDT_REG_ERR_STATUS    0x010u
 #define GDT_REG_FENCE_COUNT   0x014u
+#define GDT_REG_FABRIC_STATUS 0x018u
 #define GDT_REG_LOAD(s)       (0x040u + 4u * (unsigned)(s))
 #define GDT_REG_EVENT(c, e)   (0x100u + 0x20u * (unsigned)(c) + 4u * (unsigned)(e))
 
@@ -41,6 +42,14 @@
 /* CLUSTER_MASK: bit n set when cluster n is present */
 #define GDT_CLUSTER_MASK_MASK   0x0000FFFFu
 #define GDT_CLUSTER_MASK_RESET  0x00000000u
+
+/* FABRIC_STATUS, read only */
+#define GDT_FABRIC_SYNCED_SHIFT       0
+#define GDT_FABRIC_SYNCED_MASK        0x0000FFFFu
+#define GDT_FABRIC_OUTSTANDING_SHIFT  16
+#define GDT_FABRIC_OUTSTANDING_MASK   0x001F0000u
+#define GDT_FABRIC_STATUS_RESET       0x00000000u
+#define GDT_FABRIC_ENTRIES            8
 
 /* ERR_STATUS, write 1 to clear */
 #define GDT_ERR_AXI_UNEXPECTED_ID  (1u << 0)

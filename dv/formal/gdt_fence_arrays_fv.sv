@@ -254,7 +254,10 @@ module gdt_fence_arrays_fv
     .dtlb_ins_entry_o(dtlb_ins_entry),
     .prm_valid_o     (prm_valid),
     .prm_ready_i     (prm_ready_i),
-    .prm_o           (prm)
+    .prm_o           (prm),
+    .wc_fill_valid_o (),
+    .wc_fill_ready_i (1'b1),
+    .wc_fill_o       ()
   );
 
   // ---------------------------------------------------------------------------

@@ -42,6 +42,11 @@ module gdt_core_tlb
   input  logic         prm_ready_i,
   output promo_t       prm_o,
 
+  // walk-cache fills to the walk scheduler (valid/ready), in retire order
+  output logic         wc_fill_valid_o,
+  input  logic         wc_fill_ready_i,
+  output wc_fill_t     wc_fill_o,
+
   // walks (valid/ready); results are broadcast to every core and always sunk
   output logic         walk_req_valid_o,
   input  logic         walk_req_ready_i,
@@ -303,7 +308,10 @@ module gdt_core_tlb
     .dtlb_ins_entry_o(dtlb_ins_entry),
     .prm_valid_o     (prm_valid_o),
     .prm_ready_i     (prm_ready_i),
-    .prm_o           (prm_o)
+    .prm_o           (prm_o),
+    .wc_fill_valid_o (wc_fill_valid_o),
+    .wc_fill_ready_i (wc_fill_ready_i),
+    .wc_fill_o       (wc_fill_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -390,7 +398,7 @@ module gdt_core_tlb
   rob_idx_t fence_ack_rob;
   logic     fence_ack_taken;
   logic     l2_hit_event;
-  logic     conflict_event;
+  logic [ConflictCountWidth-1:0] conflict_count;
   logic     walk_event;
 
   gdt_miss_handler #(
@@ -438,7 +446,7 @@ module gdt_core_tlb
     .inv_apply_i       (inv_apply),
     .inv_scope_i       (inv_flit_i.scope),
     .l2_hit_event_o    (l2_hit_event),
-    .conflict_event_o  (conflict_event),
+    .conflict_count_o  (conflict_count),
     .walk_event_o      (walk_event)
   );
 
@@ -509,12 +517,12 @@ module gdt_core_tlb
   // ---------------------------------------------------------------------------
   always_comb begin
     events_o               = '0;
-    events_o.l1_hit        = hit_valid_o && (s2_decode_q.kind == KindLookup) && l1_hit;
-    events_o.shadow_hit    = hit_valid_o && (s2_decode_q.kind == KindLookup) && !l1_hit;
-    events_o.l2_hit        = l2_hit_event;
-    events_o.bank_conflict = conflict_event;
-    events_o.walk          = walk_event;
-    events_o.fence         = fence_valid_o && fence_ready_i;
+    events_o.l1_hit         = hit_valid_o && (s2_decode_q.kind == KindLookup) && l1_hit;
+    events_o.shadow_hit     = hit_valid_o && (s2_decode_q.kind == KindLookup) && !l1_hit;
+    events_o.l2_hit         = l2_hit_event;
+    events_o.bank_conflicts = conflict_count;
+    events_o.walk           = walk_event;
+    events_o.fence          = fence_valid_o && fence_ready_i;
   end
 
 `ifndef SYNTHESIS
@@ -528,6 +536,10 @@ module gdt_core_tlb
     inv_apply && inv_flit_i.last |-> !ack_pending_q || ack_ready_i);
   a_ack_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(ack_flit_o));
+  a_prm_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(prm_o));
+  a_wc_fill_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wc_fill_valid_o && !wc_fill_ready_i |=> wc_fill_valid_o && $stable(wc_fill_o));
   a_inflight_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     inflight <= 2'd2);
 `endif

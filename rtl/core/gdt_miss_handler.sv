@@ -75,7 +75,7 @@ module gdt_miss_handler
   input  scope_t       inv_scope_i,
 
   output logic         l2_hit_event_o,
-  output logic         conflict_event_o,
+  output logic [ConflictCountWidth-1:0] conflict_count_o,
   output logic         walk_event_o
 );
 
@@ -378,15 +378,19 @@ module gdt_miss_handler
   assign slc_req_o.shared_ids = ctrl_i.shared_ids;
   assign lookup_admit         = slc_req_valid_o && slc_req_ready_i;
 
-  // every candidate beyond the admitted one lost its presentation cycle
+  // Every candidate beyond the admitted one lost its presentation cycle. A
+  // slice answer that a fence overtook sends its lookup back to be presented
+  // again, which costs it three presentation cycles.
+  logic slice_repeat;
+
   always_comb begin
-    logic [EntryCountWidth:0] candidates;
-    candidates = (EntryCountWidth + 1)'(new_alloc);
+    logic [ConflictCountWidth-1:0] candidates;
+    candidates = ConflictCountWidth'(new_alloc);
     for (int unsigned e = 0; e < Entries; e++) begin
-      candidates = candidates + (EntryCountWidth + 1)'(retry_cand[e]);
+      candidates = candidates + ConflictCountWidth'(retry_cand[e]);
     end
-    conflict_event_o = (candidates > (EntryCountWidth + 1)'(lookup_admit)) ||
-                       (slc_rsp_valid_i && epoch_stale(slc_rsp_i.epoch, epoch_i));
+    conflict_count_o = candidates - ConflictCountWidth'(lookup_admit) +
+                       (slice_repeat ? ConflictCountWidth'(3) : '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -411,6 +415,7 @@ module gdt_miss_handler
   assign slice_primary = first_waiter(wt_live_of[slice_entry]);
   assign slice_answer  = slc_rsp_valid_i && !slice_drop && slice_usable &&
                          slice_primary.found;
+  assign slice_repeat  = slc_rsp_valid_i && slice_drop && (|wt_live_of[slice_entry]);
 
   assign l2_hit_event_o = slice_answer;
 
@@ -550,6 +555,7 @@ module gdt_miss_handler
     .walk_valid_i       (walk_success),
     .walk_waiters_i     (walk_waiters),
     .walk_entry_i       (walk_rsp_i.entry),
+    .walk_fills_i       (walk_rsp_i.fills),
     .walk_slice_i       (walk_slice),
     .walk_epoch_i       (walk_rsp_i.epoch),
     .shadow_ins_valid_o (shadow_ins_valid_o),
@@ -664,6 +670,10 @@ module gdt_miss_handler
     pending_take |-> ent_answer[answer_entry]);
   a_one_lookup : assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_req_valid_o |-> !(present_new && retry_pick.found));
+  a_conflict_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conflict_count_o <= ConflictCountWidth'(Entries + 4));
+  a_admit_has_candidate : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_admit |-> new_alloc || (|retry_cand));
   a_slice_answer_usable : assert property (@(posedge clk_i) disable iff (!rst_ni)
     slice_answer |-> entry_usable(slc_rsp_i.entry, wt_access[slice_primary.index],
                                   wt_gmxr[slice_primary.index]));

@@ -32,6 +32,7 @@ module gdt_miss_insert
   input  logic                     walk_valid_i,
   input  logic     [Waiters-1:0]   walk_waiters_i,
   input  tlb_entry_t               walk_entry_i,
+  input  wc_fills_t                walk_fills_i,
   input  slice_id_t                walk_slice_i,
   input  epoch_t                   walk_epoch_i,
 
@@ -144,6 +145,7 @@ module gdt_miss_insert
     walk_ins.from_walk        = 1'b1;
     walk_ins.slice            = walk_slice_i;
     walk_ins.epoch            = walk_epoch_i;
+    walk_ins.fills            = walk_fills_i;
   end
 
   // owners left by this cycle's squash
@@ -234,6 +236,8 @@ module gdt_miss_insert
         rob_squashed(shadow_ins_o.itlb_owner, squash_idx_i, retire_ptr_i)) &&
       !(shadow_ins_o.dtlb_owner_valid &&
         rob_squashed(shadow_ins_o.dtlb_owner, squash_idx_i, retire_ptr_i)));
+  a_fills_of_walks_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    shadow_ins_valid_o && !shadow_ins_o.from_walk |-> shadow_ins_o.fills.valid == '0);
 `endif
 
 endmodule

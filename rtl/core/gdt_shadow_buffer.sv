@@ -2,7 +2,8 @@
 // here, owned per L1 by the oldest instruction that used it, until an owner
 // retires. Lookups compare and select beside the L1 in T+1 and read out in T+2.
 // Promotion then writes the L1 of each retired owner and sends one slice
-// fill or LRU touch per entry, each of the three streams in retire order.
+// fill or LRU touch and the walk-cache fills of each entry, each of the four
+// streams in retire order.
 module gdt_shadow_buffer
   import gdt_pkg::*;
 #(
@@ -50,7 +51,10 @@ module gdt_shadow_buffer
   output tlb_entry_t  dtlb_ins_entry_o,
   output logic        prm_valid_o,
   input  logic        prm_ready_i,
-  output promo_t      prm_o
+  output promo_t      prm_o,
+  output logic        wc_fill_valid_o,
+  input  logic        wc_fill_ready_i,
+  output wc_fill_t    wc_fill_o
 );
 
   typedef enum logic [1:0] {
@@ -75,33 +79,44 @@ module gdt_shadow_buffer
   endfunction
 
   function automatic logic entry_needed(owner_state_e itlb, owner_state_e dtlb,
-                                        logic slice_done);
+                                        logic slice_done, logic fills_left);
     return owner_live(itlb) || owner_live(dtlb) ||
-           (!slice_done && (owner_retired(itlb) || owner_retired(dtlb)));
+           ((!slice_done || fills_left) && (owner_retired(itlb) || owner_retired(dtlb)));
   endfunction
 
   // state
-  logic [Entries-1:0] valid_q;
-  tlb_entry_t         entry_q      [Entries];
-  epoch_t             epoch_q      [Entries];
-  owner_t             itlb_owner_q [Entries];
-  owner_t             dtlb_owner_q [Entries];
-  logic [Entries-1:0] slice_done_q;
-  logic [Entries-1:0] from_walk_q;
-  slice_id_t          slice_q      [Entries];
-  set_idx_t           set_q        [Entries];
-  way_t               way_q        [Entries];
+  logic [Entries-1:0]                valid_q;
+  tlb_entry_t                        entry_q      [Entries];
+  epoch_t                            epoch_q      [Entries];
+  owner_t                            itlb_owner_q [Entries];
+  owner_t                            dtlb_owner_q [Entries];
+  logic [Entries-1:0]                slice_done_q;
+  logic [Entries-1:0]                from_walk_q;
+  slice_id_t                         slice_q      [Entries];
+  set_idx_t                          set_q        [Entries];
+  way_t                              way_q        [Entries];
+  logic [Entries-1:0][WalkFills-1:0] fill_valid_q;
+  wc_entry_t [WalkFills-1:0]         fill_entry_q [Entries];
 
   logic               lookup_fetch;
   assign lookup_fetch = is_fetch(lookup_access_i);
 
   // T+1 compare
-  logic [Entries-1:0] inv_hit;
-  logic [Entries-1:0] match;
-  logic [Entries-1:0] perm_good;
+  logic [Entries-1:0]                inv_hit;
+  logic [Entries-1:0]                match;
+  logic [Entries-1:0]                perm_good;
+  logic [Entries-1:0][WalkFills-1:0] fill_clean;
+  logic [WalkFills-1:0]              ins_fill_keep;
 
   always_comb begin
+    for (int k = 0; k < WalkFills; k++) begin
+      ins_fill_keep[k] = ins_i.fills.valid[k] &&
+                         !(inv_valid_i && wc_scope_match(inv_scope_i, ins_i.fills.entry[k]));
+    end
     for (int i = 0; i < Entries; i++) begin
+      for (int k = 0; k < WalkFills; k++) begin
+        fill_clean[i][k] = inv_valid_i && wc_scope_match(inv_scope_i, fill_entry_q[i][k]);
+      end
       inv_hit[i]   = valid_q[i] && inv_valid_i && scope_match(inv_scope_i, entry_q[i]);
       match[i]     = lookup_valid_i && valid_q[i] &&
                      entry_match(entry_q[i], lookup_vpn_i, lookup_ctx_i, lookup_shared_i) &&
@@ -270,13 +285,18 @@ module gdt_shadow_buffer
   logic [Entries-1:0]                  itlb_pending;
   logic [Entries-1:0]                  dtlb_pending;
   logic [Entries-1:0]                  slice_pending;
+  logic [Entries-1:0]                  fill_pending;
   logic [Entries-1:0]                  itlb_push;
   logic [Entries-1:0]                  dtlb_push;
   logic [Entries-1:0]                  slice_push;
+  logic [Entries-1:0]                  fill_push;
   logic [Entries-1:0]                  itlb_head;
   logic [Entries-1:0]                  dtlb_head;
   logic [Entries-1:0]                  slice_head;
+  logic [Entries-1:0]                  fill_head;
   logic                                prm_load;
+  logic                                fill_load;
+  logic [WalkFills-1:0]                fill_sent;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -285,16 +305,20 @@ module gdt_shadow_buffer
       slice_pending[i] = valid_q[i] && !slice_done_q[i] &&
                          (owner_retired(itlb_owner_q[i].state) ||
                           owner_retired(dtlb_owner_q[i].state));
+      fill_pending[i]  = valid_q[i] && (|fill_valid_q[i]) &&
+                         (owner_retired(itlb_owner_q[i].state) ||
+                          owner_retired(dtlb_owner_q[i].state));
     end
   end
 
   // next entry state: retire, claim, squash, promote, clean, free, insert
-  logic [Entries-1:0] valid_d;
-  owner_t             itlb_owner_d [Entries];
-  owner_t             dtlb_owner_d [Entries];
-  logic [Entries-1:0] slice_done_d;
-  epoch_t             epoch_d      [Entries];
-  logic [Entries-1:0] ins_here;
+  logic [Entries-1:0]                valid_d;
+  owner_t                            itlb_owner_d [Entries];
+  owner_t                            dtlb_owner_d [Entries];
+  logic [Entries-1:0]                slice_done_d;
+  logic [Entries-1:0][WalkFills-1:0] fill_valid_d;
+  epoch_t                            epoch_d      [Entries];
+  logic [Entries-1:0]                ins_here;
 
   assign ins_here = ins_ok ? ins_slot : '0;
 
@@ -337,9 +361,13 @@ module gdt_shadow_buffer
       if (itlb_head[i]) itlb.state = OwnerDone;
       if (dtlb_head[i]) dtlb.state = OwnerDone;
       slice_done_d[i] = slice_done_q[i] || (slice_head[i] && prm_load);
+      fill_valid_d[i] = fill_valid_q[i] & ~fill_clean[i] &
+                        ~((fill_head[i] && fill_load) ? fill_sent : '0);
 
       valid_d[i]      = valid_q[i] && !inv_hit[i] &&
-                        entry_needed(itlb.state, dtlb.state, slice_done_d[i]);
+                        entry_needed(itlb.state, dtlb.state, slice_done_d[i],
+                                     |fill_valid_d[i]);
+      if (!valid_d[i]) fill_valid_d[i] = '0;
       epoch_d[i]      = inv_valid_i ? inv_epoch_i : epoch_q[i];
       itlb_owner_d[i] = itlb;
       dtlb_owner_d[i] = dtlb;
@@ -349,6 +377,7 @@ module gdt_shadow_buffer
         itlb_owner_d[i] = ins_itlb;
         dtlb_owner_d[i] = ins_dtlb;
         slice_done_d[i] = 1'b0;
+        fill_valid_d[i] = ins_fill_keep;
         epoch_d[i]      = inv_valid_i ? inv_epoch_i : epoch_i;
       end
     end
@@ -404,6 +433,9 @@ module gdt_shadow_buffer
       slice_push[i] = valid_d[i] && !slice_done_d[i] && !slice_pending[i] &&
                       (owner_retired(itlb_owner_d[i].state) ||
                        owner_retired(dtlb_owner_d[i].state));
+      fill_push[i]  = valid_d[i] && (|fill_valid_d[i]) && !fill_pending[i] &&
+                      (owner_retired(itlb_owner_d[i].state) ||
+                       owner_retired(dtlb_owner_d[i].state));
       itlb_first    = owner_retired(itlb_owner_d[i].state) &&
                       (!owner_retired(dtlb_owner_d[i].state) ||
                        (ins_here[i] ? rob_first[InsItlbSlot][InsDtlbSlot] :
@@ -452,6 +484,19 @@ module gdt_shadow_buffer
     .push_i   (slice_push),
     .order_i  (slice_order),
     .head_o   (slice_head)
+  );
+
+  // An entry joins the fill stream when it joins the slice stream, so the
+  // slice order serves both.
+  gdt_order_matrix #(
+    .Entries(Entries)
+  ) u_fill_order (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .pending_i(fill_pending),
+    .push_i   (fill_push),
+    .order_i  (slice_order),
+    .head_o   (fill_head)
   );
 
   // L1 inserts, never refused
@@ -511,11 +556,66 @@ module gdt_shadow_buffer
   assign prm_valid_o = prm_valid_q;
   assign prm_o       = prm_q;
 
+  // Walk-cache fill register. The head entry sends its fills lowest first,
+  // one per cycle, and a fill that a scope drops in the cycle it would be
+  // sent is skipped, like a cleaned slice record.
+  logic                 wc_valid_q;
+  wc_fill_t             wc_q;
+  wc_fill_t             wc_next;
+  logic [WalkFills-1:0] head_fills;
+  logic [WalkFills-1:0] head_fills_clean;
+  logic                 fill_head_clean;
+
+  always_comb begin
+    wc_next          = '0;
+    head_fills       = '0;
+    head_fills_clean = '0;
+    fill_head_clean  = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      if (fill_head[i]) begin
+        head_fills       = fill_valid_q[i];
+        head_fills_clean = fill_clean[i];
+        fill_head_clean  = inv_hit[i];
+        wc_next.epoch    = inv_valid_i ? inv_epoch_i : epoch_q[i];
+      end
+    end
+    fill_sent = '0;
+    for (int k = WalkFills - 1; k >= 0; k--) begin
+      if (head_fills[k]) fill_sent = WalkFills'(1) << k;
+    end
+    for (int i = 0; i < Entries; i++) begin
+      for (int k = 0; k < WalkFills; k++) begin
+        if (fill_head[i] && fill_sent[k]) wc_next.entry = fill_entry_q[i][k];
+      end
+    end
+    fill_head_clean = fill_head_clean || ((fill_sent & head_fills_clean) != '0);
+  end
+
+  assign fill_load = (|fill_head) && !fill_head_clean && (!wc_valid_q || wc_fill_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wc_valid_q <= 1'b0;
+    end else if (fill_load) begin
+      wc_valid_q <= 1'b1;
+    end else if (wc_fill_ready_i) begin
+      wc_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_load) wc_q <= wc_next;
+  end
+
+  assign wc_fill_valid_o = wc_valid_q;
+  assign wc_fill_o       = wc_q;
+
   // entry registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q      <= '0;
       slice_done_q <= '0;
+      fill_valid_q <= '0;
       for (int i = 0; i < Entries; i++) begin
         itlb_owner_q[i] <= '{state: OwnerNone, rob: '0};
         dtlb_owner_q[i] <= '{state: OwnerNone, rob: '0};
@@ -523,6 +623,7 @@ module gdt_shadow_buffer
     end else begin
       valid_q      <= valid_d;
       slice_done_q <= slice_done_d;
+      fill_valid_q <= fill_valid_d;
       for (int i = 0; i < Entries; i++) begin
         itlb_owner_q[i] <= itlb_owner_d[i];
         dtlb_owner_q[i] <= dtlb_owner_d[i];
@@ -536,11 +637,12 @@ module gdt_shadow_buffer
     end
     for (int i = 0; i < Entries; i++) begin
       if (ins_here[i]) begin
-        entry_q[i]     <= ins_i.entry;
-        from_walk_q[i] <= ins_i.from_walk;
-        slice_q[i]     <= ins_i.slice;
-        set_q[i]       <= ins_i.set;
-        way_q[i]       <= ins_i.way;
+        entry_q[i]      <= ins_i.entry;
+        from_walk_q[i]  <= ins_i.from_walk;
+        slice_q[i]      <= ins_i.slice;
+        set_q[i]        <= ins_i.set;
+        way_q[i]        <= ins_i.way;
+        fill_entry_q[i] <= ins_i.fills.entry;
       end
     end
   end
@@ -566,16 +668,19 @@ module gdt_shadow_buffer
 `ifndef SYNTHESIS
   logic [Entries-1:0] promote_unretired;
   logic [Entries-1:0] stale_entry;
+  logic [Entries-1:0] fills_not_walk;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       promote_unretired[i] = (itlb_head[i] && itlb_owner_q[i].state != OwnerRetired) ||
                              (dtlb_head[i] && dtlb_owner_q[i].state != OwnerRetired) ||
-                             (slice_head[i] && !owner_retired(itlb_owner_q[i].state) &&
+                             ((slice_head[i] || fill_head[i]) &&
+                              !owner_retired(itlb_owner_q[i].state) &&
                               !owner_retired(dtlb_owner_q[i].state));
       stale_entry[i]       = valid_q[i] &&
                              !entry_needed(itlb_owner_q[i].state, dtlb_owner_q[i].state,
-                                          slice_done_q[i]);
+                                          slice_done_q[i], |fill_valid_q[i]);
+      fills_not_walk[i]    = valid_q[i] && (|fill_valid_q[i]) && !from_walk_q[i];
     end
   end
 
@@ -587,6 +692,16 @@ module gdt_shadow_buffer
     ins_ok |-> $onehot(ins_slot) && ((ins_slot & valid_q & ~replaceable) == '0));
   a_prm_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(prm_o));
+  a_wc_fill_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wc_fill_valid_o && !wc_fill_ready_i |=> wc_fill_valid_o && $stable(wc_fill_o));
+  a_fills_from_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fills_not_walk == '0);
+  a_insert_fills_from_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ins_valid_i && !ins_i.from_walk |-> ins_i.fills.valid == '0);
+  a_fill_sent_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_load |-> $onehot(fill_sent));
+  a_fill_stream_follows_slice : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_push & ~slice_push) == '0);
 `endif
 
 endmodule

@@ -319,57 +319,6 @@ package gdt_pkg;
   } tlb_ctx_t;
 
   // ---------------------------------------------------------------------------
-  // Slice lookup, answer and promotion
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    slice_id_t slice;
-    core_id_t  core;
-    miss_id_t  miss;
-    vpn_t      vpn;
-    tlb_ctx_t  ctx;
-    logic      shared_ids;  // ASIDs and VMIDs are cluster-wide, ignore core
-  } slice_req_t;
-
-  typedef struct packed {
-    core_id_t   core;
-    miss_id_t   miss;
-    logic       hit;
-    tlb_entry_t entry;
-    set_idx_t   set;
-    way_t       way;
-    epoch_t     epoch;
-  } slice_rsp_t;
-
-  // Translation handed to the shadow buffer, with its owners per L1
-  typedef struct packed {
-    tlb_entry_t entry;
-    logic       itlb_owner_valid;
-    rob_idx_t   itlb_owner;
-    logic       dtlb_owner_valid;
-    rob_idx_t   dtlb_owner;
-    logic       from_walk;   // else an L2 hit at (slice, set, way)
-    slice_id_t  slice;       // slice of the looked-up 4 KiB VPN
-    set_idx_t   set;
-    way_t       way;
-    epoch_t     epoch;
-  } shadow_ins_t;
-
-  typedef enum logic [0:0] {
-    PromoFill  = 1'b0,
-    PromoTouch = 1'b1
-  } promo_kind_e;
-
-  typedef struct packed {
-    slice_id_t   slice;
-    core_id_t    core;
-    promo_kind_e kind;
-    tlb_entry_t  entry;    // fills
-    set_idx_t    set;      // touches
-    way_t        way;      // touches
-    epoch_t      epoch;
-  } promo_t;
-
-  // ---------------------------------------------------------------------------
   // Walk caches
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
@@ -409,6 +358,104 @@ package gdt_pkg;
     wc_entry_t entry;
     epoch_t    epoch;
   } wc_fill_t;
+
+  // Walk-cache matching. A table level indexes nine page bits, so a
+  // non-leaf entry at a level keeps the page bits from nine times the level
+  // up. A GPA entry is looked up by its whole 4 KiB page, and its level is
+  // that of the G-stage leaf that mapped it, which fences by guest physical
+  // address go by.
+  localparam int unsigned WcIndexWidth = 9;
+
+  function automatic vpn_t wc_level_mask(logic [LevelWidth-1:0] level);
+    return {VpnWidth{1'b1}} << (WcIndexWidth * level);
+  endfunction
+
+  // Lookup match of a valid entry. The probe carries the page, the context
+  // tags and, in level, the top level of the walk, so an Sv39 walk never
+  // takes a level-3 entry.
+  function automatic logic wc_lookup_match(wc_entry_t entry, wc_entry_t probe,
+                                           logic shared_ids, logic g_mxr);
+    vpn_t mask;
+    logic page_ok;
+    logic asid_ok;
+    logic vmid_ok;
+    logic core_ok;
+    logic perm_ok;
+    mask    = (entry.kind == WcGpa) ? {VpnWidth{1'b1}} : wc_level_mask(entry.level);
+    page_ok = ((entry.page ^ probe.page) & mask) == '0;
+    asid_ok = (entry.kind != WcVs) || entry.g || (entry.asid == probe.asid);
+    vmid_ok = !entry.virt || (entry.vmid == probe.vmid);
+    core_ok = shared_ids || (entry.core == probe.core);
+    perm_ok = (entry.kind != WcGpa) || entry.gperm.r || (g_mxr && entry.gperm.x);
+    return page_ok && (entry.kind == probe.kind) && (entry.virt == probe.virt) &&
+           (entry.level <= probe.level) && asid_ok && vmid_ok && core_ok && perm_ok;
+  endfunction
+
+  // Two entries that one lookup could both match at one level. The core tag
+  // takes no part, so a change of the shared-IDs control can never make two
+  // entries answer one lookup.
+  function automatic logic wc_overlap(wc_entry_t a, wc_entry_t b);
+    logic page_ok;
+    logic asid_ok;
+    page_ok = (a.kind == WcGpa) ? (a.page == b.page) :
+              ((a.level == b.level) &&
+               (((a.page ^ b.page) & wc_level_mask(a.level)) == '0));
+    asid_ok = (a.kind != WcVs) || a.g || b.g || (a.asid == b.asid);
+    return (a.kind == b.kind) && page_ok && (a.virt == b.virt) && asid_ok &&
+           (!a.virt || (a.vmid == b.vmid));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slice lookup, answer and promotion
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    slice_id_t slice;
+    core_id_t  core;
+    miss_id_t  miss;
+    vpn_t      vpn;
+    tlb_ctx_t  ctx;
+    logic      shared_ids;  // ASIDs and VMIDs are cluster-wide, ignore core
+  } slice_req_t;
+
+  typedef struct packed {
+    core_id_t   core;
+    miss_id_t   miss;
+    logic       hit;
+    tlb_entry_t entry;
+    set_idx_t   set;
+    way_t       way;
+    epoch_t     epoch;
+  } slice_rsp_t;
+
+  // Translation handed to the shadow buffer, with its owners per L1
+  typedef struct packed {
+    tlb_entry_t entry;
+    logic       itlb_owner_valid;
+    rob_idx_t   itlb_owner;
+    logic       dtlb_owner_valid;
+    rob_idx_t   dtlb_owner;
+    logic       from_walk;   // else an L2 hit at (slice, set, way)
+    slice_id_t  slice;       // slice of the looked-up 4 KiB VPN
+    set_idx_t   set;
+    way_t       way;
+    epoch_t     epoch;
+    wc_fills_t  fills;       // walk-cache entries of a walk, none for an L2 hit
+  } shadow_ins_t;
+
+  typedef enum logic [0:0] {
+    PromoFill  = 1'b0,
+    PromoTouch = 1'b1
+  } promo_kind_e;
+
+  typedef struct packed {
+    slice_id_t   slice;
+    core_id_t    core;
+    promo_kind_e kind;
+    tlb_entry_t  entry;    // fills
+    set_idx_t    set;      // touches
+    way_t        way;      // touches
+    epoch_t      epoch;
+  } promo_t;
 
   // ---------------------------------------------------------------------------
   // Walks
@@ -630,13 +677,52 @@ package gdt_pkg;
     FlitFrame = 2'd2    // unicast to one leaf (fabric traffic, release 3)
   } flit_kind_e;
 
+  // A frame runs between the engine and the fabric leaf: a remote request
+  // goes up with its scope, and the engine's answer comes back down.
   typedef struct packed {
     flit_kind_e kind;
-    leaf_id_t   leaf;      // destination of a frame, source of an ack
+    leaf_id_t   leaf;      // origin of a scope, source of an ack, fabric leaf of a frame
     logic       last;      // last scope of its group
     epoch_t     epoch;     // epoch a leaf adopts as it applies this scope
     scope_t     scope;
   } inv_flit_t;
+
+  // Fabric messages. A request is a header and an address flit, and an
+  // acknowledgment, a reset notice and its answer are one flit each. Every
+  // flit names its destination and source cluster, and the bits a kind does
+  // not use are zero.
+  localparam int unsigned NumClusters     = 1 << ClusterIdWidth;
+  localparam int unsigned TagWidth        = 4;
+  localparam int unsigned FabricBodyWidth = FabricWidth - 4 - 2 * ClusterIdWidth - TagWidth;
+
+  typedef enum logic [3:0] {
+    FabHeader  = 4'd1,
+    FabAddress = 4'd2,
+    FabAck     = 4'd3,
+    FabNotice  = 4'd4,
+    FabAnswer  = 4'd5
+  } fabric_kind_e;
+
+  typedef struct packed {
+    fabric_kind_e              kind;
+    logic [ClusterIdWidth-1:0] destination;
+    logic [ClusterIdWidth-1:0] source;
+    logic [TagWidth-1:0]       tag;
+    logic [FabricBodyWidth-1:0] body;
+  } fabric_flit_t;
+
+  typedef struct packed {
+    logic [2:0]                                    scope_kind;
+    logic                                          virt;
+    vmid_t                                         vmid;
+    asid_t                                         asid;
+    logic [FabricBodyWidth-4-VmidWidth-AsidWidth-1:0] pad;
+  } fabric_header_t;
+
+  typedef struct packed {
+    logic [FabricBodyWidth-VpnWidth-1:0] pad;
+    vpn_t                                vpn;
+  } fabric_address_t;
 
   // ---------------------------------------------------------------------------
   // AXI5 channels
@@ -705,11 +791,15 @@ package gdt_pkg;
     logic [MaxSwitches-1:0][2:0][CountWidth-1:0] count_load;  // clamped loads
   } ctrl_t;
 
+  // Up to one lost presentation per miss entry and a new miss, plus three
+  // for a slice answer that a fence overtook
+  localparam int unsigned ConflictCountWidth = 4;
+
   typedef struct packed {
     logic l1_hit;
     logic shadow_hit;
     logic l2_hit;
-    logic bank_conflict;
+    logic [ConflictCountWidth-1:0] bank_conflicts;  // lost presentation cycles
     logic walk;
     logic fence;
   } core_events_t;
@@ -831,6 +921,32 @@ package gdt_pkg;
       ScopeVmid:     return entry.virt && (entry.vmid == scope.vmid);
       ScopeVmidAddr: return entry.virt && (entry.vmid == scope.vmid) && vpn_hit;
       ScopeGpa:      return entry.virt && (entry.vmid == scope.vmid);
+      default:       return 1'b1;
+    endcase
+  endfunction
+
+  // A fence scope covers a walk-cache entry. SFENCE.VMA and HFENCE.VVMA
+  // scopes reach VS-stage and single-stage entries, HFENCE.GVMA scopes reach
+  // G-stage and GPA entries. A GVMA scope also takes every guest VS-stage
+  // entry of its VMID, because such an entry was read through a G-stage
+  // translation that no entry records.
+  function automatic logic wc_scope_match(scope_t scope, wc_entry_t entry);
+    logic vs;
+    logic page_hit;
+    logic vmid_ok;
+    vs       = entry.kind == WcVs;
+    page_hit = ((entry.page ^ scope.vpn) & wc_level_mask(entry.level)) == '0;
+    vmid_ok  = !scope.virt || (entry.vmid == scope.vmid);
+    case (scope.kind)
+      ScopeAll:      return !scope.virt || entry.virt;
+      ScopeAsid:     return vs && (entry.virt == scope.virt) && vmid_ok && !entry.g &&
+                            (entry.asid == scope.asid);
+      ScopeAddr:     return vs && (entry.virt == scope.virt) && vmid_ok && page_hit;
+      ScopeAddrAsid: return vs && (entry.virt == scope.virt) && vmid_ok && page_hit &&
+                            !entry.g && (entry.asid == scope.asid);
+      ScopeVmid:     return entry.virt && (entry.vmid == scope.vmid);
+      ScopeVmidAddr: return vs && entry.virt && (entry.vmid == scope.vmid) && page_hit;
+      ScopeGpa:      return entry.virt && (entry.vmid == scope.vmid) && (vs || page_hit);
       default:       return 1'b1;
     endcase
   endfunction

@@ -30,12 +30,22 @@ module gdt_apb_regs
     input  logic                              fence_event_i,
     input  logic                              err_axi_unexpected_id_i,
     input  logic                              err_axi_response_i,
-    input  logic                              err_fabric_malformed_i
+    input  logic                              err_fabric_malformed_i,
+    input  logic         [   NumClusters-1:0] fabric_synced_i,
+    input  logic         [        TagWidth:0] fabric_outstanding_i
 );
 
   // Register map, in words
   localparam int unsigned WordWidth = ApbAddrWidth - 2;
   localparam int unsigned NumEvents = 6;
+
+  // event numbers, as in the counter map
+  localparam int unsigned EventL1Hits = 0;
+  localparam int unsigned EventShadowHits = 1;
+  localparam int unsigned EventL2Hits = 2;
+  localparam int unsigned EventBankConflicts = 3;
+  localparam int unsigned EventWalks = 4;
+  localparam int unsigned EventFences = 5;
   localparam int unsigned NumErrors = 3;
   localparam int unsigned NumOutputs = 3;
   localparam int unsigned MaskWidth = 1 << ClusterIdWidth;
@@ -49,6 +59,7 @@ module gdt_apb_regs
   localparam word_t WordClusterMask = word_t'('h00c >> 2);
   localparam word_t WordErrStatus = word_t'('h010 >> 2);
   localparam word_t WordFenceCount = word_t'('h014 >> 2);
+  localparam word_t WordFabricStatus = word_t'('h018 >> 2);
   localparam word_t WordLoadBase = word_t'('h040 >> 2);
   localparam word_t WordEventBase = word_t'('h100 >> 2);
   localparam int unsigned EventStride = 8;  // words per core
@@ -102,11 +113,11 @@ module gdt_apb_regs
   logic [NumErrors-1:0] err_q;
   data_t fence_count_q;
   data_t event_count[Cfg.NumCores][NumEvents];
-  logic  event_held[Cfg.NumCores][NumEvents];
+  logic [ConflictCountWidth-1:0] event_held[Cfg.NumCores][NumEvents];
   logic  fence_pulse_q;
   logic [MaxSwitches-1:0][NumOutputs-1:0][CountWidth-1:0] load;
   data_t rdata_q;
-  logic rdata_held_q;
+  logic [ConflictCountWidth-1:0] rdata_held_q;
   logic slverr_q;
 
   // Write strobes
@@ -199,7 +210,8 @@ module gdt_apb_regs
   // same cycle. Every event is registered before it counts, which keeps the
   // event logic of the other units off the counter carry chain. A clear also
   // drops the event it meets in the register, and a read adds the registered
-  // event, so software sees exactly the count of an unregistered event.
+  // event, so software sees exactly the count of an unregistered event. The
+  // bank-conflict event is a count per cycle and adds that many.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fence_pulse_q <= 1'b0;
@@ -215,48 +227,49 @@ module gdt_apb_regs
   end
 
   for (genvar c = 0; c < Cfg.NumCores; c++) begin : g_core
-    logic [NumEvents-1:0] pulse;
+    logic [NumEvents-1:0][ConflictCountWidth-1:0] amount;
 
-    assign pulse = {
-      core_events_i[c].fence,
-      core_events_i[c].walk,
-      core_events_i[c].bank_conflict,
-      core_events_i[c].l2_hit,
-      core_events_i[c].shadow_hit,
-      core_events_i[c].l1_hit
-    };
+    always_comb begin
+      amount    = '0;
+      amount[EventL1Hits]        = ConflictCountWidth'(core_events_i[c].l1_hit);
+      amount[EventShadowHits]    = ConflictCountWidth'(core_events_i[c].shadow_hit);
+      amount[EventL2Hits]        = ConflictCountWidth'(core_events_i[c].l2_hit);
+      amount[EventBankConflicts] = core_events_i[c].bank_conflicts;
+      amount[EventWalks]         = ConflictCountWidth'(core_events_i[c].walk);
+      amount[EventFences]        = ConflictCountWidth'(core_events_i[c].fence);
+    end
 
     for (genvar e = 0; e < NumEvents; e++) begin : g_event
-      logic  pulse_q;
-      data_t count_q;
+      logic [ConflictCountWidth-1:0] amount_q;
+      data_t                         count_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          pulse_q <= 1'b0;
-          count_q <= '0;
+          amount_q <= '0;
+          count_q  <= '0;
         end else begin
-          pulse_q <= pulse[e] && !clear_events;
+          amount_q <= clear_events ? '0 : amount[e];
           if (clear_events) begin
             count_q <= '0;
-          end else if (pulse_q) begin
-            count_q <= count_q + 1'b1;
+          end else begin
+            count_q <= count_q + data_t'(amount_q);
           end
         end
       end
 
       assign event_count[c][e] = count_q;
-      assign event_held[c][e]  = pulse_q;
+      assign event_held[c][e]  = amount_q;
     end
   end
 
   // Read decode
   data_t rdata;
-  logic  rdata_held;
+  logic [ConflictCountWidth-1:0] rdata_held;
   logic  mapped;
 
   always_comb begin
     rdata      = '0;
-    rdata_held = 1'b0;
+    rdata_held = '0;
     mapped     = 1'b1;
     case (word)
       WordId: rdata = IdValue;
@@ -273,9 +286,13 @@ module gdt_apb_regs
       end
       WordClusterMask: rdata[MaskWidth-1:0] = cluster_mask_q;
       WordErrStatus: rdata[NumErrors-1:0] = err_q;
+      WordFabricStatus: begin
+        rdata[NumClusters-1:0] = fabric_synced_i;
+        rdata[16+:TagWidth+1]  = fabric_outstanding_i;
+      end
       WordFenceCount: begin
         rdata      = fence_count_q;
-        rdata_held = fence_pulse_q;
+        rdata_held = ConflictCountWidth'(fence_pulse_q);
       end
       default: begin
         mapped = 1'b0;
@@ -313,7 +330,7 @@ module gdt_apb_regs
   // The held event is added after the register, off the address decode path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_held_q <= 1'b0;
+      rdata_held_q <= '0;
     end else if (setup) begin
       rdata_held_q <= rdata_held;
     end
@@ -354,6 +371,17 @@ module gdt_apb_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access)
   else $error("PSLVERR outside an access phase");
+
+  // Only the bank-conflict event counts more than one per cycle
+  for (genvar c = 0; c < Cfg.NumCores; c++) begin : g_assert_event
+    for (genvar e = 0; e < NumEvents; e++) begin : g_event
+      if (e != EventBankConflicts) begin : g_single
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            g_core[c].g_event[e].amount_q <= ConflictCountWidth'(1))
+        else $error("core %0d event %0d counts more than one per cycle", c, e);
+      end
+    end
+  end
 
   // Loads stay within the clamp
   for (genvar s = 0; s < MaxSwitches; s++) begin : g_assert_load

@@ -89,6 +89,11 @@ module gdt_cluster
   logic         [NumCores-1:0] prm_ready;
   promo_t       [NumCores-1:0] prm;
 
+  // walk-cache fills
+  logic         [NumCores-1:0] wc_fill_valid;
+  logic         [NumCores-1:0] wc_fill_ready;
+  wc_fill_t     [NumCores-1:0] wc_fill;
+
   // walks
   logic         [NumCores-1:0] walk_req_valid;
   logic         [NumCores-1:0] walk_req_ready;
@@ -104,6 +109,10 @@ module gdt_cluster
   fence_req_t   [NumCores-1:0] fence;
   logic         [NumCores-1:0] fence_done;
   logic                        fence_event;
+  logic                        bcast_room;
+  logic         [NumCores-1:0] bcast_pending;
+  logic      [NumClusters-1:0] fabric_synced;
+  logic           [TagWidth:0] fabric_outstanding;
 
   // tree
   logic                        root_down_valid;
@@ -154,6 +163,9 @@ module gdt_cluster
       .prm_valid_o     (prm_valid[c]),
       .prm_ready_i     (prm_ready[c]),
       .prm_o           (prm[c]),
+      .wc_fill_valid_o (wc_fill_valid[c]),
+      .wc_fill_ready_i (wc_fill_ready[c]),
+      .wc_fill_o       (wc_fill[c]),
       .walk_req_valid_o(walk_req_valid[c]),
       .walk_req_ready_i(walk_req_ready[c]),
       .walk_req_o      (walk_req[c]),
@@ -259,6 +271,8 @@ module gdt_cluster
   logic                    done_gleaf_valid;
   vpn_t                    done_gleaf_page;
   logic [LevelWidth-1:0]   done_gleaf_level;
+  logic                    done_fill_valid;
+  wc_entry_t               done_fill;
 
   gdt_walk_scheduler #(
     .Cfg(Cfg)
@@ -274,6 +288,9 @@ module gdt_cluster
     .miss_nonspec_i  (miss_nonspec),
     .walk_rsp_valid_o(walk_rsp_valid),
     .walk_rsp_o      (walk_rsp),
+    .wc_fill_valid_i (wc_fill_valid),
+    .wc_fill_ready_o (wc_fill_ready),
+    .wc_fill_i       (wc_fill),
     .inv_valid_i     (leaf_valid[WalkerLeaf]),
     .inv_flit_i      (leaf_flit[WalkerLeaf]),
     .ack_valid_o     (leaf_ack_valid[WalkerLeaf]),
@@ -301,7 +318,9 @@ module gdt_cluster
     .done_result_i   (done_result),
     .done_gleaf_valid_i(done_gleaf_valid),
     .done_gleaf_page_i (done_gleaf_page),
-    .done_gleaf_level_i(done_gleaf_level)
+    .done_gleaf_level_i(done_gleaf_level),
+    .done_fill_valid_i (done_fill_valid),
+    .done_fill_i       (done_fill)
   );
 
   gdt_walker u_walker (
@@ -320,7 +339,9 @@ module gdt_cluster
     .done_result_o   (done_result),
     .done_gleaf_valid_o(done_gleaf_valid),
     .done_gleaf_page_o (done_gleaf_page),
-    .done_gleaf_level_o(done_gleaf_level)
+    .done_gleaf_level_o(done_gleaf_level),
+    .done_fill_valid_o (done_fill_valid),
+    .done_fill_o       (done_fill)
   );
 
   gdt_axi_master #(
@@ -366,6 +387,8 @@ module gdt_cluster
     .fence_ready_o(fence_ready),
     .fence_i      (fence),
     .fence_done_o (fence_done),
+    .bcast_room_i (bcast_room),
+    .bcast_pending_i(bcast_pending),
     .down_valid_o (root_down_valid),
     .down_ready_i (root_down_ready),
     .down_flit_o  (root_down_flit),
@@ -400,17 +423,22 @@ module gdt_cluster
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .cluster_id_i   (cluster_id_i),
+    .ctrl_i         (ctrl),
     .inv_valid_i    (leaf_valid[FabricLeaf]),
     .inv_flit_i     (leaf_flit[FabricLeaf]),
     .ack_valid_o    (leaf_ack_valid[FabricLeaf]),
     .ack_ready_i    (leaf_ack_ready[FabricLeaf]),
     .ack_flit_o     (leaf_ack_flit[FabricLeaf]),
+    .bcast_room_o   (bcast_room),
+    .bcast_pending_o(bcast_pending),
     .tx_valid_o     (fabric_tx_valid_o),
     .tx_ready_i     (fabric_tx_ready_i),
     .tx_data_o      (fabric_tx_data_o),
     .rx_valid_i     (fabric_rx_valid_i),
     .rx_ready_o     (fabric_rx_ready_o),
     .rx_data_i      (fabric_rx_data_i),
+    .synced_o       (fabric_synced),
+    .outstanding_o  (fabric_outstanding),
     .err_malformed_o(err_fabric_malformed)
   );
 
@@ -436,7 +464,9 @@ module gdt_cluster
     .fence_event_i          (fence_event),
     .err_axi_unexpected_id_i(err_axi_unexpected_id),
     .err_axi_response_i     (err_axi_response),
-    .err_fabric_malformed_i (err_fabric_malformed)
+    .err_fabric_malformed_i (err_fabric_malformed),
+    .fabric_synced_i        (fabric_synced),
+    .fabric_outstanding_i   (fabric_outstanding)
   );
 
 `ifndef SYNTHESIS
@@ -558,6 +588,8 @@ module gdt_cluster
                                                 core_retire_ptr_i[c])));
     a_lanes_apart : assert property (@(posedge clk_i) disable iff (!rst_n)
       core_hit_valid_o[c] && core_refill_valid_o[c] |-> core_hit_o[c].rob != core_refill_o[c].rob);
+    a_wc_fill_kind : assert property (@(posedge clk_i) disable iff (!rst_n)
+      wc_fill_valid[c] |-> wc_fill[c].entry.kind inside {WcVs, WcG, WcGpa});
   end
 `endif
 

@@ -21,6 +21,7 @@ module tb_apb_regs;
   localparam int unsigned OffClusterMask = 'h00c;
   localparam int unsigned OffErrStatus = 'h010;
   localparam int unsigned OffFenceCount = 'h014;
+  localparam int unsigned OffFabricStatus = 'h018;
   localparam int unsigned OffLoad = 'h040;
   localparam int unsigned OffEvent = 'h100;
   localparam int unsigned EventStride = 'h20;
@@ -44,6 +45,8 @@ module tb_apb_regs;
   logic                              err_unexpected_id;
   logic                              err_response;
   logic                              err_malformed;
+  logic [NumClusters-1:0]            fabric_synced;
+  logic [TagWidth:0]                 fabric_outstanding;
 
   gdt_apb_regs #(
       .Cfg(Cfg)
@@ -66,7 +69,9 @@ module tb_apb_regs;
       .fence_event_i          (fence_event),
       .err_axi_unexpected_id_i(err_unexpected_id),
       .err_axi_response_i     (err_response),
-      .err_fabric_malformed_i (err_malformed)
+      .err_fabric_malformed_i (err_malformed),
+      .fabric_synced_i        (fabric_synced),
+      .fabric_outstanding_i   (fabric_outstanding)
   );
 
   always #5 clk = !clk;
@@ -125,7 +130,7 @@ module tb_apb_regs;
   function automatic bit spec_mapped(int unsigned offset);
     int unsigned word;
     word = offset & ~32'h3;
-    if (word <= OffFenceCount) return 1'b1;
+    if (word <= OffFabricStatus) return 1'b1;
     if (word >= OffLoad && word < OffLoad + 4 * Cfg.NumSwitches) return 1'b1;
     if (word >= OffEvent && word < OffEvent + EventStride * Cfg.NumCores &&
         (word - OffEvent) % EventStride < 4 * NumEvents)
@@ -145,6 +150,7 @@ module tb_apb_regs;
     else if (word == OffClusterMask) value = {16'b0, m_cluster_mask};
     else if (word == OffErrStatus) value = {29'b0, m_err};
     else if (word == OffFenceCount) value = m_fence_count;
+    else if (word == OffFabricStatus) value = {11'b0, fabric_outstanding, fabric_synced};
     else if (word >= OffLoad && word < OffLoad + 4 * Cfg.NumSwitches) begin
       for (int o = 0; o < NumOutputs; o++) value[o*8+:8] = 8'(m_load[(word-OffLoad)/4][o]);
     end else if (spec_mapped(word)) begin
@@ -160,7 +166,7 @@ module tb_apb_regs;
     end else begin
       logic              clear;
       int unsigned       word;
-      logic        [5:0] pulse;
+      int unsigned       amount [NumEvents];
 
       if (psel && !penable) begin
         m_snapshot        = model_read(paddr);
@@ -196,15 +202,15 @@ module tb_apb_regs;
       end else begin
         if (fence_event) m_fence_count++;
         for (int c = 0; c < Cfg.NumCores; c++) begin
-          pulse = {
-            core_events[c].fence,
-            core_events[c].walk,
-            core_events[c].bank_conflict,
-            core_events[c].l2_hit,
+          amount = '{
+            core_events[c].l1_hit,
             core_events[c].shadow_hit,
-            core_events[c].l1_hit
+            core_events[c].l2_hit,
+            core_events[c].bank_conflicts,
+            core_events[c].walk,
+            core_events[c].fence
           };
-          for (int e = 0; e < NumEvents; e++) if (pulse[e]) m_events[c][e]++;
+          for (int e = 0; e < NumEvents; e++) m_events[c][e] += amount[e];
         end
       end
     end
@@ -315,13 +321,16 @@ module tb_apb_regs;
   // ---------------------------------------------------------------------------
   int unsigned event_percent;
   int unsigned error_percent;
+  int          conflict_force = -1;   // bank conflicts of every core in every cycle
 
   always @(negedge clk) begin
     for (int c = 0; c < Cfg.NumCores; c++) begin
       core_events[c].l1_hit        <= ($urandom_range(99) < event_percent);
       core_events[c].shadow_hit    <= ($urandom_range(99) < event_percent);
       core_events[c].l2_hit        <= ($urandom_range(99) < event_percent);
-      core_events[c].bank_conflict <= ($urandom_range(99) < event_percent);
+      core_events[c].bank_conflicts <= ($urandom_range(99) < event_percent) ?
+                                       ConflictCountWidth'($urandom_range(1, 12)) : '0;
+      if (conflict_force >= 0) core_events[c].bank_conflicts <= ConflictCountWidth'(conflict_force);
       core_events[c].walk          <= ($urandom_range(99) < event_percent);
       core_events[c].fence         <= ($urandom_range(99) < event_percent);
     end
@@ -329,6 +338,10 @@ module tb_apb_regs;
     err_unexpected_id <= ($urandom_range(999) < error_percent);
     err_response      <= ($urandom_range(999) < error_percent);
     err_malformed     <= ($urandom_range(999) < error_percent);
+    if ($urandom_range(99) < 10) begin
+      fabric_synced      <= NumClusters'($urandom);
+      fabric_outstanding <= (TagWidth+1)'($urandom_range(0, 8));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -433,11 +446,11 @@ module tb_apb_regs;
     event_percent = 100;
     @(negedge clk);
     dut.g_core[0].g_event[0].count_q = 32'hffff_fffa;
-    dut.g_core[0].g_event[0].pulse_q = 1'b0;
+    dut.g_core[0].g_event[0].amount_q = '0;
     m_events[0][0] = 32'hffff_fffa;
     @(negedge clk);
     dut.g_core[0].g_event[0].count_q = 32'hffff_fffd;
-    dut.g_core[0].g_event[0].pulse_q = 1'b0;
+    dut.g_core[0].g_event[0].amount_q = '0;
     m_events[0][0] = 32'hffff_fffd;
     repeat (5) @(negedge clk);
     check_read(OffEvent);
@@ -447,6 +460,27 @@ module tb_apb_regs;
       errors++;
     end
     event_percent = 0;
+
+    // Bank conflicts add their count per cycle: 3 cycles of 5, one of 12 and
+    // one of 1 give 28, which the specification's counter map states
+    // independently of the model.
+    @(negedge clk);
+    do_write(OffCtrl, 32'h100, 4'h2);
+    repeat (2) @(negedge clk);
+    for (int v = 0; v < 5; v++) begin
+      conflict_force = (v < 3) ? 5 : (v == 3) ? 12 : 1;
+      @(negedge clk);
+    end
+    conflict_force = -1;
+    @(negedge clk);
+    @(negedge clk);
+    for (int c = 0; c < Cfg.NumCores; c++) begin
+      check_read(OffEvent + EventStride * c + 4 * 3);
+      if (m_snapshot !== 32'd28) begin
+        $error("core %0d: %0d bank conflicts counted, expected 28", c, m_snapshot);
+        errors++;
+      end
+    end
   endtask
 
   // Reset in mid-traffic at a random point of a transfer, then an access in
@@ -497,9 +531,11 @@ module tb_apb_regs;
     string test;
     if (!$value$plusargs("TEST=%s", test)) test = "directed";
 
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
+    psel               = 1'b0;
+    penable            = 1'b0;
+    pwrite             = 1'b0;
+    fabric_synced      = '0;
+    fabric_outstanding = '0;
     paddr         = '0;
     pwdata        = '0;
     pstrb         = '0;

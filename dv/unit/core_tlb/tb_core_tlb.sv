@@ -24,6 +24,7 @@ module tb_core_tlb;
   int    p_axi_error    = 2;
   int    p_walk_ready   = 70;
   int    p_prm_ready    = 70;
+  int    p_wc_ready     = 70;
   int    p_abandon      = 30;
   int    p_fence        = 0;    // per mille, per idle cycle
   int    p_in_l2        = 50;
@@ -62,6 +63,9 @@ module tb_core_tlb;
   logic         prm_valid;
   logic         prm_ready;
   promo_t       prm;
+  logic         wc_valid;
+  logic         wc_ready;
+  wc_fill_t     wc_fill;
   logic         walk_req_valid;
   logic         walk_req_ready;
   walk_req_t    walk_req;
@@ -108,6 +112,9 @@ module tb_core_tlb;
     .prm_valid_o      (prm_valid),
     .prm_ready_i      (prm_ready),
     .prm_o            (prm),
+    .wc_fill_valid_o  (wc_valid),
+    .wc_fill_ready_i  (wc_ready),
+    .wc_fill_o        (wc_fill),
     .walk_req_valid_o (walk_req_valid),
     .walk_req_ready_i (walk_req_ready),
     .walk_req_o       (walk_req),
@@ -266,6 +273,30 @@ module tb_core_tlb;
   int       l2_hist [int];
   int       access_error_cycle [int];   // by 4 KiB VPN
   bit       fence_phase;                // a fence is in flight, no other request issues
+
+  // Walk-cache fills. Each successful walk result carries fills numbered by
+  // the result (ppn holds the number and the fill's index), so an accepted
+  // fill names the walk it came from.
+  typedef struct {
+    int        cycle;
+    int        page;
+    wc_fills_t fills;
+  } fill_walk_t;
+
+  fill_walk_t fill_walks [int];
+  bit         fill_done [int];
+  int         fill_serial;
+  int         fill_last_serial;
+  int         fill_last_index;
+  int         fills_accepted;
+  int         fill_results;
+  int         page_retired [NumPages];
+  int         fence_cycles [$];
+  scope_t     fence_scopes [$];
+  bit         wc_stalled;
+  wc_fill_t   wc_stalled_fill;
+  wc_fills_t  walk_fills;
+  epoch_t     walk_epoch;
   bit       stop_requests;
   int       cov_guest_hit_fault;    // VS-stage refusal of a guest entry at T+2
   int       cov_guest_walk_fault;   // G-stage refusal answered after a walk
@@ -467,6 +498,112 @@ module tb_core_tlb;
   core_req_t offer_req;
   bit        retire_now;
 
+  function automatic wc_fills_t make_fills(vpn_t vpn, bit guest);
+    wc_fills_t fills;
+    fills = '0;
+    fill_serial++;
+    for (int k = 0; k < WalkFills; k++) begin
+      wc_entry_t fill;
+      fill       = '0;
+      fill.kind  = guest ? wc_kind_e'($urandom_range(0, 2)) : WcVs;
+      fill.level = (fill.kind == WcGpa) ? 2'd0 : 2'(k + 1);
+      fill.page  = vpn & ~vpn_t'((64'd1 << (9 * int'(fill.level))) - 1);
+      fill.virt  = guest || (fill.kind != WcVs);
+      fill.asid  = asid_t'(Asid);
+      fill.vmid  = fill.virt ? vmid_t'(Vmid) : '0;
+      fill.g     = $urandom_range(0, 3) == 0;
+      fill.core  = core_id_t'(CoreId);
+      fill.ppn   = ppn_t'({fill_serial, 2'(k)});
+      fills.valid[k] = $urandom_range(0, 3) != 0;
+      fills.entry[k] = fill;
+    end
+    return fills;
+  endfunction
+
+  // A fence drops a fill of the context it names, and for an address scope
+  // only a fill whose table lies over the address. G-stage and GPA fills
+  // belong to the VMID alone.
+  function automatic bit ref_fill_in_scope(scope_t scope, wc_entry_t fill);
+    bit   stage_vs;
+    bit   under;
+    bit   ctx_ok;
+    vpn_t low;
+    stage_vs = fill.kind == WcVs;
+    low      = vpn_t'((64'd1 << (9 * int'(fill.level))) - 1);
+    under    = (scope.vpn & ~low) == (fill.page & ~low);
+    ctx_ok   = (fill.virt == scope.virt) && (!scope.virt || fill.vmid == scope.vmid);
+    case (scope.kind)
+      ScopeAll:      return !scope.virt || fill.virt || !stage_vs;
+      ScopeVmid:     return (fill.virt || !stage_vs) && fill.vmid == scope.vmid;
+      ScopeGpa:      return (fill.virt || !stage_vs) && fill.vmid == scope.vmid &&
+                            (stage_vs || under);
+      ScopeAsid:     return stage_vs && ctx_ok && !fill.g && fill.asid == scope.asid;
+      ScopeAddr:     return stage_vs && ctx_ok && under;
+      ScopeAddrAsid: return stage_vs && ctx_ok && under && !fill.g && fill.asid == scope.asid;
+      ScopeVmidAddr: return stage_vs && fill.virt && fill.vmid == scope.vmid && under;
+      default:       return 1'b1;
+    endcase
+  endfunction
+
+  // An accepted fill comes from a walk result this core took, after a
+  // request of its page retired, in index order and without interleaving
+  // with another walk's fills. A fill that still carries the current epoch
+  // was not covered by any fence since its walk.
+  task automatic check_fill();
+    int serial;
+    int index;
+    if (wc_stalled && (!wc_valid || wc_fill !== wc_stalled_fill)) begin
+      $error("cycle %0d: walk-cache fill changed under backpressure", cycle);
+      errors++;
+    end
+    wc_stalled      = wc_valid && !wc_ready;
+    wc_stalled_fill = wc_fill;
+    if (!(wc_valid && wc_ready)) return;
+    fills_accepted++;
+    serial = int'(wc_fill.entry.ppn >> 2);
+    index  = int'(wc_fill.entry.ppn[1:0]);
+    if (!fill_walks.exists(serial)) begin
+      $error("cycle %0d: fill of walk %0d, which no usable result brought", cycle, serial);
+      errors++;
+      return;
+    end
+    if (!fill_walks[serial].fills.valid[index] ||
+        wc_fill.entry !== fill_walks[serial].fills.entry[index]) begin
+      $error("cycle %0d: fill %0d of walk %0d differs from the walk result", cycle, index,
+             serial);
+      errors++;
+    end
+    if (page_retired[fill_walks[serial].page] < fill_walks[serial].cycle) begin
+      $error("cycle %0d: fill of walk %0d before any request of its page retired", cycle,
+             serial);
+      errors++;
+    end
+    if (serial == fill_last_serial) begin
+      if (index <= fill_last_index) begin
+        $error("cycle %0d: fills of walk %0d out of order", cycle, serial);
+        errors++;
+      end
+    end else begin
+      if (fill_done.exists(serial)) begin
+        $error("cycle %0d: fills of walk %0d interleaved with another walk", cycle, serial);
+        errors++;
+      end
+      if (fill_last_serial >= 0) fill_done[fill_last_serial] = 1'b1;
+    end
+    fill_last_serial = serial;
+    fill_last_index  = index;
+    if (wc_fill.epoch == epoch_q) begin
+      foreach (fence_cycles[i]) begin
+        if (fence_cycles[i] >= fill_walks[serial].cycle &&
+            ref_fill_in_scope(fence_scopes[i], wc_fill.entry)) begin
+          $error("cycle %0d: fill of walk %0d survived the fence of cycle %0d", cycle, serial,
+                 fence_cycles[i]);
+          errors++;
+        end
+      end
+    end
+  endtask
+
   task automatic drive_inputs();
     int       head;
     rob_idx_t new_retire;
@@ -609,11 +746,14 @@ module tb_core_tlb;
         walk_rsp.fault     = 1'b0;
         walk_rsp.entry.ppn = walk_rsp.entry.ppn ^ ppn_t'(44'h777000);
       end
+      walk_rsp.fills = make_fills(walk_jobs[i].vpn, walk_rsp.entry.virt);
       walk_jobs.delete(i);
       break;
     end
     walk_req_ready = $urandom_range(0, 99) < p_walk_ready;
     prm_ready      = $urandom_range(0, 99) < p_prm_ready;
+    wc_ready       = $urandom_range(0, 99) < p_wc_ready;
+    walk_epoch     = epoch_q;
 
     // shootdown engine
     fence_ready = (fence_state == 0) && ($urandom_range(0, 1) == 0);
@@ -628,6 +768,8 @@ module tb_core_tlb;
       fence_scope      = '0;
       fence_scope.kind = ($urandom_range(0, 3) == 0) ? ScopeAll : ScopeAddr;
       fence_scope.vpn  = pages[p].base;
+      fence_scope.virt = pages[p].guest;
+      fence_scope.vmid = pages[p].guest ? vmid_t'(Vmid) : '0;
       random_mapping(p);
       record_page(p, cycle);
       fence_remote = 1'b1;
@@ -673,8 +815,26 @@ module tb_core_tlb;
   endtask
 
   task automatic update_model();
+    // walk results this core takes, and the fences that reach it
+    if (walk_rsp_valid && (|walk_rsp.targets[CoreId]) && !walk_rsp.dropped && !walk_rsp.fault &&
+        walk_rsp.epoch == walk_epoch && !inv_valid) begin
+      fill_walks[fill_serial] = '{cycle: cycle, page: find_page(walk_rsp.entry.vpn),
+                                  fills: walk_rsp.fills};
+      fill_results++;
+    end
+    if (inv_valid && inv_flit.kind == FlitScope) begin
+      fence_cycles.push_back(cycle);
+      fence_scopes.push_back(inv_flit.scope);
+    end
+    check_fill();
+
     // retire, then squash
     if (retire_now) begin
+      if (rob_id[retire_q] >= 0) begin
+        int p;
+        p = find_page(requests[rob_id[retire_q]].req.va[PageOffWidth+:VpnWidth]);
+        if (p >= 0) page_retired[p] = cycle;
+      end
       rob_id[retire_q] = -1;
       retire_q = retire_q + 1'b1;
     end
@@ -887,6 +1047,10 @@ module tb_core_tlb;
       "squash": begin
         p_squash = 8; p_squash_all = 60; p_abandon = 60;
       end
+      "fills": begin
+        num_active_pages = NumPages; p_in_l2 = 20; p_guest = 30; p_wc_ready = 30;
+        p_squash = 4; p_remote = 10;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -924,6 +1088,9 @@ module tb_core_tlb;
     walk_req_ready = 0; walk_rsp_valid = 0; walk_rsp = '0; fence_ready = 0; fence_done = 0;
     inv_valid = 0; inv_flit = '0; ack_ready = 0;
     retire_q = '0; tail_q = '0; epoch_q = '0; errors = 0; fence_state = 0;
+    wc_ready = 0; fill_serial = 0; fill_last_serial = -1; fill_last_index = -1;
+    fills_accepted = 0; fill_results = 0; wc_stalled = 1'b0;
+    foreach (page_retired[p]) page_retired[p] = -1;
     l2_answer_due = -1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -932,7 +1099,7 @@ module tb_core_tlb;
       @(negedge clk);
       if (cycle == num_cycles) stop_requests = 1'b1;
       if (stop_requests && live_count() == 0 && fence_state == 0 && slice_jobs.size() == 0 &&
-          walk_jobs.size() == 0 && !walk_req_valid) begin
+          walk_jobs.size() == 0 && !walk_req_valid && !wc_valid) begin
         break;
       end
       drive_inputs();
@@ -978,6 +1145,16 @@ module tb_core_tlb;
     end
     $display("%s: %0d requests, %0d hit-lane and %0d refill answers, %0d fences, %0d cycles",
              test_name, requests.size(), answers_hit, answers_refill, fences_done, cycle);
+    $display("walk-cache fills: %0d accepted from %0d usable walk results", fills_accepted,
+             fill_results);
+    if (fill_results >= 20 && fills_accepted < 10) begin
+      $error("walk-cache fills were not promoted");
+      errors++;
+    end
+    if (wc_valid) begin
+      $error("walk-cache fill left at the end");
+      errors++;
+    end
     $display("L2-hit latency histogram:");
     foreach (l2_hist[l]) $display("  %0d cycles: %0d", l, l2_hist[l]);
     $display("guest: %0d translated, %0d VS refusals at T+2, %0d G-stage refusals after a walk",

@@ -48,6 +48,7 @@ module tb_l1_shadow;
   scope_t      inv_scope;
   epoch_t      inv_epoch;
   logic        prm_ready;
+  logic        wc_ready;
 
   logic        itlb_hit;
   logic        itlb_perm_ok;
@@ -64,6 +65,8 @@ module tb_l1_shadow;
   tlb_entry_t  dtlb_ins_entry;
   logic        prm_valid;
   promo_t      prm;
+  logic        wc_valid;
+  wc_fill_t    wc_fill;
 
   // ---------------------------------------------------------------------------
   // Design
@@ -148,7 +151,10 @@ module tb_l1_shadow;
     .dtlb_ins_entry_o(dtlb_ins_entry),
     .prm_valid_o     (prm_valid),
     .prm_ready_i     (prm_ready),
-    .prm_o           (prm)
+    .prm_o           (prm),
+    .wc_fill_valid_o (wc_valid),
+    .wc_fill_ready_i (wc_ready),
+    .wc_fill_o       (wc_fill)
   );
 
   // the epoch a core keeps
@@ -183,6 +189,11 @@ module tb_l1_shadow;
   int         m_q_slice [$];
   bit         m_prm_valid;
   promo_t     m_prm;
+  bit         m_sfv     [ShadowEntries][WalkFills];
+  wc_entry_t  m_sfill   [ShadowEntries][WalkFills];
+  int         m_q_fill  [$];
+  bit         m_wc_valid;
+  wc_fill_t   m_wc;
   rob_idx_t   m_prev_ptr;
 
   // what the last model step decided, for directed checks
@@ -199,6 +210,8 @@ module tb_l1_shadow;
   int n_refused;
   int n_rr;
   int n_same_slot;
+  int n_fill_sent;
+  int n_fill_clean;
 
   function automatic bit owner_retired(int state);
     return (state == OwnerRetired) || (state == OwnerDone);
@@ -221,9 +234,12 @@ module tb_l1_shadow;
       m_own[0][i] = OwnerNone;
       m_own[1][i] = OwnerNone;
       m_sdone[i]  = 1'b0;
+      for (int k = 0; k < WalkFills; k++) m_sfv[i][k] = 1'b0;
     end
     m_q_slice.delete();
+    m_q_fill.delete();
     m_prm_valid = 1'b0;
+    m_wc_valid  = 1'b0;
     m_prev_ptr  = retire_ptr;
   endfunction
 
@@ -231,6 +247,38 @@ module tb_l1_shadow;
     int slot;
     int age;
   } push_t;
+
+  // A fence drops a walk-cache fill when it names the fill's context and, for
+  // an address scope, an address under the fill's table. G-stage and GPA
+  // fills belong to their VMID's G-stage and see only full, VMID and GPA
+  // scopes.
+  function automatic bit ref_fill_in_scope(scope_t scope, wc_entry_t fill);
+    bit   stage_vs;
+    bit   under;
+    bit   ctx_ok;
+    vpn_t low;
+    stage_vs = fill.kind == WcVs;
+    low      = vpn_t'((64'd1 << (9 * int'(fill.level))) - 1);
+    under    = (scope.vpn & ~low) == (fill.page & ~low);
+    ctx_ok   = (fill.virt == scope.virt) && (!scope.virt || fill.vmid == scope.vmid);
+    if (scope.kind == ScopeAll) return !scope.virt || fill.virt || !stage_vs;
+    if (scope.kind == ScopeVmid) return (fill.virt || !stage_vs) && fill.vmid == scope.vmid;
+    if (scope.kind == ScopeGpa)
+      return (fill.virt || !stage_vs) && fill.vmid == scope.vmid && (stage_vs || under);
+    if (!stage_vs) return 1'b0;
+    case (scope.kind)
+      ScopeAsid:     return ctx_ok && !fill.g && fill.asid == scope.asid;
+      ScopeAddr:     return ctx_ok && under;
+      ScopeAddrAsid: return ctx_ok && under && !fill.g && fill.asid == scope.asid;
+      ScopeVmidAddr: return fill.virt && fill.vmid == scope.vmid && under;
+      default:       return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit any_fill(int slot);
+    for (int k = 0; k < WalkFills; k++) if (m_sfv[slot][k]) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // One clock of the L1s and the shadow buffer, from the inputs of this cycle
   function automatic void model_step();
@@ -250,6 +298,11 @@ module tb_l1_shadow;
     tlb_entry_t l1_ins_entry [2];
     bit         prm_load;
     promo_t     prm_next;
+    int         head_fill;
+    int         fill_pick;
+    bit         fill_load;
+    wc_fill_t   fill_next;
+    bit         fclean   [ShadowEntries][WalkFills];
     int         hit_slot [3];
     // insert decision
     int         ins_own    [2];
@@ -258,7 +311,7 @@ module tb_l1_shadow;
     int         ins_age;
     int         victim;
     int         victim_age;
-    push_t      pushes     [3][$];
+    push_t      pushes     [4][$];
 
     ptr   = retire_ptr;
     fetch = is_fetch(lk_access);
@@ -299,6 +352,10 @@ module tb_l1_shadow;
       end
       sv_old[i]     = m_sv[i];
       sdone_old[i]  = m_sdone[i];
+      for (int k = 0; k < WalkFills; k++) begin
+        fclean[i][k] = m_sv[i] && m_sfv[i][k] && inv_valid &&
+                       ref_fill_in_scope(inv_scope, m_sfill[i][k]);
+      end
       own_old[0][i] = m_own[0][i];
       own_old[1][i] = m_own[1][i];
     end
@@ -378,6 +435,18 @@ module tb_l1_shadow;
       prm_next.epoch = inv_valid ? inv_epoch : m_sep[head_slice];
     end
 
+    // walk-cache fill of this cycle: the head entry's lowest fill
+    head_fill = (m_q_fill.size() != 0) ? m_q_fill[0] : -1;
+    fill_pick = -1;
+    fill_next = '0;
+    if (head_fill >= 0) begin
+      for (int k = WalkFills - 1; k >= 0; k--) if (m_sfv[head_fill][k]) fill_pick = k;
+      fill_next.entry = m_sfill[head_fill][fill_pick];
+      fill_next.epoch = inv_valid ? inv_epoch : m_sep[head_fill];
+    end
+    fill_load = (head_fill >= 0) && !sinv[head_fill] && !fclean[head_fill][fill_pick] &&
+                (!m_wc_valid || wc_ready);
+
     // shadow entries: retire, claim, squash, promote, clean, free
     for (int i = 0; i < ShadowEntries; i++) begin
       if (m_sv[i]) begin
@@ -396,10 +465,18 @@ module tb_l1_shadow;
           if (head_l1[o] == i) m_own[o][i] = OwnerDone;
         end
         if (head_slice == i && prm_load) m_sdone[i] = 1'b1;
+        for (int k = 0; k < WalkFills; k++) begin
+          n_fill_clean += fclean[i][k];
+          if (fclean[i][k]) m_sfv[i][k] = 1'b0;
+        end
+        n_fill_sent += (head_fill == i) && fill_load;
+        if (head_fill == i && fill_load) m_sfv[i][fill_pick] = 1'b0;
         if (sinv[i]) m_sv[i] = 1'b0;
         if (!(owner_live(m_own[0][i]) || owner_live(m_own[1][i]) ||
-              (!m_sdone[i] && (owner_retired(m_own[0][i]) || owner_retired(m_own[1][i])))))
+              ((!m_sdone[i] || any_fill(i)) &&
+               (owner_retired(m_own[0][i]) || owner_retired(m_own[1][i])))))
           m_sv[i] = 1'b0;
+        if (!m_sv[i]) for (int k = 0; k < WalkFills; k++) m_sfv[i][k] = 1'b0;
         if (inv_valid) m_sep[i] = inv_epoch;
       end
     end
@@ -419,6 +496,11 @@ module tb_l1_shadow;
       m_sslice[ins_slot]     = ins.slice;
       m_sset[ins_slot]       = ins.set;
       m_sway[ins_slot]       = ins.way;
+      for (int k = 0; k < WalkFills; k++) begin
+        m_sfill[ins_slot][k] = ins.fills.entry[k];
+        m_sfv[ins_slot][k]   = ins.fills.valid[k] &&
+                               !(inv_valid && ref_fill_in_scope(inv_scope, ins.fills.entry[k]));
+      end
       sv_old[ins_slot]       = 1'b0;
     end
 
@@ -438,6 +520,13 @@ module tb_l1_shadow;
       end
       m_q_slice = keep;
     end
+    begin
+      int keep [$];
+      foreach (m_q_fill[k]) begin
+        if (m_sv[m_q_fill[k]] && any_fill(m_q_fill[k])) keep.push_back(m_q_fill[k]);
+      end
+      m_q_fill = keep;
+    end
     for (int i = 0; i < ShadowEntries; i++) begin
       if (m_sv[i]) begin
         bit was_slice;
@@ -456,14 +545,16 @@ module tb_l1_shadow;
               age = rob_age(m_own_rob[o][i], m_prev_ptr);
           end
           pushes[2].push_back('{slot: i, age: age});
+          if (any_fill(i)) pushes[3].push_back('{slot: i, age: age});
         end
       end
     end
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < 4; s++) begin
       pushes[s].sort with (item.age * 64 + item.slot);
       for (int k = 0; k < pushes[s].size(); k++) begin
-        if (s < 2) m_q_l1[s].push_back(pushes[s][k].slot);
-        else       m_q_slice.push_back(pushes[s][k].slot);
+        if (s < 2)       m_q_l1[s].push_back(pushes[s][k].slot);
+        else if (s == 2) m_q_slice.push_back(pushes[s][k].slot);
+        else             m_q_fill.push_back(pushes[s][k].slot);
       end
     end
 
@@ -473,6 +564,12 @@ module tb_l1_shadow;
       m_prm       = prm_next;
     end else if (prm_ready) begin
       m_prm_valid = 1'b0;
+    end
+    if (fill_load) begin
+      m_wc_valid = 1'b1;
+      m_wc       = fill_next;
+    end else if (wc_ready) begin
+      m_wc_valid = 1'b0;
     end
 
     // L1s: fence, then promotion with duplicate replacement
@@ -556,6 +653,10 @@ module tb_l1_shadow;
     if (prm_valid !== m_prm_valid)
       fail($sformatf("prm_valid %b, model %b", prm_valid, m_prm_valid));
     else if (prm_valid && prm !== m_prm) fail($sformatf("prm %h, model %h", prm, m_prm));
+    if (wc_valid !== m_wc_valid)
+      fail($sformatf("walk-cache fill valid %b, model %b", wc_valid, m_wc_valid));
+    else if (wc_valid && wc_fill !== m_wc)
+      fail($sformatf("walk-cache fill %h, model %h", wc_fill, m_wc));
   endfunction
 
   function automatic void check_state();
@@ -577,6 +678,13 @@ module tb_l1_shadow;
       end else if (m_sv[i]) begin
         if (u_shadow.entry_q[i] !== m_se[i]) fail($sformatf("shadow entry[%0d]", i));
         if (u_shadow.epoch_q[i] !== m_sep[i]) fail($sformatf("shadow epoch[%0d]", i));
+        for (int k = 0; k < WalkFills; k++) begin
+          if (u_shadow.fill_valid_q[i][k] !== m_sfv[i][k])
+            fail($sformatf("shadow fill valid[%0d][%0d] %b, model %b", i, k,
+                           u_shadow.fill_valid_q[i][k], m_sfv[i][k]));
+          else if (m_sfv[i][k] && u_shadow.fill_entry_q[i][k] !== m_sfill[i][k])
+            fail($sformatf("shadow fill[%0d][%0d]", i, k));
+        end
         if (int'(u_shadow.itlb_owner_q[i].state) != m_own[0][i] ||
             (m_own[0][i] != OwnerNone && u_shadow.itlb_owner_q[i].rob !== m_own_rob[0][i]))
           fail($sformatf("shadow ITLB owner[%0d] %0d/%0d, model %0d/%0d", i,
@@ -614,6 +722,7 @@ module tb_l1_shadow;
     inv_scope    = '0;
     inv_epoch    = epoch + 1'b1;
     prm_ready    = 1'b1;
+    wc_ready     = 1'b1;
   endfunction
 
   // At each rising edge the outputs of the ending cycle are compared and the
@@ -768,6 +877,36 @@ module tb_l1_shadow;
     ins.epoch            = epoch;
   endfunction
 
+  // Walk-cache fills of a walk result, in the context of its translation
+  function automatic wc_entry_t make_fill(tlb_entry_t entry, wc_kind_e kind, int index);
+    wc_entry_t fill;
+    fill       = '0;
+    fill.kind  = kind;
+    fill.level = (kind == WcGpa) ? 2'($urandom_range(0, 2)) : 2'(index + 1);
+    fill.page  = entry.vpn & ~vpn_t'((1 << (9 * (fill.level + 1))) - 1);
+    fill.virt  = entry.virt || (kind != WcVs);
+    fill.asid  = (kind == WcVs) ? entry.asid : '0;
+    fill.vmid  = entry.vmid;
+    fill.g     = (kind == WcVs) && entry.g;
+    fill.core  = entry.core;
+    fill.ppn   = ppn_t'({$urandom, $urandom});
+    fill.gperm = (kind == WcVs) ? '0 : gperm_t'($urandom_range(0, 7));
+    return fill;
+  endfunction
+
+  function automatic wc_fills_t random_fills(tlb_entry_t entry);
+    wc_fills_t fills;
+    fills = '0;
+    for (int k = 0; k < WalkFills; k++) begin
+      wc_kind_e kind;
+      kind                = entry.virt ? wc_kind_e'($urandom_range(0, 2)) : WcVs;
+      fills.valid[k]      = $urandom_range(0, 2) != 0;
+      fills.entry[k]      = make_fill(entry, kind, k);
+      if ($urandom_range(0, 3) == 0) fills.entry[k].g = !fills.entry[k].g;
+    end
+    return fills;
+  endfunction
+
   function automatic void drive_inv(scope_kind_e kind, logic virt, vpn_t vpn, asid_t asid,
                                     vmid_t vmid);
     inv_valid       = 1'b1;
@@ -809,6 +948,8 @@ module tb_l1_shadow;
     n_refused   = 0;
     n_rr        = 0;
     n_same_slot = 0;
+    n_fill_sent = 0;
+    n_fill_clean = 0;
     retire_ptr = rob_idx_t'($urandom);
     head       = retire_ptr;
     idle_inputs();
@@ -834,6 +975,7 @@ module tb_l1_shadow;
       "order":     test_order();
       "random":    test_random();
       "reset":     test_reset();
+      "fills":     test_fills();
       default:     $fatal(1, "unknown test %s", test);
     endcase
     repeat (4) step();

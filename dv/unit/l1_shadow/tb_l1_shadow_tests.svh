@@ -491,14 +491,16 @@ task automatic random_cycles(int count, output int hits, output int promotions);
     if ($urandom_range(0, 9) < (wide ? 5 : 3)) begin
       drive_insert(random_entry(), $urandom_range(0, 1), live_rob(), $urandom_range(0, 4) != 0,
                    live_rob());
+      if (ins.from_walk) ins.fills = random_fills(ins.entry);
       if ($urandom_range(0, 19) == 0) ins.epoch = epoch - 1'b1;
     end
     if ($urandom_range(0, 99) < 3) begin
-      drive_inv(scope_kind_e'($urandom_range(0, 5)), $urandom_range(0, 3) == 0,
+      drive_inv(scope_kind_e'($urandom_range(0, 6)), $urandom_range(0, 3) == 0,
                 pool[$urandom_range(0, 7)], asid_t'($urandom_range(1, 2)),
                 vmid_t'($urandom_range(4, 5)));
     end
     prm_ready = $urandom_range(0, 3) != 0;
+    wc_ready  = $urandom_range(0, 3) != 0;
     step();
     hits       += itlb_hit + dtlb_hit + shadow_hit;
     promotions += itlb_ins_valid + dtlb_ins_valid;
@@ -513,7 +515,9 @@ task automatic test_random();
   $display("random: %0d shadow replacements, %0d refused, %0d L1 pointer victims",
            n_victim, n_refused, n_rr);
   $display("random: %0d writes to a slot matched in the same cycle", n_same_slot);
+  $display("random: %0d walk-cache fills sent, %0d dropped by a fence", n_fill_sent, n_fill_clean);
   expect_true(hits > Cycles / 20 && promotions > Cycles / 50, "random traffic too thin");
+  expect_true(n_fill_sent > Cycles / 50 && n_fill_clean > 0, "walk-cache fills too thin");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -547,4 +551,132 @@ task automatic test_reset();
     lookup_expect(UnitShadow, pool[0], make_ctx(1, 1'b0, '0), AccLoad, 1, page,
                   "lookup after reset");
   end
+endtask
+
+// ---------------------------------------------------------------------------
+// Walk-cache fills wait for the first owner to retire, leave one per cycle in
+// retire order, stay in their entry until the port takes them, and are lost
+// to a squash or a fence.
+wc_fill_t fills_seen [$];
+
+always @(posedge clk) begin
+  if (running && wc_valid && wc_ready) fills_seen.push_back(wc_fill);
+end
+
+task automatic drive_walk_insert(tlb_entry_t entry, wc_fills_t fills, rob_idx_t owner);
+  drive_insert(entry, 1'b0, '0, 1'b1, owner);
+  ins.from_walk = 1'b1;
+  ins.fills     = fills;
+endtask
+
+task automatic expect_fill(int index, wc_entry_t entry, epoch_t fill_epoch, string what);
+  if (index >= fills_seen.size()) begin
+    fail($sformatf("%s: fill %0d never promoted", what, index));
+  end else begin
+    if (fills_seen[index].entry !== entry) fail($sformatf("%s: fill %0d out of order", what, index));
+    if (fills_seen[index].epoch !== fill_epoch) fail($sformatf("%s: fill %0d epoch", what, index));
+  end
+endtask
+
+task automatic test_fills();
+  tlb_entry_t page  [6];
+  wc_fills_t  fills [6];
+  rob_idx_t   base;
+  epoch_t     old_epoch;
+  for (int n = 0; n < 6; n++) begin
+    page[n]  = make_entry(pool[n], Level4K, 1, n == 3, 1'b0, '0);
+    fills[n] = '0;
+    for (int k = 0; k < WalkFills; k++) begin
+      fills[n].valid[k] = (n != 1) || (k != 1);
+      fills[n].entry[k] = make_fill(page[n], WcVs, k);
+    end
+  end
+
+  // kept while the owners are speculative, then promoted in retire order
+  base = retire_ptr;
+  head = retire_ptr + 20;
+  drive_walk_insert(page[0], fills[0], base + 3);
+  step();
+  drive_walk_insert(page[1], fills[1], base + 1);
+  step();
+  drive_walk_insert(page[2], fills[2], base + 8);
+  step();
+  repeat (4) step();
+  expect_true(fills_seen.size() == 0 && !wc_valid, "fill promoted before its owner retired");
+  expect_true(count_valid(UnitShadow) == 3, "fill entries not kept");
+
+  squash_valid = 1'b1;
+  squash_idx   = base + 5;
+  step();
+  head = base + 6;
+  expect_true(count_valid(UnitShadow) == 2, "squashed entry kept");
+
+  // both owners retire together while the port stalls
+  retire_to(base + 4);
+  wc_ready = 1'b0;
+  step();
+  for (int c = 0; c < 6; c++) begin
+    wc_ready = 1'b0;
+    step();
+    expect_true(wc_valid, "fill register empty under backpressure");
+    expect_true(count_valid(UnitShadow) == 2, "entry freed before its fills were taken");
+  end
+  repeat (8) step();
+  expect_true(fills_seen.size() == 5, $sformatf("%0d fills promoted, expected 5", fills_seen.size()));
+  expect_fill(0, fills[1].entry[0], epoch, "retire order");
+  expect_fill(1, fills[1].entry[2], epoch, "retire order");
+  expect_fill(2, fills[0].entry[0], epoch, "retire order");
+  expect_fill(3, fills[0].entry[1], epoch, "retire order");
+  expect_fill(4, fills[0].entry[2], epoch, "retire order");
+  expect_true(count_valid(UnitShadow) == 0, "entries not freed after their fills");
+
+  // An ASID fence keeps the global translation and its global fill, drops
+  // the other fills, and leaves the one already in the register alone.
+  fills_seen.delete();
+  fills[3].entry[0].g = 1'b0;
+  fills[3].entry[1].g = 1'b1;
+  fills[3].entry[2].g = 1'b0;
+  old_epoch = epoch;
+  wc_ready  = 1'b0;
+  drive_walk_insert(page[3], fills[3], retire_ptr - 1'b1);
+  step();
+  wc_ready = 1'b0;
+  step();
+  wc_ready = 1'b0;
+  drive_inv(ScopeAsid, 1'b0, '0, 1, '0);
+  step();
+  expect_true(count_valid(UnitShadow) == 1, "global translation cleaned by an ASID fence");
+  repeat (6) step();
+  expect_true(fills_seen.size() == 2, $sformatf("%0d fills after the ASID fence, expected 2",
+                                                fills_seen.size()));
+  expect_fill(0, fills[3].entry[0], old_epoch, "ASID fence");
+  expect_fill(1, fills[3].entry[1], epoch, "ASID fence");
+
+  // a fence that cleans the entry drops every fill still in it
+  fills_seen.delete();
+  old_epoch = epoch;
+  wc_ready  = 1'b0;
+  drive_walk_insert(page[4], fills[4], retire_ptr - 1'b1);
+  step();
+  wc_ready = 1'b0;
+  step();
+  wc_ready = 1'b0;
+  drive_inv(ScopeAddr, 1'b0, page[4].vpn, '0, '0);
+  step();
+  expect_true(count_valid(UnitShadow) == 0, "entry kept after its fence");
+  repeat (6) step();
+  expect_true(fills_seen.size() == 1, $sformatf("%0d fills after the fence, expected 1",
+                                                fills_seen.size()));
+  expect_fill(0, fills[4].entry[0], old_epoch, "address fence");
+
+  // a fence in the insert cycle drops the fills it covers at once
+  fills_seen.delete();
+  drive_walk_insert(page[5], fills[5], retire_ptr - 1'b1);
+  drive_inv(ScopeAsid, 1'b0, '0, 2, '0);
+  ins.fills.entry[1].asid = 2;
+  step();
+  repeat (6) step();
+  expect_true(fills_seen.size() == 2, "fill of the fenced ASID inserted");
+  expect_true(fills_seen.size() == 2 && fills_seen[0].entry == fills[5].entry[0] &&
+              fills_seen[1].entry == fills[5].entry[2], "fills around the fenced one");
 endtask

@@ -38,6 +38,7 @@ module tb_miss_handler
   bit    latency_mode    = 0;   // every page usable in L2, schedule checked exactly
   bit    reserve_mode    = 0;   // the head request arrives after every entry is busy
   bit    guest_mode      = 0;   // every page is a guest page of two-stage translation
+  bit    hold_mode       = 0;   // dense L2 hits around one walk at a time
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -82,7 +83,7 @@ module tb_miss_handler
   logic         inv_apply;
   scope_t       inv_scope;
   logic         l2_hit_event;
-  logic         conflict_event;
+  logic [ConflictCountWidth-1:0] conflict_count;
   logic         walk_event;
 
   gdt_miss_handler #(
@@ -130,7 +131,7 @@ module tb_miss_handler
     .inv_apply_i        (inv_apply),
     .inv_scope_i        (inv_scope),
     .l2_hit_event_o     (l2_hit_event),
-    .conflict_event_o   (conflict_event),
+    .conflict_count_o   (conflict_count),
     .walk_event_o       (walk_event)
   );
 
@@ -332,6 +333,12 @@ module tb_miss_handler
   int       cov_guest_fault;
   int       cov_guest_implicit;
   int       cov_guest_slice_walk;
+  int       conflicts_seen;
+  int       conflicts_expected;
+  int       conflict_repeats;
+  int       hold_watch;          // hold test: the one request that walks, -1 when none
+  int       hold_ready;          // cycle its walk result was delivered, -1 before
+  int       hold_checks;
   bit       head_withheld;       // reserve test: ROB index 0 issues last
   int       head_offered;
   bit       stop_requests;
@@ -729,6 +736,7 @@ module tb_miss_handler
         walk_rsp.entry     = page_entry(wj.page);
         walk_rsp.entry.ppn = walk_rsp.entry.ppn ^ ppn_t'(44'h5a5000);
       end
+      if (hold_mode && !walk_rsp.dropped && walk_rsp.epoch == wj.epoch) hold_ready = cycle;
       walk_jobs.delete(i);
       // the scheduler merges identical walks of this core into one result
       for (int j = walk_jobs.size() - 1; j >= 0; j--) begin
@@ -816,6 +824,13 @@ module tb_miss_handler
       // with few pages in play, only one address space is used
       offer_page = $urandom_range(0, num_active_pages - 1);
       if (num_active_pages * 2 <= NumPages) offer_page = offer_page * 2;
+      if (hold_mode) begin
+        if (hold_watch < 0 && stage1 < 0 && stage2 < 0 && $urandom_range(0, 3) == 0) begin
+          offer_page = 0;
+        end else if (offer_page == 0) begin
+          offer_page = 2;
+        end
+      end
       pg         = page_at(offer_page, cycle);
       offer_req  = '0;
       offer_req.access = acc;
@@ -837,6 +852,7 @@ module tb_miss_handler
 
   task automatic update_model();
     rob_idx_t new_tail;
+    int       exp_conflicts;
 
     // retire first, then the squash
     if (retire_now) begin
@@ -877,16 +893,19 @@ module tb_miss_handler
       errors++;
     end
 
-    // latency mode: the presentation must follow the reference schedule
+    // latency mode: the presentation must follow the reference schedule, and
+    // every request of this cycle's parity that is not admitted loses a cycle
+    exp_conflicts = 0;
     if (latency_mode) begin
       int exp_id;
       exp_id = -1;
       foreach (pending_lookup[i]) begin
         if ((requests[pending_lookup[i]].arrive % 2) == (cycle % 2)) begin
-          exp_id = pending_lookup[i];
-          break;
+          if (exp_id < 0) exp_id = pending_lookup[i];
+          exp_conflicts++;
         end
       end
+      if (exp_id >= 0 && slc_req_ready) exp_conflicts--;
       if (slc_req_valid != (exp_id >= 0)) begin
         $error("cycle %0d: lookup presented %0d, expected %0d", cycle, slc_req_valid,
                exp_id >= 0);
@@ -946,9 +965,35 @@ module tb_miss_handler
           if (!r.squashed) begin
             readd_id.push_back(sj.id);
             readd_cycle.push_back(cycle + 1);
+            exp_conflicts += 3;
+            conflict_repeats++;
           end
         end else if (!r.squashed) begin
           requests[sj.id].expect_cycle = cycle + 1;
+        end
+      end
+    end
+
+    if (latency_mode) begin
+      conflicts_seen     += int'(conflict_count);
+      conflicts_expected += exp_conflicts;
+      if (int'(conflict_count) != exp_conflicts) begin
+        $error("cycle %0d: %0d bank conflicts reported, expected %0d", cycle, conflict_count,
+               exp_conflicts);
+        errors++;
+      end
+    end
+
+    // hold test: an answer that waits while the refill lane carries another
+    // one must withhold the core port in the next cycle
+    if (hold_mode && hold_watch >= 0) begin
+      if (requests[hold_watch].answered) begin
+        hold_watch = -1;
+      end else if (hold_ready >= 0 && cycle >= hold_ready + 2) begin
+        hold_checks++;
+        if (!refill_valid || !hold) begin
+          $error("cycle %0d: walk answer waits, refill %0d, hold %0d", cycle, refill_valid, hold);
+          errors++;
         end
       end
     end
@@ -1024,6 +1069,10 @@ module tb_miss_handler
           reserve_used++;
         end
         requests.push_back(r);
+        if (hold_mode && offer_page == 0) begin
+          hold_watch = requests.size() - 1;
+          hold_ready = -1;
+        end
         rob_id[rob]   = requests.size() - 1;
         rob_last[rob] = requests.size() - 1;
         stage1        = requests.size() - 1;
@@ -1099,6 +1148,10 @@ module tb_miss_handler
       "stale": begin
         p_stale_slice = 25; p_stale_walk = 25; p_refuse = 30;
       end
+      "hold": begin
+        hold_mode = 1; p_request = 100; p_refuse = 0; p_squash = 0; p_fence_ack = 0;
+        p_store = 20;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1133,6 +1186,14 @@ module tb_miss_handler
       page_hist[2][0].g_valid    = 1'b0;
       page_hist[2][0].g_implicit = 1'b0;
     end
+    if (hold_mode) begin
+      for (int p = 0; p < NumPages; p++) begin
+        page_hist[p][0].valid  = 1'b1;
+        page_hist[p][0].perm.a = 1'b1;
+        page_hist[p][0].perm.d = 1'b1;
+        page_hist[p][0].in_l2  = (p != 0);
+      end
+    end
     if (test_name == "dclear") begin
       for (int p = 0; p < 6; p += 2) begin
         page_hist[p][0].valid  = 1'b1;
@@ -1158,6 +1219,8 @@ module tb_miss_handler
     inv_apply = 0; inv_scope = '0;
     retire_q = '0; tail_q = '0; epoch_q = '0; stage1 = -1; stage2 = -1;
     fence_ack_expect = -1; errors = 0; cycle = 0;
+    conflicts_seen = 0; conflicts_expected = 0; conflict_repeats = 0;
+    hold_watch = -1; hold_ready = -1; hold_checks = 0;
     head_withheld = reserve_mode;
     if (reserve_mode) tail_q = 1;   // ROB index 0 is the head, issued last
     repeat (3) @(negedge clk);
@@ -1233,6 +1296,17 @@ module tb_miss_handler
       $error("no merge into an abandoned walk was exercised");
       errors++;
     end
+    if (latency_mode) begin
+      $display("bank conflicts %0d counted, %0d expected, %0d lookups repeated after a fence",
+               conflicts_seen, conflicts_expected, conflict_repeats);
+    end
+    if (hold_mode) begin
+      $display("walk answers held behind L2 hits for %0d cycles", hold_checks);
+      if (hold_checks < 10) begin
+        $error("the refill lane never kept a walk answer waiting");
+        errors++;
+      end
+    end
     $display("guest-page faults %0d, on table reads %0d, guest slice hits sent to walk %0d",
              cov_guest_fault, cov_guest_implicit, cov_guest_slice_walk);
     if (guest_mode && (cov_guest_fault == 0 || cov_guest_implicit == 0 ||
@@ -1248,7 +1322,7 @@ module tb_miss_handler
       $error("the head request never needed the reserve");
       errors++;
     end
-    if (!latency_mode && (cov_merge == 0 || cov_pending_answer == 0)) begin
+    if (!latency_mode && !hold_mode && (cov_merge == 0 || cov_pending_answer == 0)) begin
       $error("no merge or no waiting answer was exercised");
       errors++;
     end
