@@ -20,6 +20,8 @@ class tb_axi_memory;
   int          latency_max = 40;
   int          ar_ready_pct = 100;
   int          r_gap_pct = 0;
+  bit          in_order;             // R beats in AR order, so runs repeat exactly
+  int          extra_delay [paddr_t];  // cycles added to every read of a PTE address
 
   axi_read_t   pending [$];
   bit          id_busy [8];
@@ -96,6 +98,7 @@ class tb_axi_memory;
       rd.addr = {addr[55:3], 3'b0};
       rd.user = vif.ar.user[0];
       rd.due  = cycle + $urandom_range(latency_max, latency_min);
+      if (extra_delay.exists(rd.addr)) rd.due += extra_delay[rd.addr];
       pending.push_back(rd);
       id_busy[rd.id] = 1;
       last_ar[rd.addr] = cycle;
@@ -146,7 +149,7 @@ class tb_axi_memory;
       int ready_idx [$];
       foreach (pending[i]) if (pending[i].due <= cycle) ready_idx.push_back(i);
       if (ready_idx.size() > 0) begin
-        int pick = ready_idx[$urandom_range(ready_idx.size() - 1)];
+        int pick = in_order ? ready_idx[0] : ready_idx[$urandom_range(ready_idx.size() - 1)];
         r_beat = pending[pick];
         pending.delete(pick);
         r_active = 1;

@@ -128,9 +128,11 @@ class tb_core;
     return 0;
   endfunction
 
+  // The Svinval forms are queued and never hold the other requests
   function bit fence_started();
     foreach (rob_q[i])
-      if (rob_q[i].kind == KindFence && rob_q[i].accepted && !rob_q[i].answered) return 1;
+      if (rob_q[i].kind == KindFence && rob_q[i].accepted && !rob_q[i].answered &&
+          !(rob_q[i].req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma})) return 1;
     return 0;
   endfunction
 

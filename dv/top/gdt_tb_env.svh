@@ -13,10 +13,17 @@ class tb_env;
   bit [15:0]     asids [NumCores];
   page_t         shared_pages [$];
   paddr_t        guest_gpas [NumCores][$];  // GPAs of guest pages, for HFENCE.GVMA
+  fence_record_t svinval_waiting [NumCores][$];  // SINVAL forms answered from the queue
+  tb_instr       svinval_instr [NumCores][$];
+  int            svinval_ahead [NumCores];  // SINVAL forms the last fence of the core waited for
+  bit            remote_order;  // broadcast is on, so the order fences wait for other clusters
   int            l2_violations;
   int            l2_k_limit = -1;  // largest k an L2 answer may show, -1 for none
   int            l2_k_max = -1;
   int            answers_checked;
+  int            walk_or_l2;  // walk answers whose latency would also fit an L2 hit
+  int            merged_late;  // walk answers that joined a miss entry after its last read
+  tb_instr       recent_walks [NumCores][$];
   bit            trace;
 
   // what the answers reached, by (VS size, G size) and by cause
@@ -46,6 +53,9 @@ class tb_env;
     reset_cycle   = cycle;
     reset_version = mem.version;
     fences.delete();
+    foreach (svinval_waiting[c]) svinval_waiting[c].delete();
+    foreach (recent_walks[c]) recent_walks[c].delete();
+    foreach (svinval_instr[c]) svinval_instr[c].delete();
   endfunction
 
   function void fence_acked(tb_core core, tb_instr in);
@@ -59,6 +69,21 @@ class tb_env;
     f.va             = in.req.va;
     f.asid           = in.req.operand;
     f.vmid           = in.csr.hgatp_vmid;
+    // A SINVAL form is answered when it is queued, and takes effect only if
+    // it retires. We count it from the answer of the core's next fence of
+    // another form, which waits for it.
+    if (in.req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}) begin
+      svinval_waiting[core.id].push_back(f);
+      svinval_instr[core.id].push_back(in);
+      return;
+    end
+    svinval_ahead[core.id] = svinval_waiting[core.id].size();
+    while (svinval_waiting[core.id].size() > 0) begin
+      fence_record_t ordered = svinval_waiting[core.id].pop_front();
+      tb_instr       queued  = svinval_instr[core.id].pop_front();
+      ordered.ack_cycle = cycle;
+      if (!queued.squashed) fences.push_back(ordered);
+    end
     if (in.req.access inside {AccSfenceWInval, AccSfenceInvalIr}) return;
     fences.push_back(f);
   endfunction
@@ -96,7 +121,13 @@ class tb_env;
     else if (in.req.access inside {AccHfenceGvma, AccHinvalGvma}) bound = fence_bound_wide;
     else if (!in.req.rs1_zero) bound = fence_bound_addr;
     else bound = fence_bound_wide;
+    // With broadcast on, a fence can wait for free broadcast entries and the
+    // order fences for other clusters, so no bound of this cluster applies
+    if (remote_order) return;
+    // queued SINVAL forms go first, one group each
     if (in.overlapped && bound < fence_bound_group) bound = fence_bound_group;
+    if (!(in.req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}))
+      bound += fence_bound_group * svinval_ahead[core.id];
     if (latency > bound)
       fail($sformatf("core %0d: fence ROB %0d (rs1 %s, rs2 %s) acknowledged %0d cycles after it started, bound %0d",
                      core.id, in.rob, in.req.rs1_zero ? "x0" : "va", in.req.rs2_zero ? "x0" : "asid",
@@ -195,6 +226,58 @@ class tb_env;
                    addr));
   endfunction
 
+  // A refill answer is a walk answer only when a read of its own walk
+  // returned after the request was accepted: the last PTE of the path, or
+  // any PTE of it when a squash may have abandoned the walk and the lookup
+  // was repeated. A walk that a fence restarts reads its last PTE again.
+  // Every other refill answer came from a slice.
+  function bit walk_explains(tb_instr in, ref_result_t res, bit disturbed);
+    int     reads = res.naddr < RefMaxReads ? res.naddr : RefMaxReads;
+    paddr_t last;
+    if (reads == 0) return 0;
+    last = res.addrs[reads - 1];
+    if (axi.last_r.exists(last) && axi.last_r[last] >= in.accept_cycle) return 1;
+    if (disturbed)
+      for (int a = 0; a < reads; a++) if (axi.walked(res.addrs[a], in.accept_cycle)) return 1;
+    return 0;
+  endfunction
+
+  // The miss handler merges a request into a miss entry of its core that
+  // has gone to walk with the same key, so the walk's last read may have
+  // returned before the request was accepted. The entry went to walk once
+  // its own slice lookup missed, five cycles after its acceptance at the
+  // earliest, and it is still waiting when its first request has no answer
+  // two cycles after ours.
+  static function bit same_walk_key(tb_instr a, tb_instr b);
+    return a.req.va[63:12] == b.req.va[63:12] && a.req.virt == b.req.virt &&
+           ref_is_write(a.req.access) == ref_is_write(b.req.access) &&
+           a.csr.satp_mode == b.csr.satp_mode && a.csr.satp_asid == b.csr.satp_asid &&
+           a.csr.satp_ppn == b.csr.satp_ppn && a.csr.vsatp_mode == b.csr.vsatp_mode &&
+           a.csr.vsatp_asid == b.csr.vsatp_asid && a.csr.vsatp_ppn == b.csr.vsatp_ppn &&
+           a.csr.hgatp_mode == b.csr.hgatp_mode && a.csr.hgatp_vmid == b.csr.hgatp_vmid &&
+           a.csr.hgatp_ppn == b.csr.hgatp_ppn;
+  endfunction
+
+  function bit merge_explains(tb_core core, tb_instr in);
+    tb_instr earlier [$];
+    foreach (core.rob_q[i]) earlier.push_back(core.rob_q[i]);
+    foreach (recent_walks[core.id][i]) earlier.push_back(recent_walks[core.id][i]);
+    foreach (earlier[i]) begin
+      tb_instr first = earlier[i];
+      if (first == in || first.kind != KindMem || !first.accepted) continue;
+      if (first.accept_cycle + 5 > in.accept_cycle || !same_walk_key(first, in)) continue;
+      if (!first.answered) return 1;
+      if (first.path == PathWalk && first.answer_cycle >= in.accept_cycle + 2) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void note_walk(tb_core core, tb_instr in);
+    while (recent_walks[core.id].size() > 0 && recent_walks[core.id][0].answer_cycle + 64 < cycle)
+      void'(recent_walks[core.id].pop_front());
+    recent_walks[core.id].push_back(in);
+  endfunction
+
   // Check an answer against every legal outcome, and return its path
   function path_e check_answer(tb_core core, tb_instr in, path_e lane);
     ref_result_t res;
@@ -205,7 +288,7 @@ class tb_env;
     int          latency = cycle - in.accept_cycle;
     bit          disturbed;
     answers_checked++;
-    disturbed = core.last_squash >= in.accept_cycle - WalkSlack || fence_active_since(in.accept_cycle);
+    disturbed = core.last_squash >= in.accept_cycle - WalkSlack;
 
     // Results only change where a PTE on the walk path was written, so we
     // walk at reset, now, at every fence and at every such write.
@@ -230,12 +313,8 @@ class tb_env;
       while (next < candidates.size()) begin
         int unsigned v = candidates[next++];
         res = ref_translate(mem, in.req, in.csr, v);
-        for (int a = 0; a < res.naddr; a++) begin
+        for (int a = 0; a < res.naddr && a < RefMaxReads; a++) begin
           paddr_t addr = res.addrs[a];
-          // The last PTE of the walk marks a walk. Any PTE of the path
-          // does when a squash or fence may have dropped a walk.
-          if (axi.walked(addr, in.accept_cycle - WalkSlack) &&
-              (a == res.naddr - 1 || disturbed)) walked = 1;
           if (seen_addr.exists(addr) || !mem.history.exists(addr)) continue;
           seen_addr[addr] = 1;
           for (int h = 0; h < mem.history[addr].size(); h++) begin
@@ -247,9 +326,10 @@ class tb_env;
           end
         end
         if (v < floor_version(in, res)) continue;
-        if (!legal && outcome_matches(res, in.rsp)) begin
-          legal   = 1;
-          matched = res;
+        if (outcome_matches(res, in.rsp)) begin
+          if (!legal) matched = res;
+          legal = 1;
+          if (walk_explains(in, res, disturbed)) walked = 1;
         end
         if (expected.len() < 240) expected = {expected, $sformatf(" [v%0d %s]", v, outcome_name(res))};
       end
@@ -277,7 +357,15 @@ class tb_env;
                      core.id, in.rob, in.req.access.name(), in.req.va, in.req.priv.name()));
     // A walk that faults before its first read leaves no read to find, and
     // nothing of it can be cached, so its answer is a walk answer too.
-    if (walked || (legal && matched.naddr == 0 && in.rsp.cause != CauseNone)) return PathWalk;
+    if (!walked && merge_explains(core, in)) begin
+      walked = 1;
+      merged_late++;
+    end
+    if (walked || (legal && matched.naddr == 0 && in.rsp.cause != CauseNone)) begin
+      if (latency >= 8 && latency % 2 == 0) walk_or_l2++;
+      note_walk(core, in);
+      return PathWalk;
+    end
     if (latency < 8 || latency % 2 != 0) begin
       l2_violations++;
       fail($sformatf("core %0d: ROB %0d %s va %h answered from L2 after %0d cycles, not 8 + 2k",
@@ -421,5 +509,7 @@ class tb_env;
                cores[c].retired_count, cores[c].fences_done);
     $display("  AXI reads %0d (speculative %0d), most outstanding %0d; answers checked %0d",
              axi.reads, axi.reads_spec, axi.max_outstanding, answers_checked);
+    $display("  walk answers at a latency of 8 + 2k: %0d; walk answers merged after the last read: %0d",
+             walk_or_l2, merged_late);
   endfunction
 endclass

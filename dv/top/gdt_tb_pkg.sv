@@ -56,5 +56,6 @@ package gdt_tb_pkg;
   `include "gdt_tb_axi.svh"
   `include "gdt_tb_core.svh"
   `include "gdt_tb_env.svh"
+  `include "gdt_tb_fabric.svh"
 
 endpackage

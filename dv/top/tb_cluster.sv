@@ -33,9 +33,14 @@ module tb_cluster;
   rob_idx_t  [Cores-1:0] core_squash_idx;
   csr_t      [Cores-1:0] core_csr;
 
+  localparam int unsigned ClusterId = 3;
+
   logic                   fabric_tx_valid;
+  logic                   fabric_tx_ready;
   logic [FabricWidth-1:0] fabric_tx_data;
+  logic                   fabric_rx_valid;
   logic                   fabric_rx_ready;
+  logic [FabricWidth-1:0] fabric_rx_data;
 
   for (genvar c = 0; c < Cores; c++) begin : g_core_if
     assign core_req_valid[c]       = core_if[c].req_valid;
@@ -58,7 +63,7 @@ module tb_cluster;
   ) u_dut (
     .clk_i              (clk),
     .rst_ni             (rst_ni),
-    .cluster_id_i       (4'd3),
+    .cluster_id_i       (ClusterIdWidth'(ClusterId)),
     .core_req_valid_i   (core_req_valid),
     .core_req_ready_o   (core_req_ready),
     .core_req_i         (core_req),
@@ -86,11 +91,11 @@ module tb_cluster;
     .axi_r_ready_o      (axi_if.r_ready),
     .axi_r_i            (axi_if.r),
     .fabric_tx_valid_o  (fabric_tx_valid),
-    .fabric_tx_ready_i  (1'b1),
+    .fabric_tx_ready_i  (fabric_tx_ready),
     .fabric_tx_data_o   (fabric_tx_data),
-    .fabric_rx_valid_i  (1'b0),
+    .fabric_rx_valid_i  (fabric_rx_valid),
     .fabric_rx_ready_o  (fabric_rx_ready),
-    .fabric_rx_data_i   ('0),
+    .fabric_rx_data_i   (fabric_rx_data),
     .apb_psel_i         (apb_if.psel),
     .apb_penable_i      (apb_if.penable),
     .apb_pwrite_i       (apb_if.pwrite),
@@ -113,6 +118,7 @@ module tb_cluster;
   // Every edge is sampled first, tests act one unit later and the models
   // drive the next cycle two units after the edge.
   tb_env  env;
+  tb_fabric fabric;
   string  test_name;
   longint max_cycles = 200000;
   longint hang_cycles = 4000;
@@ -142,11 +148,16 @@ module tb_cluster;
       cycle++;
       if (loop_on) begin
         env.sample(!rst_ni);
+        fabric.sample_port(ClusterId, !rst_ni, fabric_tx_valid, fabric_tx_data, fabric_rx_ready);
+        fabric.step();
         check_idle_ports();
         watchdog();
       end
       #2;
-      if (loop_on) env.drive(!rst_ni);
+      if (loop_on) begin
+        env.drive(!rst_ni);
+        fabric.drive_port(ClusterId, !rst_ni, fabric_tx_ready, fabric_rx_valid, fabric_rx_data);
+      end
     end
   endtask
 
@@ -159,8 +170,6 @@ module tb_cluster;
       if (axi_if.r_ready !== 1'b1) fail("AXI rready low out of reset");
       if (axi_if.b_ready !== 1'b1) fail("AXI bready low out of reset");
     end
-    if (fabric_tx_valid === 1'b1) fail("fabric tx valid in release 1");
-    if (fabric_rx_ready === 1'b1) fail("fabric rx ready in release 1");
   endtask
 
   task automatic watchdog();
@@ -255,6 +264,7 @@ module tb_cluster;
 
   task automatic finish_test();
     env.print_report(test_name);
+    if (fabric.flits > 0) fabric.print_report();
     print_design_counters();
     foreach (env.cores[c])
       if (env.cores[c].outstanding() != 0)
@@ -371,6 +381,8 @@ module tb_cluster;
 `include "tb_cluster_tests.svh"
 `include "tb_cluster_tests_nested.svh"
 `include "tb_cluster_tests_nested_faults.svh"
+`include "tb_cluster_tests_fence.svh"
+`include "tb_cluster_tests_walk.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -384,11 +396,16 @@ module tb_cluster;
 
   initial begin
     apb_idle();
+    fabric_tx_ready = 1'b0;
+    fabric_rx_valid = 1'b0;
+    fabric_rx_data  = '0;
     // the interface handles are set at time zero
     #1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     env = new(axi_if);
+    fabric = new();
+    fabric.add_port(ClusterId, env);
     foreach (env.cores[c]) env.cores[c] = new(env, c, core_vifs[c]);
     fork
       cycle_loop();
@@ -398,9 +415,13 @@ module tb_cluster;
     begin
       bit nested;
       bit nested_fault;
+      bit fence;
+      bit walk;
       run_nested_test(test_name, nested);
       if (!nested) run_nested_fault_test(test_name, nested_fault);
-      if (!nested && !nested_fault) run_test(test_name);
+      if (!nested && !nested_fault) run_fence_test(test_name, fence);
+      if (!nested && !nested_fault && !fence) run_walk_test(test_name, walk);
+      if (!nested && !nested_fault && !fence && !walk) run_test(test_name);
     end
     finish_test();
   end

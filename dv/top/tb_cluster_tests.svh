@@ -188,8 +188,9 @@
       require(in.rsp.pa == {pa[55:12], 12'h000}, "global page stale after an address fence");
     end
 
-    // SINVAL.VMA acts as SFENCE.VMA; the ordering forms and the guest forms
-    // are acknowledged and leave these translations legal either way
+    // SINVAL.VMA takes effect once the SFENCE.INVAL.IR behind it is
+    // answered; the ordering forms and the guest forms are acknowledged and
+    // leave these translations legal either way
     for (int k = 0; k < 7; k++) begin
       access_e kinds [7] = '{AccSinvalVma, AccSfenceWInval, AccSfenceInvalIr, AccHfenceVvma,
                              AccHfenceGvma, AccHinvalVvma, AccHinvalGvma};
@@ -203,6 +204,10 @@
       change_pte(0, va, 0, pa, PteLeafRw);
       fence = c0.alloc_fence(0, va, 1, 0, kinds[k]);
       wait_done(fence);
+      if (kinds[k] == AccSinvalVma) begin
+        fence = c0.alloc_fence(0, va, 1, 0, AccSfenceInvalIr);
+        wait_done(fence);
+      end
       in = c0.alloc_mem(va + 8, AccLoad);
       wait_done(in);
       if (kinds[k] == AccSinvalVma)
@@ -932,7 +937,7 @@
     tb_core      cm = env.cores[2];
     tb_instr     in;
     int          lookups_hit = 0;
-    logic [ApbAddrWidth-1:0] unmapped [10] = '{12'h018, 12'h03c, 12'h064, 12'h07c, 12'h080, 12'h0fc,
+    logic [ApbAddrWidth-1:0] unmapped [10] = '{12'h01c, 12'h03c, 12'h064, 12'h07c, 12'h080, 12'h0fc,
                                                12'h118, 12'h11c, 12'h180, 12'hffc};
     build_tables(16, 0);
     reset_cluster();

@@ -281,6 +281,11 @@
         endcase
       end
       wait_done(fence);
+      // an HINVAL form takes effect once the SFENCE.INVAL.IR behind it is answered
+      if (form == 2) begin
+        fence = cm.alloc_fence(1, 0, 1, 0, AccSfenceInvalIr);
+        wait_done(fence);
+      end
       in = cm.alloc_guest(va + 16, AccLoad, PrivS);
       wait_done(in);
       expect_model(in, $sformatf("%s, %s leaf changed, fence form %0d", sp.name,

@@ -1,0 +1,592 @@
+// Fabric model: in-order links between clusters, peer clusters and checks on every flit
+
+typedef struct {
+  fabric_flit_t flit;
+  longint       due;
+} fabric_transit_t;
+
+// A fence of a peer towards one cluster
+typedef struct {
+  bit          valid;
+  bit          sent;            // on the link, not yet acknowledged
+  scope_t      scope;
+  int unsigned accept_version;
+  longint      sent_cycle;
+} peer_fence_t;
+
+typedef struct {
+  int     tag;
+  longint due;
+} owed_ack_t;
+
+// A request that reached a peer, for the tests
+typedef struct {
+  int     source;
+  int     peer;
+  int     tag;
+  scope_t scope;
+  longint cycle;
+} fabric_seen_t;
+
+// Eight broadcast table entries, so tags 0 to 7
+localparam int unsigned FabricTags = 8;
+
+function automatic fabric_flit_t fabric_make(fabric_kind_e kind, int destination, int source,
+                                             int tag, logic [FabricBodyWidth-1:0] body = '0);
+  fabric_flit_t flit;
+  flit.kind        = kind;
+  flit.destination = ClusterIdWidth'(destination);
+  flit.source      = ClusterIdWidth'(source);
+  flit.tag         = TagWidth'(tag);
+  flit.body        = body;
+  return flit;
+endfunction
+
+function automatic logic [FabricBodyWidth-1:0] fabric_header_body(scope_t scope);
+  fabric_header_t header = '0;
+  header.scope_kind = scope.kind;
+  header.virt       = scope.virt;
+  header.vmid       = scope.vmid;
+  header.asid       = scope.asid;
+  return header;
+endfunction
+
+function automatic logic [FabricBodyWidth-1:0] fabric_address_body(scope_t scope);
+  fabric_address_t address = '0;
+  address.vpn = scope.vpn;
+  return address;
+endfunction
+
+function automatic scope_t fabric_scope(fabric_flit_t header_flit, fabric_flit_t address_flit);
+  fabric_header_t  header  = fabric_header_t'(header_flit.body);
+  fabric_address_t address = fabric_address_t'(address_flit.body);
+  scope_t          scope;
+  scope.kind = scope_kind_e'(header.scope_kind);
+  scope.virt = header.virt;
+  scope.vmid = header.vmid;
+  scope.asid = header.asid;
+  scope.vpn  = address.vpn;
+  return scope;
+endfunction
+
+// The fence record of the reference model that claims no more than a scope
+// removes. Scopes that name guest entries map to the HFENCE forms.
+function automatic fence_record_t fabric_record(scope_t scope, int unsigned accept_version);
+  fence_record_t f;
+  f.accept_version = accept_version;
+  f.ack_cycle      = cycle;
+  f.virt           = 0;
+  f.va             = vaddr_t'(scope.vpn) << 12;
+  f.asid           = scope.asid;
+  f.vmid           = scope.vmid;
+  f.rs1_zero       = 0;
+  f.rs2_zero       = 0;
+  f.access         = scope.virt ? AccHfenceVvma : AccSfenceVma;
+  case (scope.kind)
+    ScopeAll: begin
+      f.rs1_zero = 1;
+      f.rs2_zero = 1;
+      if (scope.virt) f.access = AccHfenceGvma;
+    end
+    ScopeAsid:     f.rs1_zero = 1;
+    ScopeAddr:     f.rs2_zero = 1;
+    ScopeAddrAsid: ;
+    ScopeVmid: begin
+      f.access   = AccHfenceGvma;
+      f.rs1_zero = 1;
+      f.asid     = 16'(scope.vmid);
+    end
+    ScopeVmidAddr: begin
+      f.access   = AccHfenceVvma;
+      f.rs2_zero = 1;
+    end
+    default: begin
+      f.access   = AccHfenceGvma;
+      f.va       = (vaddr_t'(scope.vpn) << 12) >> 2;
+      f.asid     = 16'(scope.vmid);
+    end
+  endcase
+  return f;
+endfunction
+
+function automatic string fabric_flit_text(fabric_flit_t flit);
+  return $sformatf("%s %0d->%0d tag %0d body %h", flit.kind.name(), flit.source, flit.destination,
+                   flit.tag, flit.body);
+endfunction
+
+class tb_fabric;
+  // knobs
+  int              delay_min = 1;
+  int              delay_max = 12;
+  int              tx_ready_pct = 80;
+  int              ack_min = 2;
+  int              ack_max = 40;
+  int              late_ack_pct = 0;    // acknowledgments held 300 to 800 cycles
+  int              lost_ack_pct = 0;    // acknowledgments never sent
+  bit              peer_waits = 0;      // acknowledge only once the own fences are acknowledged
+  bit              deaf [NumClusters];  // a peer that acknowledges nothing
+
+  bit              present [NumClusters];
+  bit              is_port [NumClusters];
+  bit              is_peer [NumClusters];
+  tb_env           envs [NumClusters];
+  fabric_transit_t link [NumClusters][NumClusters][$];   // [source][destination]
+  longint          link_due [NumClusters][NumClusters];
+
+  // design ports
+  bit              in_reset [NumClusters];
+  bit              rx_valid [NumClusters];
+  longint          rise_cycle [NumClusters];
+  bit              tx_waiting [NumClusters];
+  longint          tx_since [NumClusters];        // first cycle the current tx flit was valid
+  longint          mon_notice_cycle [NumClusters][NumClusters];
+  logic [FabricWidth-1:0] tx_held [NumClusters];
+  fabric_flit_t    rx_flit [NumClusters];
+  int              rx_source [NumClusters];
+  bit              tx_ready [NumClusters];
+
+  // monitor of what the design ports send, [sender][receiver]
+  bit              mon_partial [NumClusters][NumClusters];
+  int              mon_partial_tag [NumClusters][NumClusters];
+  int              mon_pending [NumClusters][NumClusters][FabricTags];
+  bit              mon_notice_due [NumClusters][NumClusters];  // the sender owes its notice
+  bit              mon_synced [NumClusters][NumClusters];      // the receiver answered the sender's notice
+  bit              mon_answer_due [NumClusters][NumClusters];  // the sender owes an answer
+  longint          mon_request_cycle [NumClusters][NumClusters][FabricTags];
+  int unsigned     request_latency [int];
+  int unsigned     requests_out [NumClusters];   // requests a port sent
+  int unsigned     acks_in [NumClusters];        // acknowledgments that reached a port
+
+  // peers, [peer][port]
+  bit              peer_synced [NumClusters][NumClusters];
+  peer_fence_t     peer_fences [NumClusters][NumClusters][FabricTags];
+  owed_ack_t       peer_owed [NumClusters][NumClusters][$];
+  bit              peer_partial [NumClusters][NumClusters];
+  fabric_flit_t    peer_header [NumClusters][NumClusters];
+  int unsigned     peer_notices [NumClusters][NumClusters];
+
+  // results
+  fabric_seen_t    seen [$];
+  int unsigned     ack_latency [int];
+  int unsigned     peer_sent;
+  int unsigned     peer_acked;
+  int unsigned     acks_sent;
+  int unsigned     malformed_sent;
+  int unsigned     discarded;
+  int unsigned     unrouted;
+  int unsigned     flits;
+
+  function void add_port(int cluster, tb_env env);
+    present[cluster] = 1;
+    is_port[cluster] = 1;
+    envs[cluster]    = env;
+  endfunction
+
+  function void add_peer(int cluster);
+    present[cluster] = 1;
+    is_peer[cluster] = 1;
+    foreach (present[p]) peer_synced[cluster][p] = 1;
+  endfunction
+
+  function bit [15:0] mask_for(int cluster);
+    bit [15:0] mask = '0;
+    foreach (present[c]) if (present[c] && c != cluster) mask[c] = 1'b1;
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Links
+  // ---------------------------------------------------------------------------
+  function void push(int source, int destination, fabric_flit_t flit, int extra = 0);
+    fabric_transit_t item;
+    longint          due = cycle + $urandom_range(delay_max, delay_min) + extra;
+    if (due < link_due[source][destination]) due = link_due[source][destination];
+    link_due[source][destination] = due;
+    item.flit = flit;
+    item.due  = due;
+    link[source][destination].push_back(item);
+    flits++;
+  endfunction
+
+  function int in_flight();
+    int n = 0;
+    foreach (present[s]) foreach (present[d]) n += link[s][d].size();
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitor of the design's flits as they enter the fabric
+  // ---------------------------------------------------------------------------
+  function void port_reset(int cluster);
+    foreach (present[x]) begin
+      mon_partial[cluster][x]    = 0;
+      mon_answer_due[cluster][x] = 0;
+      mon_synced[cluster][x]     = 0;
+      mon_notice_due[cluster][x] = present[x] && x != cluster;
+    end
+  endfunction
+
+  function void monitor(int sender, fabric_flit_t flit);
+    int receiver = flit.destination;
+    string what = fabric_flit_text(flit);
+    if (flit.source != sender) fail($sformatf("fabric: cluster %0d sent %s with a wrong source", sender, what));
+    if (receiver == sender) begin
+      fail($sformatf("fabric: cluster %0d sent %s to itself", sender, what));
+      return;
+    end
+    // a mask can name clusters that this fabric does not have, and their
+    // flits go nowhere
+    if (!present[receiver]) begin
+      unrouted++;
+      return;
+    end
+    if (mon_notice_due[sender][receiver] && flit.kind != FabNotice)
+      fail($sformatf("fabric: cluster %0d sent %s before its reset notice", sender, what));
+    case (flit.kind)
+      // a notice follows a reset or a mask bit being set, and the sender
+      // then discards everything from the receiver until it is answered
+      FabNotice: begin
+        if (flit.tag != 0 || flit.body != 0) fail($sformatf("fabric: notice with unused bits set: %s", what));
+        mon_notice_due[sender][receiver] = 0;
+        mon_synced[sender][receiver]     = 0;
+      end
+      FabAnswer: begin
+        if (!mon_answer_due[sender][receiver])
+          fail($sformatf("fabric: cluster %0d answered a notice it did not get", sender));
+        if (flit.tag != 0 || flit.body != 0) fail($sformatf("fabric: answer with unused bits set: %s", what));
+        mon_answer_due[sender][receiver] = 0;
+        handshake(sender, receiver);
+      end
+      FabHeader: begin
+        fabric_header_t header = fabric_header_t'(flit.body);
+        if (flit.tag >= FabricTags) fail($sformatf("fabric: request with tag %0d: %s", flit.tag, what));
+        if (!mon_synced[sender][receiver])
+          fail($sformatf("fabric: cluster %0d sent a request before its notice was answered", sender));
+        if (mon_answer_due[sender][receiver] && tx_since[sender] > mon_notice_cycle[sender][receiver])
+          fail($sformatf("fabric: cluster %0d sent a request before answering a notice", sender));
+        if (mon_partial[sender][receiver])
+          fail($sformatf("fabric: cluster %0d sent a header while a request was incomplete", sender));
+        if (header.pad != 0 || header.scope_kind > ScopeGpa)
+          fail($sformatf("fabric: malformed header %s", what));
+        mon_partial[sender][receiver]     = 1;
+        mon_partial_tag[sender][receiver] = flit.tag;
+      end
+      FabAddress: begin
+        fabric_address_t address = fabric_address_t'(flit.body);
+        if (!mon_partial[sender][receiver] || mon_partial_tag[sender][receiver] != flit.tag)
+          fail($sformatf("fabric: cluster %0d sent an address flit without its header: %s", sender, what));
+        if (address.pad != 0) fail($sformatf("fabric: malformed address flit %s", what));
+        mon_partial[sender][receiver] = 0;
+        if (mon_pending[sender][receiver][flit.tag] != 0)
+          fail($sformatf("fabric: cluster %0d reused tag %0d towards %0d before its acknowledgment",
+                         sender, flit.tag, receiver));
+        mon_pending[sender][receiver][flit.tag]++;
+        requests_out[sender]++;
+        mon_request_cycle[sender][receiver][flit.tag] = cycle;
+      end
+      FabAck: begin
+        if (flit.body != 0) fail($sformatf("fabric: acknowledgment with unused bits set: %s", what));
+        // a flit already held on the port when the notice came cannot be
+        // taken back
+        if (mon_answer_due[sender][receiver] && tx_since[sender] > mon_notice_cycle[sender][receiver])
+          fail($sformatf("fabric: cluster %0d acknowledged before answering a notice", sender));
+        if (mon_pending[receiver][sender][flit.tag] == 0)
+          fail($sformatf("fabric: cluster %0d acknowledged tag %0d of cluster %0d, which has no request outstanding",
+                         sender, flit.tag, receiver));
+        else begin
+          mon_pending[receiver][sender][flit.tag]--;
+          request_latency[int'(cycle - mon_request_cycle[receiver][sender][flit.tag])]++;
+        end
+      end
+      default: fail($sformatf("fabric: cluster %0d sent a flit of unknown kind: %s", sender, what));
+    endcase
+    if (mon_partial[sender][receiver] && flit.kind != FabHeader && flit.kind != FabAddress)
+      fail($sformatf("fabric: cluster %0d put %s between a header and its address", sender, what));
+  endfunction
+
+  // After an answer to a notice, requests between the two clusters that
+  // are still unacknowledged were lost in the reset or discarded, and come
+  // again
+  function void handshake(int a, int b);
+    for (int t = 0; t < FabricTags; t++) begin
+      mon_pending[a][b][t] = 0;
+      mon_pending[b][a][t] = 0;
+    end
+  endfunction
+
+  // A flit that reaches a design port: notices and answers change what the
+  // monitor expects of that port
+  function void delivered(int port, int source, fabric_flit_t flit);
+    if (flit.destination != port || flit.source != source) return;
+    if (flit.kind == FabNotice) begin
+      mon_answer_due[port][source]   = 1;
+      mon_notice_cycle[port][source] = cycle;
+    end
+    if (flit.kind == FabAnswer) mon_synced[port][source] = 1;
+    if (flit.kind == FabAck) acks_in[port]++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design ports
+  // ---------------------------------------------------------------------------
+  function void sample_port(int port, bit rst_active, bit tx_valid, logic [FabricWidth-1:0] tx_data,
+                            bit rx_ready);
+    if (rst_active) begin
+      if (tx_valid === 1'b1) fail($sformatf("fabric: cluster %0d tx valid during reset", port));
+      if (rx_ready === 1'b1) fail($sformatf("fabric: cluster %0d rx ready during reset", port));
+      if (!in_reset[port]) port_reset(port);
+      in_reset[port] = 1;
+      return;
+    end
+    if (in_reset[port]) rise_cycle[port] = cycle;
+    in_reset[port] = 0;
+
+    // rx refuses only an address flit, when the remote queue is full
+    if (rx_valid[port] && rx_ready !== 1'b1 && rx_flit[port].kind != FabAddress &&
+        cycle > rise_cycle[port] + 3)
+      fail($sformatf("fabric: cluster %0d refused %s", port, fabric_flit_text(rx_flit[port])));
+    if (tx_waiting[port] && (tx_valid !== 1'b1 || tx_data !== tx_held[port]))
+      fail($sformatf("fabric: cluster %0d dropped or changed a flit before it was taken", port));
+    if (tx_valid === 1'b1 && !tx_waiting[port]) tx_since[port] = cycle;
+    tx_waiting[port] = tx_valid === 1'b1 && !tx_ready[port];
+    tx_held[port]    = tx_data;
+
+    if (rx_valid[port] && rx_ready === 1'b1) begin
+      void'(link[rx_source[port]][port].pop_front());
+      delivered(port, rx_source[port], rx_flit[port]);
+      rx_valid[port] = 0;
+    end
+    if (tx_valid === 1'b1 && tx_ready[port]) begin
+      fabric_flit_t flit = fabric_flit_t'(tx_data);
+      monitor(port, flit);
+      if (present[flit.destination] && flit.destination != port) push(port, flit.destination, flit);
+    end
+  endfunction
+
+  function void drive_port(int port, bit rst_active, output bit tx_ready_o, output bit rx_valid_o,
+                           output logic [FabricWidth-1:0] rx_data_o);
+    tx_ready[port] = !rst_active && $urandom_range(99) < tx_ready_pct;
+    if (!rx_valid[port] && !rst_active) begin
+      int sources [$];
+      foreach (present[s])
+        if (link[s][port].size() > 0 && link[s][port][0].due <= cycle) sources.push_back(s);
+      if (sources.size() > 0) begin
+        rx_source[port] = sources[$urandom_range(sources.size() - 1)];
+        rx_flit[port]   = link[rx_source[port]][port][0].flit;
+        rx_valid[port]  = 1;
+      end
+    end
+    tx_ready_o = tx_ready[port];
+    rx_valid_o = rx_valid[port];
+    rx_data_o  = rx_valid[port] ? FabricWidth'(rx_flit[port]) : '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Peers
+  // ---------------------------------------------------------------------------
+  function bit peer_fence_free(int peer, int port, output int tag);
+    for (int t = 0; t < FabricTags; t++)
+      if (!peer_fences[peer][port][t].valid) begin
+        tag = t;
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function void peer_send_request(int peer, int port, int tag);
+    peer_fence_t f = peer_fences[peer][port][tag];
+    push(peer, port, fabric_make(FabHeader, port, peer, tag, fabric_header_body(f.scope)));
+    push(peer, port, fabric_make(FabAddress, port, peer, tag, fabric_address_body(f.scope)));
+    peer_fences[peer][port][tag].sent       = 1;
+    peer_fences[peer][port][tag].sent_cycle = cycle;
+    mon_pending[peer][port][tag]++;
+    mon_request_cycle[peer][port][tag] = cycle;
+  endfunction
+
+  function void peer_send_unsent(int peer, int port);
+    if (!peer_synced[peer][port]) return;
+    for (int t = 0; t < FabricTags; t++)
+      if (peer_fences[peer][port][t].valid && !peer_fences[peer][port][t].sent)
+        peer_send_request(peer, port, t);
+  endfunction
+
+  // A peer fence towards one design port. Returns 0 when every tag is busy.
+  function bit peer_fence(int peer, int port, scope_t scope);
+    int tag;
+    if (!peer_fence_free(peer, port, tag)) return 0;
+    peer_fences[peer][port][tag].valid          = 1;
+    peer_fences[peer][port][tag].sent           = 0;
+    peer_fences[peer][port][tag].scope          = scope;
+    peer_fences[peer][port][tag].accept_version = envs[port].mem.version;
+    peer_sent++;
+    if (peer_synced[peer][port]) peer_send_request(peer, port, tag);
+    return 1;
+  endfunction
+
+  function int peer_outstanding(int peer = -1);
+    int n = 0;
+    foreach (present[p])
+      if (is_peer[p] && (peer < 0 || p == peer))
+        foreach (present[d]) for (int t = 0; t < FabricTags; t++) n += peer_fences[p][d][t].valid;
+    return n;
+  endfunction
+
+  function int owed_outstanding();
+    int n = 0;
+    foreach (present[p]) if (is_peer[p]) foreach (present[d]) n += peer_owed[p][d].size();
+    return n;
+  endfunction
+
+  // A peer restarts: it forgets its fences and owed acknowledgments, sends a
+  // notice to every design port and discards their flits until answered
+  function void peer_reset(int peer);
+    foreach (present[d]) begin
+      if (!is_port[d]) continue;
+      for (int t = 0; t < FabricTags; t++) peer_fences[peer][d][t].valid = 0;
+      peer_owed[peer][d].delete();
+      peer_partial[peer][d] = 0;
+      peer_synced[peer][d]  = 0;
+      push(peer, d, fabric_make(FabNotice, d, peer, 0));
+    end
+  endfunction
+
+  // Malformed flits, each to be dropped and to set the sticky error bit:
+  // 0 an address flit without a header, 1 an acknowledgment of an entry
+  // that waits for nothing from this peer, 2 an unknown kind, 3 an answer
+  // to no notice, 4 another destination, 5 the receiver's own source, 6 an
+  // unused bit set, 7 scope kind 7, 8 an acknowledgment tag above 7, 9 a
+  // second header while one waits, 10 an address flit of another tag. The
+  // last two sit inside a request, whose waiting header is dropped with them
+  // as the interface specification says, so nothing of it may be applied or
+  // acknowledged.
+  localparam int unsigned MalformedKinds = 11;
+
+  function void peer_malformed(int peer, int port, int which, scope_t good);
+    fabric_flit_t flit;
+    int           tag = 0;
+    malformed_sent++;
+    for (int t = 0; t < FabricTags; t++) if (mon_pending[port][peer][t] == 0) tag = t;
+    case (which)
+      0: flit = fabric_make(FabAddress, port, peer, 5, fabric_address_body(good));
+      1: flit = fabric_make(FabAck, port, peer, tag);
+      2: flit = fabric_make(fabric_kind_e'(4'd9), port, peer, 0);
+      3: flit = fabric_make(FabAnswer, port, peer, 0);
+      4: flit = fabric_make(FabNotice, (port + 1) % NumClusters, peer, 0);
+      5: flit = fabric_make(FabNotice, port, port, 0);
+      6: flit = fabric_make(FabAck, port, peer, tag, 48'h1);
+      7: begin
+        flit = fabric_make(FabHeader, port, peer, 0, fabric_header_body(good));
+        flit.body[47:45] = 3'd7;
+      end
+      8: flit = fabric_make(FabAck, port, peer, 12);
+      default: begin
+        int free;
+        if (!peer_fence_free(peer, port, free) || !peer_synced[peer][port]) return;
+        push(peer, port, fabric_make(FabHeader, port, peer, free, fabric_header_body(good)));
+        if (which == 9)
+          push(peer, port, fabric_make(FabHeader, port, peer, (free + 1) % FabricTags,
+                                       fabric_header_body(good)));
+        else
+          push(peer, port, fabric_make(FabAddress, port, peer, (free + 1) % FabricTags,
+                                       fabric_address_body(good)));
+        push(peer, port, fabric_make(FabAddress, port, peer, free, fabric_address_body(good)));
+        return;
+      end
+    endcase
+    push(peer, port, flit);
+  endfunction
+
+  function void peer_take(int peer, int port, fabric_flit_t flit);
+    // a restarted peer discards everything from a port until it answers
+    if (!peer_synced[peer][port] && flit.kind != FabAnswer && flit.kind != FabNotice) begin
+      discarded++;
+      return;
+    end
+    case (flit.kind)
+      FabNotice: begin
+        peer_notices[peer][port]++;
+        peer_partial[peer][port] = 0;
+        peer_owed[peer][port].delete();
+        push(peer, port, fabric_make(FabAnswer, port, peer, 0));
+        handshake(port, peer);
+        // every fence the port has not acknowledged goes again
+        for (int t = 0; t < FabricTags; t++) peer_fences[peer][port][t].sent = 0;
+        peer_send_unsent(peer, port);
+      end
+      FabAnswer: begin
+        peer_synced[peer][port] = 1;
+        peer_send_unsent(peer, port);
+      end
+      FabHeader: begin
+        peer_partial[peer][port] = 1;
+        peer_header[peer][port]  = flit;
+      end
+      FabAddress: begin
+        fabric_seen_t item;
+        owed_ack_t    owed;
+        if (!peer_partial[peer][port]) return;
+        peer_partial[peer][port] = 0;
+        item.source = port;
+        item.peer   = peer;
+        item.tag    = flit.tag;
+        item.scope  = fabric_scope(peer_header[peer][port], flit);
+        item.cycle  = cycle;
+        seen.push_back(item);
+        if (deaf[peer] || $urandom_range(99) < lost_ack_pct) return;
+        owed.tag = flit.tag;
+        owed.due = cycle + ($urandom_range(99) < late_ack_pct ? $urandom_range(800, 300) :
+                            $urandom_range(ack_max, ack_min));
+        peer_owed[peer][port].push_back(owed);
+      end
+      FabAck: begin
+        peer_fence_t f = peer_fences[peer][port][flit.tag];
+        if (!f.valid || !f.sent) begin
+          fail($sformatf("fabric: cluster %0d acknowledged tag %0d of peer %0d, which it never sent",
+                         port, flit.tag, peer));
+          return;
+        end
+        ack_latency[int'(cycle - f.sent_cycle)]++;
+        peer_acked++;
+        peer_fences[peer][port][flit.tag].valid = 0;
+        if (envs[port] != null) envs[port].fences.push_back(fabric_record(f.scope, f.accept_version));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function bit peer_waiting_own(int peer, int port);
+    if (!peer_waits) return 0;
+    for (int t = 0; t < FabricTags; t++) if (peer_fences[peer][port][t].valid) return 1;
+    return 0;
+  endfunction
+
+  // Once per cycle: peers take what reached them and send what is due
+  function void step();
+    foreach (present[p]) begin
+      if (!is_peer[p]) continue;
+      foreach (present[d]) begin
+        if (!is_port[d]) continue;
+        while (link[d][p].size() > 0 && link[d][p][0].due <= cycle && $urandom_range(3) != 0)
+          peer_take(p, d, link[d][p].pop_front().flit);
+        while (peer_owed[p][d].size() > 0 && peer_owed[p][d][0].due <= cycle &&
+               !peer_waiting_own(p, d)) begin
+          owed_ack_t owed = peer_owed[p][d].pop_front();
+          push(p, d, fabric_make(FabAck, d, p, owed.tag));
+          if (mon_pending[d][p][owed.tag] > 0) mon_pending[d][p][owed.tag]--;
+          acks_sent++;
+        end
+      end
+    end
+  endfunction
+
+  function void print_report();
+    string line = "";
+    foreach (ack_latency[l]) line = {line, $sformatf(" %0d:%0d", l, ack_latency[l])};
+    $display("  fabric: %0d flits, peer fences %0d sent %0d acknowledged, %0d broadcasts reached peers, %0d acknowledged by peers, %0d malformed, %0d discarded",
+             flits, peer_sent, peer_acked, seen.size(), acks_sent, malformed_sent, discarded);
+    $display("  peer fence acknowledgment latency:%s", line);
+    line = "";
+    foreach (request_latency[l]) line = {line, $sformatf(" %0d:%0d", l, request_latency[l])};
+    $display("  design-sent request to acknowledgment latency:%s", line);
+  endfunction
+endclass
