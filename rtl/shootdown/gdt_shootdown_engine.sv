@@ -154,7 +154,9 @@ module gdt_shootdown_engine
                                                             leaf_id_t'(pick_idx);
       down_flit_o.last  = (to_send & ~pick) == '0;
       down_flit_o.epoch = epoch_q + 1'b1;
-      down_flit_o.scope = scope_q[pick_idx];
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        if (pick[slot]) down_flit_o.scope = scope_q[slot];
+      end
     end
   end
 
