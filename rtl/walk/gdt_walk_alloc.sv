@@ -1,0 +1,178 @@
+// Merge table and context allocation of the walk scheduler. A request whose
+// key matches a walk in flight joins that walk, and otherwise the oldest
+// presenting request takes the lowest free context, with ties going
+// round-robin. A walk that no live miss entry waits for is abandoned, and it
+// leaves the merge table in that same cycle.
+module gdt_walk_alloc
+  import gdt_pkg::*;
+#(
+    parameter int unsigned NumCores = 4,
+    parameter int unsigned NumCtx   = 8
+) (
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  logic      [NumCores-1:0]                                         walk_req_valid_i,
+    output logic      [NumCores-1:0]                                         walk_req_ready_o,
+    input  walk_req_t [NumCores-1:0]                                         walk_req_i,
+    input  logic      [NumCores-1:0][MaxMissEntries-1:0]                     miss_live_i,
+    input  logic      [  NumCtx-1:0]                                         ctx_free_i,
+    input  logic      [  NumCtx-1:0]                                         ctx_in_table_i,
+    input  logic      [  NumCtx-1:0][      MaxCores-1:0][MaxMissEntries-1:0] ctx_targets_i,
+    // Each context's key in request form. Only the key fields are compared.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  walk_req_t [  NumCtx-1:0]                                         ctx_key_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [  NumCtx-1:0]                                         abandon_o,
+    output logic      [NumCores-1:0][        NumCtx-1:0]                     merge_o,
+    output logic                                                             alloc_o,
+    output ctx_id_t                                                          alloc_ctx_o,
+    output walk_req_t                                                        alloc_req_o
+);
+
+  localparam int unsigned CoreIdxWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
+
+  typedef logic [MaxCores-1:0][MaxMissEntries-1:0] targets_t;
+
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  // mstatus.MXR decides G-stage reads of VS-stage tables, so guest walks
+  // merge only under the same MXR
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic key_match(walk_req_t a, walk_req_t b);
+    logic core_ok;
+    logic vmid_ok;
+    core_ok = a.shared_ids || (a.ctx.core == b.ctx.core);
+    vmid_ok = !a.ctx.virt || ((a.ctx.vmid == b.ctx.vmid) && (a.g_mxr == b.g_mxr));
+    return (a.vpn == b.vpn) && (a.ctx.virt == b.ctx.virt) &&
+           (a.ctx.asid == b.ctx.asid) && vmid_ok && core_ok &&
+           (a.shared_ids == b.shared_ids) && (a.needs_d == b.needs_d);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Abandon and merge
+  // ---------------------------------------------------------------------------
+  targets_t                live;
+  logic     [NumCores-1:0] merge_hit;
+
+  always_comb begin
+    live = '0;
+    for (int k = 0; k < NumCores; k++) begin
+      live[k] = miss_live_i[k];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      abandon_o[c] = ctx_in_table_i[c] && ((ctx_targets_i[c] & live) == '0);
+    end
+    for (int k = 0; k < NumCores; k++) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        merge_o[k][c] = walk_req_valid_i[k] && ctx_in_table_i[c] && !abandon_o[c] &&
+            key_match(walk_req_i[k], ctx_key_i[c]);
+      end
+      merge_hit[k] = merge_o[k] != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation by age
+  // ---------------------------------------------------------------------------
+  logic [    NumCores-1:0] candidate;
+  logic [    NumCores-1:0] oldest;
+  logic [    NumCores-1:0] alloc_grant;
+  logic [CoreIdxWidth-1:0] alloc_core;
+  logic                    free_found;
+  logic                    alloc;
+
+  always_comb begin
+    for (int k = 0; k < NumCores; k++) begin
+      candidate[k] = walk_req_valid_i[k] && !merge_hit[k];
+    end
+    for (int k = 0; k < NumCores; k++) begin
+      oldest[k] = candidate[k];
+      for (int j = 0; j < NumCores; j++) begin
+        if (candidate[j] && (walk_req_i[j].age < walk_req_i[k].age)) oldest[k] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    free_found  = 1'b0;
+    alloc_ctx_o = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (ctx_free_i[c]) begin
+        free_found  = 1'b1;
+        alloc_ctx_o = ctx_id_t'(c);
+      end
+    end
+  end
+
+  gdt_rr_arb #(
+      .N(NumCores)
+  ) u_alloc_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (oldest),
+      .advance_i  (alloc),
+      .grant_o    (alloc_grant),
+      .grant_idx_o(alloc_core)
+  );
+
+  assign alloc = running_q && free_found && (oldest != '0);
+
+  always_comb begin
+    for (int k = 0; k < NumCores; k++) begin
+      walk_req_ready_o[k] = running_q && (merge_hit[k] || (alloc && alloc_grant[k]));
+    end
+  end
+
+  assign alloc_o     = alloc;
+  assign alloc_req_o = walk_req_i[alloc_core];
+
+`ifndef SYNTHESIS
+  logic dup_key;
+  always_comb begin
+    dup_key = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      for (int d = c + 1; d < NumCtx; d++) begin
+        if (ctx_in_table_i[c] && ctx_in_table_i[d] && key_match(ctx_key_i[c], ctx_key_i[d])) begin
+          dup_key = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_ctx_per_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dup_key);
+  a_one_alloc_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> $onehot(alloc_grant));
+
+  // a held request's age may change as its core retires
+  walk_req_t [NumCores-1:0] req_fixed;
+
+  always_comb begin
+    for (int k = 0; k < NumCores; k++) begin
+      req_fixed[k]     = walk_req_i[k];
+      req_fixed[k].age = '0;
+    end
+  end
+
+  for (genvar k = 0; k < NumCores; k++) begin : g_req_check
+    a_merge_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(merge_o[k]));
+    a_req_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_req_valid_i[k] && !walk_req_ready_o[k] |=>
+      walk_req_valid_i[k] && $stable(
+        req_fixed[k]
+    ));
+  end
+`endif
+
+endmodule
