@@ -91,7 +91,9 @@ First review
      - critical
      - Remote acknowledgments are counted in a table and remote requests keep
        being applied.
-     - not built yet (release 3)
+     - ``top_dual_broadcast``, ``fabric_*`` (two ports broadcasting in the
+       same cycle), ``make model`` (fabric_protocol, and its variant with an
+       engine that waits for its own broadcast fails)
    * - DR-11
      - Fences one at a time take 21, 38, 55 and 72 cycles for four cores.
      - critical
@@ -123,9 +125,11 @@ First review
      - A reset in mid-traffic loses a fence a peer waits for, or a read from
        before the reset returns under a reused ID.
      - critical
-     - The AXI memory side is reset with the cluster; the fabric reset
-       notice comes in release 3.
-     - ``top_reset_mid``, ``walk_reset_1`` (fabric part not built yet)
+     - The AXI memory side is reset with the cluster, and the fabric port
+       sends a reset notice and resends every fence a restarted peer has
+       not acknowledged.
+     - ``top_reset_mid``, ``walk_reset_1``, ``top_fabric_reset``,
+       ``top_dual_reset``, ``make model`` (fabric_protocol)
    * - DR-16
      - The fence answer waits behind walk answers on the refill lane.
      - minor
@@ -188,10 +192,12 @@ Second review
      - After a peer's reset, an old fabric acknowledgment completes a new
        fence that reuses its tag.
      - critical
-     - Specified for release 3: after a reset notice, everything from that
-       peer is discarded until it answers the notice, and the peer resends
-       its unacknowledged fences instead of counting them as acknowledged.
-     - not built yet (release 3); in the test plan of the fabric port
+     - After a reset notice, everything from that peer is discarded until it
+       answers the notice, a notice cancels every acknowledgment owed to its
+       sender, and the peer resends its unacknowledged fences instead of
+       counting them as acknowledged.
+     - ``top_fabric_reset``, ``fabric_*`` reset rows, ``make model``
+       (fabric_protocol; its late-acknowledgment variant fails)
 
 Reading of release 1
 --------------------
@@ -217,3 +223,87 @@ Reading of release 1
        entries inside a 2 MiB fill whose set they share, for example) takes
        the first and clears the others.
      - ``slice_double_1g_16``, ``slice_dup_clear_17``
+
+Review of the nested, walk-cache and fabric plans
+-------------------------------------------------
+
+These cases were found while the nested walks, the walk caches and the fabric
+protocol were planned and modelled, before their RTL was accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - N-1
+     - A store hits a cached guest translation whose G-stage leaf denies W.
+       The answer must be a guest-page fault with the guest physical
+       address, which no entry holds.
+     - critical
+     - A guest entry that fails the G-stage check is not used, so the access
+       walks and the walk result carries the GPA of its page.
+     - ``top_nested_fault_hits``, ``core_tlb_guest_1``
+   * - N-2
+     - A waiter that the VS-stage leaf refuses, on a walk whose final
+       G-stage translation faults, is answered with a guest-page fault,
+       although the VS-stage check comes first.
+     - critical
+     - A fault on the final GPA carries the VS-stage leaf, and the miss
+       handler checks each waiter against it first.
+     - ``top_nested_random_1``, ``top_nested_quiet``,
+       ``top_nested_fault_gstage``
+   * - N-3
+     - Under vsatp Bare and Sv48x4 a guest VA is a GPA of up to 50 bits,
+       which a 36-bit VPN cannot tag.
+     - critical
+     - VPNs are 38 bits (VA bits 49:12) in every structure, and a slice way
+       is then exactly 128 bits.
+     - ``core_tlb_modes_1``, ``top_nested_fault_port``,
+       ``top_nested_fault_gstage``
+   * - N-4
+     - An HFENCE.GVMA by GPA cannot find cached guest translations, which
+       are indexed by guest VA, nor a walk whose G-stage read is still in
+       flight.
+     - critical
+     - Every guest entry of the VMID is removed. A walk records the GPA
+       pages it used and restarts when the scope covers one, and a G-stage
+       read in flight counts as covering its page.
+     - ``walk_gpa_1``, ``walk_gpa_5``, ``top_nested_remap``,
+       ``top_walk_cache_nested``
+   * - N-5
+     - A global translation survives an ASID-scoped fence, and the shadow
+       entry carries non-global walk-cache fills of its walk, which would
+       then be promoted after the fence.
+     - critical
+     - A fence checks each fill record a shadow entry holds and drops the
+       records it covers.
+     - ``l1_shadow_fills_19``, ``top_walk_cache_single``
+   * - N-6
+     - A cluster that is reset twice in quick succession accepts an answer
+       to its first notice as the answer to the second, lets old requests
+       in and acknowledges one request twice.
+     - critical
+     - A cluster must not be reset again while its handshake is open; the
+       interface specification states it for the reset controller.
+     - ``make model`` (fabric_protocol); no RTL check can enforce it
+   * - N-7
+     - After a chip reset each cluster writes its mask at its own time, and
+       a notice from a cluster whose bit is still clear goes unanswered, so
+       both sides wait forever.
+     - critical
+     - A notice is always answered, whatever the mask.
+     - ``make model`` (fabric_protocol; its variant that drops such a
+       notice fails), ``top_dual_reset``
+   * - N-8
+     - A run of SINVAL.VMA holds the core port one fence at a time, which
+       the Svinval extension exists to avoid.
+     - minor
+     - SINVAL forms are queued (four per core) and answered at once, and
+       they count as acknowledged when the next SFENCE.W.INVAL or
+       SFENCE.INVAL.IR is answered.
+     - ``top_fence_stale``, ``top_shootdown_full_1``, ``top_fabric_order``
+
