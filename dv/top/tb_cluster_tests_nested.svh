@@ -229,9 +229,27 @@
                      in.rsp.gpa, tb_env::outcome_name(res)));
   endfunction
 
+  // The answer may come from the tables of either version
+  function automatic void expect_either(tb_instr in, int unsigned old_version, string what);
+    ref_result_t earlier = ref_translate(env.mem, in.req, in.csr, old_version);
+    ref_result_t later   = ref_translate(env.mem, in.req, in.csr, env.mem.version);
+    if (!tb_env::outcome_matches(earlier, in.rsp) && !tb_env::outcome_matches(later, in.rsp))
+      fail($sformatf("%s: ROB %0d %s va %h answered %s pa %h gpa %h, the model gives %s or %s",
+                     what, in.rob, in.req.access.name(), in.req.va, in.rsp.cause.name(),
+                     in.rsp.pa, in.rsp.gpa, tb_env::outcome_name(earlier),
+                     tb_env::outcome_name(later)));
+  endfunction
+
+  // No acknowledged fence covers the translation of version old_version, so
+  // it may still be in use
+  function automatic bit old_translation_legal(tb_instr in, int unsigned old_version);
+    ref_result_t earlier = ref_translate(env.mem, in.req, in.csr, old_version);
+    return old_version >= env.floor_version(in, earlier);
+  endfunction
+
   // A guest translation is used until it is cached, one stage's leaf changes,
   // a fence of each HFENCE form follows, and the next access must see the
-  // change
+  // change once a fence covers the old translation
   task automatic test_nested_remap();
     nested_build(0);
     reset_cluster();
@@ -247,12 +265,15 @@
       tb_instr       in;
       tb_instr       fence;
       bit            g_side;
+      int unsigned   old_version;
+      string         what;
       if (sp.vs_mode == SatpBare && !sp.g_on) continue;
       in = cm.alloc_guest(va, AccLoad, PrivS);
       wait_done(in);
       in = cm.alloc_guest(va + 8, AccLoad, PrivS);
       wait_done(in);
       drain(20000, 20);
+      old_version = env.mem.version;
       g_side = sp.g_on && (sp.vs_mode == SatpBare || round % 2 == 0);
       if (g_side) begin
         int     level = sp.page_g_level[i];
@@ -288,8 +309,127 @@
       end
       in = cm.alloc_guest(va + 16, AccLoad, PrivS);
       wait_done(in);
-      expect_model(in, $sformatf("%s, %s leaf changed, fence form %0d", sp.name,
-                                 g_side ? "G-stage" : "VS-stage", form));
+      what = $sformatf("%s, %s leaf changed, fence form %0d", sp.name,
+                       g_side ? "G-stage" : "VS-stage", form);
+      if (!old_translation_legal(in, old_version)) begin
+        expect_model(in, what);
+      end else begin
+        // A global VS leaf outlives the forms that name the guest ASID, so
+        // either translation is right here. The form without one removes it.
+        expect_either(in, old_version, what);
+        fence = cm.alloc_fence(0, va, 1, 0, AccHfenceVvma);
+        wait_done(fence);
+        in = cm.alloc_guest(va + 24, AccLoad, PrivS);
+        wait_done(in);
+        expect_model(in, {what, ", then HFENCE.VVMA without an ASID"});
+      end
+      drain(20000, 20);
+    end
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Global guest pages under HFENCE.VVMA
+  // ---------------------------------------------------------------------------
+  function automatic void vs_leaf_update(tb_guest_space sp, int i, bit [7:0] set_flags,
+                                         bit [7:0] clear_flags);
+    paddr_t    slot = env.mem.vs_pte_addr(sp.vs_root_gpa, sp.g_root, sp.pages[i].va,
+                                          sp.page_vs_level[i], sp.vs_mode == SatpSv39);
+    bit [63:0] pte  = env.mem.read_now(slot);
+    env.mem.write(slot, (pte | 64'(set_flags)) & ~64'(clear_flags));
+  endfunction
+
+  task automatic guest_load(tb_core cm, vaddr_t va, output tb_instr in);
+    in = cm.alloc_guest(va, AccLoad, PrivS);
+    wait_done(in);
+  endtask
+
+  // A guest page whose VS-stage leaf is global and a non-global page of the
+  // same guest ASID are cached, both leaves lose R and W, and the HFENCE.VVMA
+  // forms follow from the narrowest. The forms that name the ASID must
+  // remove the non-global page and may keep the global one, and the form
+  // without an ASID must remove it.
+  task automatic test_nested_global_fence();
+    nested_build(0);
+    reset_cluster();
+    axi_latency(20, 40);
+    nested_assign(0);
+    for (int c = 0; c < Cores; c++) begin
+      tb_core        cm = env.cores[c];
+      tb_guest_space sp = guest_spaces[guest_of_core[c]];
+      int            picked [$];
+      vaddr_t        global_va;
+      vaddr_t        local_va;
+      int unsigned   old_version;
+      ref_result_t   res;
+      tb_instr       in;
+      tb_instr       fence;
+      if (sp.vs_mode == SatpBare) continue;
+      foreach (sp.pages[i])
+        if (sp.page_vs_level[i] == 0 && picked.size() < 2) picked.push_back(i);
+      require(picked.size() == 2, $sformatf("%s has two 4 KiB VS-stage pages", sp.name));
+      if (picked.size() < 2) continue;
+      global_va = sp.pages[picked[0]].va + 64'h40;
+      local_va  = sp.pages[picked[1]].va + 64'h40;
+
+      // S-mode loads that fault once R is gone
+      cm.csr.vsstatus_sum = 1;
+      cm.csr.vsstatus_mxr = 0;
+      cm.csr.mstatus_mxr  = 0;
+      vs_leaf_update(sp, picked[0], PteG, 0);
+      vs_leaf_update(sp, picked[1], 0, PteG);
+
+      for (int n = 0; n < 2; n++) begin
+        guest_load(cm, global_va + 64'(8 * n), in);
+        res = ref_translate(env.mem, in.req, in.csr, env.mem.version);
+        require(res.cause == CauseNone && res.global_page,
+                $sformatf("%s: page %h translates as a global page", sp.name, global_va));
+        expect_model(in, $sformatf("%s, global page cached", sp.name));
+        guest_load(cm, local_va + 64'(8 * n), in);
+        res = ref_translate(env.mem, in.req, in.csr, env.mem.version);
+        require(res.cause == CauseNone && !res.global_page,
+                $sformatf("%s: page %h translates as a non-global page", sp.name, local_va));
+        expect_model(in, $sformatf("%s, non-global page cached", sp.name));
+      end
+      drain(20000, 20);
+
+      old_version = env.mem.version;
+      vs_leaf_update(sp, picked[0], 0, PteR | PteW);
+      vs_leaf_update(sp, picked[1], 0, PteR | PteW);
+
+      // x0, ASID
+      fence = cm.alloc_fence(1, 0, 0, sp.asid, AccHfenceVvma);
+      wait_done(fence);
+      guest_load(cm, local_va + 64'h10, in);
+      res = ref_translate(env.mem, in.req, in.csr, env.mem.version);
+      require(res.cause == CauseLoadPage, $sformatf("%s: page %h faults once R is gone", sp.name,
+                                                    local_va));
+      expect_model(in, $sformatf("%s, non-global page after HFENCE.VVMA x0, ASID", sp.name));
+      guest_load(cm, global_va + 64'h10, in);
+      require(old_translation_legal(in, old_version),
+              $sformatf("%s: the model keeps page %h legal after HFENCE.VVMA x0, ASID", sp.name,
+                        global_va));
+      expect_either(in, old_version,
+                    $sformatf("%s, global page after HFENCE.VVMA x0, ASID", sp.name));
+
+      // page, ASID
+      fence = cm.alloc_fence(0, global_va, 0, sp.asid, AccHfenceVvma);
+      wait_done(fence);
+      guest_load(cm, global_va + 64'h18, in);
+      require(old_translation_legal(in, old_version),
+              $sformatf("%s: the model keeps page %h legal after HFENCE.VVMA page, ASID",
+                        sp.name, global_va));
+      expect_either(in, old_version,
+                    $sformatf("%s, global page after HFENCE.VVMA page, ASID", sp.name));
+
+      // page, x0
+      fence = cm.alloc_fence(0, global_va, 1, 0, AccHfenceVvma);
+      wait_done(fence);
+      guest_load(cm, global_va + 64'h20, in);
+      res = ref_translate(env.mem, in.req, in.csr, env.mem.version);
+      require(res.cause == CauseLoadPage, $sformatf("%s: page %h faults once R is gone", sp.name,
+                                                    global_va));
+      expect_model(in, $sformatf("%s, global page after HFENCE.VVMA page, x0", sp.name));
       drain(20000, 20);
     end
     drain();
@@ -303,6 +443,7 @@
       "nested_random_quiet": test_nested_random(6, 800, 0, 0, 0);
       "nested_reset":        test_nested_random(6, 900, 1, 1, 1);
       "nested_remap":        test_nested_remap();
+      "nested_global_fence": test_nested_global_fence();
       default:               found = 0;
     endcase
   endtask
