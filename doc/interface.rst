@@ -462,7 +462,7 @@ cluster cache serves a speculative read without allocating. An R beat whose ID
 is not outstanding is dropped and sets the sticky error bit. An error
 response (SLVERR or DECERR) gives an access fault to every request waiting on
 that walk and sets a sticky error bit. The AW and W channels keep valid low
-and B keeps ready high in release 1. The memory side of AXI is reset with the
+and B keeps ready high, because hardware A/D update is not built yet. The memory side of AXI is reset with the
 cluster, so no read from before a reset returns after it. ``rready`` is high
 whenever the cluster is out of reset.
 
@@ -470,9 +470,7 @@ Fabric port
 -----------
 
 The fabric port carries fence requests and their acknowledgments between
-clusters, in a format of our own. It is idle until the release that builds it
-(release 3): until then ``fabric_tx_valid_o`` and ``fabric_rx_ready_o`` stay
-low, and the rest of this section describes that release.
+clusters, in a format of our own.
 
 Both directions are valid/ready channels of one 64-bit flit
 (``fabric_tx_valid_o``, ``fabric_tx_ready_i``, ``fabric_tx_data_o`` out and
