@@ -63,7 +63,7 @@ Types are those of ``gdt_pkg``. The top is ``gdt_cluster`` with parameters
    * - ``axi_aw_*``, ``axi_w_*``, ``axi_b_*``
      - 
      - ``axi_aw_t``, ``axi_w_t``, ``axi_b_t``
-     - write and atomic channels, idle in release 1
+     - write and atomic channels, idle until hardware A/D update is built
    * - ``axi_ar_*``, ``axi_r_*``
      - 
      - ``axi_ar_t``, ``axi_r_t``
