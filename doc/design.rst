@@ -29,7 +29,7 @@ Units
    * - ``gdt_core_tlb``
      - 4
      - request pipeline, ITLB, DTLB, shadow buffer, miss handler, promotion,
-       fence slot, tree leaf
+       fence queue (``gdt_fence_slot``), tree leaf
    * - ``gdt_l1_tlb``
      - 8
      - fully associative TLB with lookup, invalidation-compare and insert
@@ -40,7 +40,11 @@ Units
        retire order
    * - ``gdt_miss_handler``
      - 4
-     - 8 outstanding misses, merging, slice choice, the refill lane
+     - 8 outstanding misses, merging, slice choice, the refill lane, with its
+       parts ``gdt_miss_waiters`` (waiter table, liveness, ages),
+       ``gdt_miss_entries`` (entry states and results),
+       ``gdt_miss_walk_req`` (walk requests), ``gdt_miss_insert`` (shadow
+       inserts) and ``gdt_miss_refill`` (per-waiter answers)
    * - ``gdt_slice_xbar``
      - 1
      - routes lookups, answers and promotion records between cores and
@@ -51,10 +55,17 @@ Units
        deferred LRU
    * - ``gdt_walk_scheduler``
      - 1
-     - 8 walk contexts, duplicate merging, age order, results
+     - 8 walk contexts, with its parts ``gdt_walk_alloc`` (merging and
+       allocation by age), ``gdt_walk_fence`` (walker leaf, scope hits,
+       ``gdt_walk_gpa_record``), ``gdt_walk_cache_ports`` (walk-cache
+       lookups and fills) and ``gdt_walk_results``
+   * - ``gdt_walk_cache``
+     - 3
+     - VS-stage (32), G-stage (32) and GPA-to-host (64) entries
    * - ``gdt_walker``
      - 1
-     - shared pipelined PTE step unit
+     - shared PTE step unit for Sv39, Sv48 and Sv48x4 with both stages'
+       checks
    * - ``gdt_axi_master``
      - 1
      - read IDs, response steering
