@@ -15,10 +15,13 @@ formal:
 	($(SBY_RUN)/inv_switch inv_switch.sby) || status=1; \
 	($(SBY_RUN)/core_tlb core_tlb.sby) || status=1; \
 	($(SBY_RUN)/shadow_buffer shadow_buffer.sby bmc cover) || status=1; \
+	($(SBY_RUN)/shadow_fill shadow_fill.sby) || status=1; \
+	($(SBY_RUN)/walk_cache walk_cache.sby) || status=1; \
 	($(SBY_RUN)/fence_engine fence_engine.sby) || status=1; \
 	($(SBY_RUN)/fence_arrays fence_arrays.sby) || status=1; \
 	($(SBY_RUN)/fence_miss fence_miss.sby) || status=1; \
 	($(SBY_RUN)/fence_slice fence_slice.sby) || status=1; \
+	($(SBY_RUN)/fence_walk fence_walk.sby) || status=1; \
 	exit $$status
 
 # The fence tasks alone
@@ -29,4 +32,5 @@ formal_fence:
 	($(SBY_RUN)/fence_arrays fence_arrays.sby) || status=1; \
 	($(SBY_RUN)/fence_miss fence_miss.sby) || status=1; \
 	($(SBY_RUN)/fence_slice fence_slice.sby) || status=1; \
+	($(SBY_RUN)/fence_walk fence_walk.sby) || status=1; \
 	exit $$status
