@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into dv/mutants/mutants.tsv.
 
-Usage: draw.py [--draw N] [--count N]
+Usage: draw.py [--draw N] [--count N] [--files FILE ...]
 
 Draw 1 made the first 30 rows. A later draw (N > 1) only appends rows, on
-lines that no row of the table uses yet.
+lines that no row of the table uses yet. With --files, only lines of the
+named RTL files are drawn.
 """
 import argparse
 import hashlib
@@ -23,12 +24,16 @@ UNITS = {
     "gdt_l1_tlb": ("l1_shadow", "l1_shadow_random_12"),
     "gdt_shadow_buffer": ("l1_shadow", "l1_shadow_random_12"),
     "gdt_order_matrix": ("l1_shadow", "l1_shadow_random_12"),
+    "gdt_hit_pick": ("l1_shadow", "l1_shadow_random_12"),
     "gdt_core_tlb": ("core_tlb", "core_tlb_random_1"),
     "gdt_fence_slot": ("core_tlb", "core_tlb_fence_1"),
     "gdt_miss_handler": ("miss", "miss_random_1"),
     "gdt_miss_insert": ("miss", "miss_random_1"),
     "gdt_miss_oldest": ("miss", "miss_random_1"),
     "gdt_miss_refill": ("miss", "miss_random_1"),
+    "gdt_miss_entries": ("miss", "miss_random_1"),
+    "gdt_miss_waiters": ("miss", "miss_random_1"),
+    "gdt_miss_walk_req": ("miss", "miss_random_1"),
     "gdt_l2_slice": ("slice", "slice_random_3"),
     "gdt_slice_fill": ("slice", "slice_random_3"),
     "gdt_slice_filter": ("slice", "slice_random_3"),
@@ -36,9 +41,15 @@ UNITS = {
     "gdt_slice_xbar": ("slice", "slice_xbar_13"),
     "gdt_walk_scheduler": ("walk", "walk_random_stress_2"),
     "gdt_axi_master": ("walk", "walk_random_stress_2"),
+    "gdt_walk_alloc": ("walk", "walk_random_stress_2"),
+    "gdt_walk_fence": ("walk", "walk_random_stress_2"),
+    "gdt_walk_gpa_record": ("walk", "walk_random_stress_2"),
+    "gdt_walk_cache_ports": ("walk", "walk_random_stress_2"),
+    "gdt_walk_results": ("walk", "walk_random_stress_2"),
+    "gdt_walk_cache": ("walk_cache", "walk_cache_random_1"),
     "gdt_walker": ("walker", "walker_random_2"),
     "gdt_shootdown_engine": ("engine", "engine_random_5"),
-    "gdt_fabric_port": ("engine", "engine_fabric_model_9"),
+    "gdt_fabric_port": ("fabric", "fabric_random_1"),
     "gdt_inv_switch": ("switch", "switch_root_ratios_1"),
     "gdt_inv_tree": ("tree", "tree_release_1"),
     "gdt_apb_regs": ("apb_regs", "apb_regs_random_3"),
@@ -250,6 +261,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--draw", type=int, default=1)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these RTL files (paths from the repository root)")
     args = parser.parse_args()
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
@@ -260,16 +273,21 @@ def main():
         sys.exit(f"{TABLE} exists already; a later draw takes --draw N")
     used = {(row[2], row[3]) for row in rows}
 
+    # source files, in area and name order
+    paths = [f"{area}/{name}" for area in AREAS for name in sorted(os.listdir(area))
+             if name.endswith(".sv")]
+    if args.files:
+        missing = sorted(set(args.files) - set(paths))
+        if missing:
+            sys.exit(f"not an RTL file of the drawn areas: {' '.join(missing)}")
+        paths = [path for path in paths if path in args.files]
+
     # candidates, in file and line order, as "file:line"
     candidates = []
-    for area in AREAS:
-        for name in sorted(os.listdir(area)):
-            if not name.endswith(".sv"):
-                continue
-            path = f"{area}/{name}"
-            for number, text in candidate_lines(path):
-                if faults(text) and (path, str(number)) not in used:
-                    candidates.append(f"{path}:{number}")
+    for path in paths:
+        for number, text in candidate_lines(path):
+            if faults(text) and (path, str(number)) not in used:
+                candidates.append(f"{path}:{number}")
 
     source = random_source(args.draw)
     try:
