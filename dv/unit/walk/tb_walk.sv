@@ -1904,6 +1904,43 @@ module tb_walk;
     end
   endtask
 
+  // A scope that covers none of a walk's tables leaves its fill records
+  // alone. With cold walk caches, a single-stage 4 KiB walk carries one fill
+  // per non-leaf level, in slots 0 up.
+  task automatic test_fill_fence();
+    mapping_t                 m;
+    ref_t                     exp;
+    int                       reads_seen;
+    logic     [WalkFills-1:0] fills;
+    logic     [WalkFills-1:0] fills_exp;
+    lat_min = 80;
+    lat_max = 80;
+    for (int kind = 0; kind < 4; kind++) begin
+      m   = pick_map(kind % 3, 0);
+      exp = reference(m.space, m.base, 0, 0, 0);
+      fills_exp = WalkFills'((1 << (exp.reads - 1)) - 1);
+      @(negedge clk);
+      reads_seen = ar_count;
+      present(0, kind, m.space, m.base, 0, 8'd1, 0);
+
+      // the scope lands while a later table read is in flight
+      while (ar_count < reads_seen + 2 + kind % 2) @(negedge clk);
+      flits.push_back('{kind: FlitScope, leaf: '0, last: 1, epoch: next_epoch + 1,
+                      scope: '{kind: ScopeVmid, virt: 1, vpn: '0, asid: '0, vmid: '1}});
+      next_epoch++;
+      groups++;
+
+      while (!(walk_rsp_valid && walk_rsp.targets[0][kind])) @(negedge clk);
+      fills = walk_rsp.fills.valid;
+      if (fills != fills_exp) begin
+        $error("kind %0d: walk of space %0d carries fills %b, expected %b", kind, m.space, fills,
+               fills_exp);
+      end
+      drain(2000);
+    end
+    if (fills_sent != 0) $error("a fill was promoted, so the walk caches were not cold");
+  endtask
+
   // Walk rate for independent 4 KiB misses from all four cores, first with
   // the walk caches cold, then with their upper levels warm. ASIDs are
   // cluster-wide here, so the four cores share one address space.
@@ -2052,6 +2089,7 @@ module tb_walk;
       "fence":   test_fence_directed();
       "rate":    test_rate();
       "gpa":     test_gpa();
+      "fill_fence": test_fill_fence();
       "reset":   test_reset();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
