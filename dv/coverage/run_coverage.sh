@@ -6,14 +6,14 @@ cd "$(dirname "$0")/../.."
 filter="${1:-}"
 out="${COV_DIR:-build/coverage}"
 jobs="${COV_JOBS:-4}"
-run_jobs="${COV_RUN_JOBS:-$(nproc)}"
+run_jobs="${COV_RUN_JOBS:-${TEST_JOBS:-$(nproc)}}"
 export VERILATOR="${COV_VERILATOR:-verilator}"
 export VERILATOR_COVERAGE="${COV_MERGE:-verilator_coverage}"
 export BUILD_JOBS="${COV_BUILD_JOBS:-2}"
-export TEST_TIMEOUT="${COV_TIMEOUT:-300}"
-export OUT="$out"
+export TEST_TIMEOUT="${COV_TIMEOUT:-1200}"
 rm -rf "$out"
 mkdir -p "$out/obj" "$out/run" "$out/dat"
+export OUT="$(realpath "$out")"
 
 # Test lines to build and run
 # Parameter overrides select a build, everything else is given at run time.
@@ -40,10 +40,17 @@ while read -r name flist top seed args; do
   echo "$key $flist $top$params" >>"$out/builds.txt"
   echo "$name $key $seed$plus" >>"$out/tests.txt"
 done < <(cat $(find dv -name tests.list | sort))
+[ -s "$out/tests.txt" ] || { echo "coverage: FAILED, no test matches '$filter'"; exit 1; }
+
+# Every model builds from one copy of the sources, so that edits made to the
+# tree during a long run never mix two versions of a file in the results
+export SRC="$OUT/src"
+mkdir -p "$SRC"
+cp -r rtl dv include "$SRC/"
+
 # The cluster builds take longest, so they start first
 sort -u "$out/builds.txt" | awk '{print ($2 ~ /^dv\/top\//) ? 0 : 1, $0}' | sort -s -k1,1n |
   cut -d' ' -f2- >"$out/builds.sorted" && mv "$out/builds.sorted" "$out/builds.txt"
-[ -s "$out/tests.txt" ] || { echo "coverage: FAILED, no test matches '$filter'"; exit 1; }
 
 # One model per file list, top and parameter set. The compiler targets the
 # generic x86-64, never the build host. Generated code is compiled without
@@ -52,27 +59,35 @@ sort -u "$out/builds.txt" | awk '{print ($2 ~ /^dv\/top\//) ? 0 : 1, $0}' | sort
 # cluster is half as large again.
 convert_one() {
   local key=$1 flist=$2 top=$3; shift 3
-  "$VERILATOR" --cc --exe --main --timing --coverage-line --coverage-user --assert \
+  (cd "$SRC" && "$VERILATOR" --cc --exe --main --timing --coverage-line --coverage-user --assert \
     -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique --x-initial unique \
     -fno-inline -f "$flist" --top-module "$top" "$@" -Mdir "$OUT/obj/$key" -o sim \
-    -CFLAGS "-march=x86-64 -mtune=generic" >"$OUT/obj/$key.log" 2>&1 ||
-    { echo "BUILD FAILED $key ($OUT/obj/$key.log)"; grep -m 5 '%Error' "$OUT/obj/$key.log"; }
+    -CFLAGS "-march=x86-64 -mtune=generic") >"$OUT/obj/$key.log" 2>&1
 }
 
-# The two cluster models are the long pole, so they get twice the jobs
-build_one() {
-  local key=$1 flist=$2 top=$3
+compile_one() {
+  local key=$1 top=$2 build_jobs=$3
+  cp "$OUT"/obj/runtime/*.o "$OUT/obj/$key/" 2>/dev/null
+  make -C "$OUT/obj/$key" -f "V$top.mk" -j "$build_jobs" OPT_FAST=-O0 OPT_SLOW=-O0 \
+    >>"$OUT/obj/$key.log" 2>&1
+}
+
+# A model is converted and compiled, then its test lines go to the runner at
+# once, so the unit tests run while the cluster models are still compiling.
+# The status goes to build.log and the test lines to standard output.
+model_one() {
+  local key=$1 flist=$2 top=$3; shift 3
   local start=$SECONDS
   local build_jobs=$BUILD_JOBS
+  # The cluster models are the long pole, so they get twice the jobs
   [[ "$flist" == dv/top/* ]] && build_jobs=$((BUILD_JOBS * 2))
-  [ -f "$OUT/obj/$key/V$top.mk" ] || return
-  cp "$OUT"/obj/runtime/*.o "$OUT/obj/$key/" 2>/dev/null
-  if make -C "$OUT/obj/$key" -f "V$top.mk" -j "$build_jobs" OPT_FAST=-O0 OPT_SLOW=-O0 \
-      >>"$OUT/obj/$key.log" 2>&1; then
-    echo "built  $key ($((SECONDS - start))s)"
+  if convert_one "$key" "$flist" "$top" "$@" && compile_one "$key" "$top" "$build_jobs"; then
+    echo "built  $key ($((SECONDS - start))s)" >>"$OUT/build.log"
   else
-    echo "BUILD FAILED $key ($OUT/obj/$key.log)"
+    { echo "BUILD FAILED $key ($OUT/obj/$key.log)"
+      grep -m 5 '%Error' "$OUT/obj/$key.log"; } >>"$OUT/build.log"
   fi
+  awk -v key="$key" '$2 == key' "$OUT/tests.txt"
 }
 
 # One test line, pass as in dv/run_tests.sh
@@ -84,8 +99,8 @@ run_one() {
     echo "FAIL   $name (not built)"
     return
   fi
-  timeout "$TEST_TIMEOUT" "$OUT/obj/$key/sim" +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$OUT/dat/$name.dat" "$@" >"$log" 2>&1
+  (cd "$SRC" && timeout "$TEST_TIMEOUT" "$OUT/obj/$key/sim" +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$OUT/dat/$name.dat" "$@") >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -v '^- ' "$log" | tail -n 5 | grep -q '^TEST PASSED'; then
     echo "pass   $name ($((SECONDS - start))s)"
@@ -94,42 +109,53 @@ run_one() {
     rm -f "$OUT/dat/$name.dat"
   fi
 }
-export -f convert_one build_one run_one
+export -f convert_one compile_one model_one run_one
 
-# Every model shares one build of the simulator runtime
-xargs -P "$jobs" -L 1 bash -c 'convert_one "$@"' _ <"$out/builds.txt" | tee "$out/build.log"
-first=$(while read -r key _ top _; do
-  [ -f "$out/obj/$key/V$top.mk" ] && echo "$out/obj/$key/V$top.mk" && break
-done <"$out/builds.txt")
-if [ -n "$first" ]; then
-  mkdir -p "$out/obj/runtime"
-  runtime=$(make -s --no-print-directory -C "$(dirname "$first")" -f "$(basename "$first")" \
+# Simulator runtime, compiled once from a unit model and shared
+: >"$out/build.log"
+first=$(awk '$2 !~ /^dv\/top\// { print; exit }' "$out/builds.txt")
+[ -n "$first" ] || first=$(head -n 1 "$out/builds.txt")
+read -r key flist top params <<<"$first"
+mkdir -p "$out/obj/runtime"
+if convert_one "$key" "$flist" "$top" $params; then
+  mk="$out/obj/$key/V$top.mk"
+  runtime=$(make -s --no-print-directory -C "$(dirname "$mk")" -f "$(basename "$mk")" \
     --eval 'print-runtime: ; @echo $(VK_GLOBAL_OBJS)' print-runtime)
-  make -C "$(dirname "$first")" -f "$(basename "$first")" -j "$jobs" $runtime \
-    >"$out/obj/runtime.log" 2>&1 || echo "BUILD FAILED runtime ($out/obj/runtime.log)"
-  for object in $runtime; do cp "$(dirname "$first")/$object" "$out/obj/runtime/"; done
+  if make -C "$(dirname "$mk")" -f "$(basename "$mk")" -j "$jobs" $runtime \
+      >"$out/obj/runtime.log" 2>&1; then
+    for object in $runtime; do cp "$(dirname "$mk")/$object" "$out/obj/runtime/"; done
+  else
+    echo "BUILD FAILED runtime ($out/obj/runtime.log)" | tee -a "$out/build.log"
+  fi
 fi
-xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ <"$out/builds.txt" | tee -a "$out/build.log"
-xargs -P "$run_jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/tests.txt" | tee "$out/run.log"
+
+# Builds feed the runner through a pipe
+mkfifo "$out/ready"
+xargs -P "$run_jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/ready" | tee "$out/run.log" &
+runner=$!
+xargs -P "$jobs" -L 1 bash -c 'model_one "$@"' _ <"$out/builds.txt" >"$out/ready"
+wait "$runner"
+rm -f "$out/ready"
+grep -v '^built' "$out/build.log"
+echo "coverage: $(grep -c '^built' "$out/build.log") of $(wc -l <"$out/builds.txt") models built"
 
 # Merge and annotate
 dats=$(ls "$out"/dat/*.dat 2>/dev/null)
 [ -n "$dats" ] || { echo "coverage: FAILED, no test produced coverage"; exit 1; }
-{ "$VERILATOR_COVERAGE" --write "$out/merged.dat" $dats &&
-  "$VERILATOR_COVERAGE" --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" >/dev/null; } ||
+{ "$VERILATOR_COVERAGE" --write "$OUT/merged.dat" $dats &&
+  (cd "$SRC" && "$VERILATOR_COVERAGE" --annotate "$OUT/annotated" --annotate-min 1 \
+    "$OUT/merged.dat" >/dev/null); } ||
   { echo "coverage: FAILED, the results could not be merged"; exit 1; }
-python3 dv/coverage/summary.py "$out/merged.dat" dv/coverage/README.rst \
+(cd "$SRC" && python3 dv/coverage/summary.py "$OUT/merged.dat" dv/coverage/README.rst) \
   >"$out/summary.txt"
 rc=$?
 awk '/^excluded:$/ { skip = 1 } !skip || /^coverage:/' "$out/summary.txt"
 
 # Verdict
+# A test whose model did not build fails like any other, so a known issue
+# can name it.
 known=$(sed -n 's/^- ``\([A-Za-z0-9_]*\)``: .*/\1/p' doc/known_issues.rst 2>/dev/null || true)
 bad=0
-if grep -q '^BUILD FAILED' "$out/build.log"; then
-  echo "coverage: FAILED, $(grep -c '^BUILD FAILED' "$out/build.log") testbench builds failed"
-  bad=1
-fi
 while read -r _ name _; do
   if echo "$known" | grep -qx "$name"; then
     echo "coverage: $name fails, listed as a known issue"
@@ -138,6 +164,10 @@ while read -r _ name _; do
     bad=1
   fi
 done < <(grep '^FAIL' "$out/run.log")
+if [ "$(grep -c . "$out/run.log")" -ne "$(grep -c . "$out/tests.txt")" ]; then
+  echo "coverage: FAILED, some tests never ran"
+  bad=1
+fi
 [ $rc -eq 0 ] || bad=1
 [ $bad -eq 0 ] && echo "coverage: passed"
 exit $bad

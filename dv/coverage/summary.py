@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Line and branch coverage of rtl/ per file, per area and in total."""
 import collections
+import glob
 import re
 import sys
 
@@ -172,6 +173,13 @@ def main():
         label = "total" if area == "total" else f"rtl/{area}"
         print(f"{label:44} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f}"
               f" {branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}")
+
+    # A source that no model instantiates has no points at all
+    unreached = sorted(name for name in glob.glob("rtl/**/*.sv", recursive=True)
+                       if name not in sources)
+    print(f"\nfiles without coverage points: {len(unreached)}")
+    for name in unreached:
+        print("  " + name)
 
     missed = [item for item in user if not item[0]]
     print(f"\ncover points: {len(user) - len(missed)} of {len(user)} hit")
