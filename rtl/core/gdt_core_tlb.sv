@@ -384,7 +384,11 @@ module gdt_core_tlb
 
   assign hit_valid_o = s2_live && ((s2_decode_q.kind != KindLookup) || any_hit);
   assign hit_o       = answer;
-  assign miss_valid  = s2_live && (s2_decode_q.kind == KindLookup) && !any_hit;
+
+  // A miss goes to the miss handler even when this cycle's squash covers it.
+  // The handler gives it no waiter, and its slice lookup, which changes no
+  // state, keeps the late squash off the slice admission path.
+  assign miss_valid  = s2_valid_q && (s2_decode_q.kind == KindLookup) && !any_hit;
 
   // requests in T+1 and T+2 that may still reach the miss handler
   logic [1:0] inflight;

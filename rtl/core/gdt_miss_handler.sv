@@ -18,7 +18,8 @@ module gdt_miss_handler
   // T+2 miss from the lookup pipeline: the request missed the L1 and the
   // shadow buffer (or a store found D clear) and needs a translation. The
   // miss handler must take it in this cycle; gdt_core_tlb only accepts a
-  // request at T when room_o allowed it.
+  // request at T when room_o allowed it. A miss that this cycle's squash
+  // covers still comes, and gets an entry and a lookup but no waiter.
   input  logic         miss_valid_i,
   input  core_req_t    miss_req_i,
   input  tlb_ctx_t     miss_ctx_i,
@@ -345,7 +346,8 @@ module gdt_miss_handler
   // Lookup presentation
   // ---------------------------------------------------------------------------
   // Retries of this cycle's parity go oldest first, and a new miss is younger
-  // than every retry.
+  // than every retry. An entry waiting to retry always has a waiter, because
+  // it is freed in the cycle its last waiter goes.
   logic [Entries-1:0] retry_cand;
   entry_pick_t        retry_pick;
   vpn_t               lookup_vpn;
@@ -354,7 +356,7 @@ module gdt_miss_handler
   always_comb begin
     retry_pick = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      retry_cand[e] = ent_lookup[e] && (ent_parity[e] == parity) && (|wt_member[e]);
+      retry_cand[e] = ent_lookup[e] && (ent_parity[e] == parity);
     end
     for (int unsigned e = 0; e < Entries; e++) begin
       if (retry_cand[e] && !(|(retry_cand & ent_older_than[e]))) begin
@@ -383,14 +385,17 @@ module gdt_miss_handler
   // again, which costs it three presentation cycles.
   logic slice_repeat;
 
+  // The slice's ready comes back late, so both counts are formed before it
+  // and it only selects one.
   always_comb begin
     logic [ConflictCountWidth-1:0] candidates;
+    logic [ConflictCountWidth-1:0] refused_all;
     candidates = ConflictCountWidth'(new_alloc);
     for (int unsigned e = 0; e < Entries; e++) begin
       candidates = candidates + ConflictCountWidth'(retry_cand[e]);
     end
-    conflict_count_o = candidates - ConflictCountWidth'(lookup_admit) +
-                       (slice_repeat ? ConflictCountWidth'(3) : '0);
+    refused_all      = candidates + (slice_repeat ? ConflictCountWidth'(3) : '0);
+    conflict_count_o = lookup_admit ? refused_all - ConflictCountWidth'(1) : refused_all;
   end
 
   // ---------------------------------------------------------------------------
@@ -408,11 +413,30 @@ module gdt_miss_handler
     end
   end
 
+  // A squash covers every waiter younger than its index, so when the oldest
+  // of a set of waiters is squashed, all of them are. Both answer sources
+  // pick their oldest waiter from held state, and the squash of this cycle,
+  // which arrives late, only cancels the answer.
+  logic       slice_oldest_found;
+  waiter_id_t slice_oldest;
+
+  gdt_miss_oldest #(
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
+  ) u_slice_oldest (
+    .rst_ni (rst_ni),
+    .mask_i (wt_member[slice_entry]),
+    .older_i(wt_older),
+    .found_o(slice_oldest_found),
+    .index_o(slice_oldest)
+  );
+
   assign slice_entry   = entry_id_t'(slc_rsp_i.miss);
   assign slice_drop    = epoch_stale(slc_rsp_i.epoch, epoch_i) ||
                          ent_poison[slice_entry] || inv_apply_i;
   assign slice_usable  = slc_rsp_i.hit && ((wt_live_of[slice_entry] & ~wt_slice_usable) == '0);
-  assign slice_primary = first_waiter(wt_live_of[slice_entry]);
+  assign slice_primary = '{found: slice_oldest_found && !wt_squash[slice_oldest],
+                           index: slice_oldest};
   assign slice_answer  = slc_rsp_valid_i && !slice_drop && slice_usable &&
                          slice_primary.found;
   assign slice_repeat  = slc_rsp_valid_i && slice_drop && (|wt_live_of[slice_entry]);
@@ -441,18 +465,53 @@ module gdt_miss_handler
   // ---------------------------------------------------------------------------
   // Refill lane
   // ---------------------------------------------------------------------------
+  typedef struct packed {
+    rob_idx_t        rob;
+    access_e         access;
+    priv_e           priv;
+    logic            sum;
+    logic            mxr;
+    logic            gmxr;
+    logic [XLEN-1:0] va;
+    tlb_entry_t      trans;
+    logic            fault;
+    cause_e          cause;
+    pa_t             gpa;
+    logic            implicit;
+  } held_t;
+
+  logic            pending_oldest_found;
+  waiter_id_t      pending_oldest;
+  waiter_pick_t    pending_first;
+  logic            pending_use_oldest;
   waiter_pick_t    pending_pick;
   logic            pending_any;
   logic            pending_take;
   logic            refill_load;
   logic            hold_q;
-  logic [XLEN-1:0] answer_va;
-  tlb_entry_t      answer_trans;
-  logic            answer_fault;
-  entry_id_t       answer_entry;
+  held_t           held_first;
+  held_t           held_oldest;
+  held_t           held;
+  logic [XLEN-1:0] slice_va;
 
-  assign pending_pick = first_waiter(wt_pending & wt_live);
-  assign pending_any  = pending_pick.found;
+  gdt_miss_oldest #(
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
+  ) u_pending_oldest (
+    .rst_ni (rst_ni),
+    .mask_i (wt_pending),
+    .older_i(wt_older),
+    .found_o(pending_oldest_found),
+    .index_o(pending_oldest)
+  );
+
+  // The lowest pending slot answers first. When this cycle's squash covers
+  // it, the oldest pending waiter stands in, which is live if any is.
+  assign pending_first      = first_waiter(wt_pending);
+  assign pending_use_oldest = wt_squash[pending_first.index];
+  assign pending_pick       = '{found: pending_oldest_found && !wt_squash[pending_oldest],
+                                index: pending_use_oldest ? pending_oldest : pending_first.index};
+  assign pending_any        = pending_pick.found;
   // A scope applied this cycle may cover the held results, so none is read.
   assign pending_take = pending_any && !slice_answer && !fence_ack_valid_i && !inv_apply_i;
   assign fence_ack_taken_o = fence_ack_valid_i && !slice_answer;
@@ -460,9 +519,6 @@ module gdt_miss_handler
   assign answer_taken = slice_answer || pending_take;
 
   assign answer_waiter = slice_answer ? slice_primary.index : pending_pick.index;
-  assign answer_entry  = wt_entry[answer_waiter];
-  assign answer_trans  = slice_answer ? slc_rsp_i.entry : ent_trans[answer_entry];
-  assign answer_fault  = !slice_answer && ent_fault[answer_entry];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -475,9 +531,38 @@ module gdt_miss_handler
   assign hold_o = hold_q;
 
   always_comb begin
-    answer_va                         = '0;
-    answer_va[PageOffWidth-1:0]       = wt_offset[answer_waiter];
-    answer_va[PageOffWidth+:VpnWidth] = ent_vpn[answer_entry];
+    waiter_id_t waiter [2];
+    held_t      pick   [2];
+    waiter[0] = pending_first.index;
+    waiter[1] = pending_oldest;
+    for (int unsigned p = 0; p < 2; p++) begin
+      entry_id_t entry;
+      entry                              = wt_entry[waiter[p]];
+      pick[p].rob                        = wt_rob[waiter[p]];
+      pick[p].access                     = wt_access[waiter[p]];
+      pick[p].priv                       = wt_priv[waiter[p]];
+      pick[p].sum                        = wt_sum[waiter[p]];
+      pick[p].mxr                        = wt_mxr[waiter[p]];
+      pick[p].gmxr                       = wt_gmxr[waiter[p]];
+      pick[p].va                         = '0;
+      pick[p].va[PageOffWidth-1:0]       = wt_offset[waiter[p]];
+      pick[p].va[PageOffWidth+:VpnWidth] = ent_vpn[entry];
+      pick[p].trans                      = ent_trans[entry];
+      pick[p].fault                      = ent_fault[entry];
+      pick[p].cause                      = ent_cause[entry];
+      pick[p].gpa                        = ent_gpa[entry];
+      pick[p].implicit                   = ent_implicit[entry];
+    end
+    held_first  = pick[0];
+    held_oldest = pick[1];
+  end
+
+  assign held = pending_use_oldest ? held_oldest : held_first;
+
+  always_comb begin
+    slice_va                         = '0;
+    slice_va[PageOffWidth-1:0]       = wt_offset[slice_primary.index];
+    slice_va[PageOffWidth+:VpnWidth] = ent_vpn[slice_entry];
   end
 
   gdt_miss_refill #(
@@ -491,18 +576,27 @@ module gdt_miss_handler
     .load_i          (refill_load),
     .fence_ack_i     (fence_ack_taken_o),
     .fence_ack_rob_i (fence_ack_rob_i),
-    .rob_i           (wt_rob[answer_waiter]),
-    .access_i        (wt_access[answer_waiter]),
-    .priv_i          (wt_priv[answer_waiter]),
-    .sum_i           (wt_sum[answer_waiter]),
-    .mxr_i           (wt_mxr[answer_waiter]),
-    .gmxr_i          (wt_gmxr[answer_waiter]),
-    .va_i            (answer_va),
-    .trans_i         (answer_trans),
-    .fault_i         (answer_fault),
-    .fault_kind_i    (ent_cause[answer_entry]),
-    .gpa_i           (ent_gpa[answer_entry]),
-    .implicit_i      (ent_implicit[answer_entry]),
+    .slice_i         (slice_answer),
+    .slice_rob_i     (wt_rob[slice_primary.index]),
+    .slice_access_i  (wt_access[slice_primary.index]),
+    .slice_priv_i    (wt_priv[slice_primary.index]),
+    .slice_sum_i     (wt_sum[slice_primary.index]),
+    .slice_mxr_i     (wt_mxr[slice_primary.index]),
+    .slice_gmxr_i    (wt_gmxr[slice_primary.index]),
+    .slice_va_i      (slice_va),
+    .slice_trans_i   (slc_rsp_i.entry),
+    .rob_i           (held.rob),
+    .access_i        (held.access),
+    .priv_i          (held.priv),
+    .sum_i           (held.sum),
+    .mxr_i           (held.mxr),
+    .gmxr_i          (held.gmxr),
+    .va_i            (held.va),
+    .trans_i         (held.trans),
+    .fault_i         (held.fault),
+    .fault_kind_i    (held.cause),
+    .gpa_i           (held.gpa),
+    .implicit_i      (held.implicit),
     .refill_valid_o  (refill_valid_o),
     .refill_o        (refill_o)
   );
@@ -609,10 +703,11 @@ module gdt_miss_handler
 
   // Only some fields of the control and request structs matter here. The
   // answer's core and the presence of a free entry and waiter, which room_o
-  // guarantees, are checked by assertions alone.
+  // guarantees, are checked by assertions alone, and a pending waiter is
+  // known to exist from the oldest pick.
   logic unused_bits;
   assign unused_bits = ^{ctrl_i, miss_req_i, slc_rsp_i.core, free_entry_pick.found,
-                        free_waiter_found};
+                        free_waiter_found, pending_first.found};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -640,6 +735,12 @@ module gdt_miss_handler
   end
 
   logic new_is_head;
+  logic [Entries-1:0] entry_has_waiter;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) entry_has_waiter[e] = |wt_member[e];
+  end
+
   assign new_is_head = miss_req_i.rob == retire_ptr_i;
 
   a_miss_has_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -666,8 +767,14 @@ module gdt_miss_handler
                           ~MaxMissEntries'((1 << Entries) - 1)) == '0);
   a_lookup_parity : assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_req_valid_o && retry_pick.found |-> ent_parity[retry_pick.index] == parity);
+  a_retry_has_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (retry_cand & ~entry_has_waiter) == '0);
   a_pending_in_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_take |-> ent_answer[answer_entry]);
+    pending_take |-> ent_answer[wt_entry[pending_pick.index]]);
+  a_slice_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slc_rsp_valid_i |-> slice_primary.found == (|wt_live_of[slice_entry]));
+  a_pending_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pending_pick.found == (|(wt_pending & wt_live)));
   a_one_lookup : assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_req_valid_o |-> !(present_new && retry_pick.found));
   a_conflict_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,7 +14,18 @@ module gdt_miss_refill
   input  logic            fence_ack_i,
   input  rob_idx_t        fence_ack_rob_i,
 
-  // waiter and the result it gets
+  // an L2 hit and its waiter, which take the cycle when slice_i is set
+  input  logic            slice_i,
+  input  rob_idx_t        slice_rob_i,
+  input  access_e         slice_access_i,
+  input  priv_e           slice_priv_i,
+  input  logic            slice_sum_i,
+  input  logic            slice_mxr_i,
+  input  logic            slice_gmxr_i,
+  input  logic [XLEN-1:0] slice_va_i,
+  input  tlb_entry_t      slice_trans_i,
+
+  // a held result and its waiter
   input  rob_idx_t        rob_i,
   input  access_e         access_i,
   input  priv_e           priv_i,
@@ -36,54 +47,75 @@ module gdt_miss_refill
   rsp_t refill_q;
   rsp_t refill_d;
 
-  // Guest physical address of this waiter's access. A walk names the page
-  // only, because its waiters differ in their offsets, except for an
-  // implicit access, where it names the page-table entry itself.
-  logic [XLEN-1:0] access_gpa;
-
-  assign access_gpa = {{(XLEN - PaWidth){1'b0}}, gpa_i[PaWidth-1:PageOffWidth],
-                       va_i[PageOffWidth-1:0]};
-
-  // answer for one waiter
-  always_comb begin
-    refill_d           = '0;
-    refill_d.rob       = rob_i;
-    refill_d.fence_ack = 1'b0;
-    refill_d.cause     = CauseNone;
-    if (fence_ack_i) begin
-      refill_d.rob       = fence_ack_rob_i;
-      refill_d.fence_ack = 1'b1;
-    end else if (fault_i) begin
+  // Answer for one waiter. A walk names the guest physical page only,
+  // because its waiters differ in their offsets, except for an implicit
+  // access, where it names the page-table entry itself.
+  function automatic rsp_t answer_for(rob_idx_t rob, access_e access, priv_e priv, logic sum,
+                                      logic mxr, logic gmxr, logic [XLEN-1:0] va,
+                                      tlb_entry_t trans, logic fault, cause_e fault_kind,
+                                      pa_t gpa, logic implicit);
+    rsp_t            answer;
+    logic [XLEN-1:0] access_gpa;
+    access_gpa       = {{(XLEN - PaWidth){1'b0}}, gpa[PaWidth-1:PageOffWidth],
+                        va[PageOffWidth-1:0]};
+    answer           = '0;
+    answer.rob       = rob;
+    answer.fence_ack = 1'b0;
+    answer.cause     = CauseNone;
+    if (fault) begin
       // A fault on the final GPA comes after the VS-stage leaf, so when the
       // walk returns that leaf (A set) a waiter it refuses takes a page fault.
-      case (fault_kind_i)
+      case (fault_kind)
         CauseLoadAccess: begin
-          if (trans_i.perm.a && !entry_perm_ok(trans_i, access_i, priv_i, sum_i, mxr_i)) begin
-            refill_d.cause = page_fault_cause(access_i);
+          if (trans.perm.a && !entry_perm_ok(trans, access, priv, sum, mxr)) begin
+            answer.cause = page_fault_cause(access);
           end else begin
-            refill_d.cause = access_fault_cause(access_i);
+            answer.cause = access_fault_cause(access);
           end
         end
         CauseLoadGuestPage: begin
-          if (!implicit_i && trans_i.perm.a &&
-              !entry_perm_ok(trans_i, access_i, priv_i, sum_i, mxr_i)) begin
-            refill_d.cause = page_fault_cause(access_i);
+          if (!implicit && trans.perm.a && !entry_perm_ok(trans, access, priv, sum, mxr)) begin
+            answer.cause = page_fault_cause(access);
           end else begin
-            refill_d.cause    = guest_page_fault_cause(access_i);
-            refill_d.gpa      = implicit_i ? XLEN'(gpa_i) : access_gpa;
-            refill_d.implicit = implicit_i;
+            answer.cause    = guest_page_fault_cause(access);
+            answer.gpa      = implicit ? XLEN'(gpa) : access_gpa;
+            answer.implicit = implicit;
           end
         end
-        default:            refill_d.cause = page_fault_cause(access_i);
+        default: answer.cause = page_fault_cause(access);
       endcase
-    end else if (!entry_perm_ok(trans_i, access_i, priv_i, sum_i, mxr_i) ||
-                 !ad_ok(trans_i.perm, access_i)) begin
-      refill_d.cause = page_fault_cause(access_i);
-    end else if (trans_i.virt && !gperm_ok(trans_i.gperm, access_i, gmxr_i)) begin
-      refill_d.cause = guest_page_fault_cause(access_i);
-      refill_d.gpa   = access_gpa;
+    end else if (!entry_perm_ok(trans, access, priv, sum, mxr) || !ad_ok(trans.perm, access)) begin
+      answer.cause = page_fault_cause(access);
+    end else if (trans.virt && !gperm_ok(trans.gperm, access, gmxr)) begin
+      answer.cause = guest_page_fault_cause(access);
+      answer.gpa   = access_gpa;
     end else begin
-      refill_d.pa = make_pa(trans_i, va_i);
+      answer.pa = make_pa(trans, va);
+    end
+    return answer;
+  endfunction
+
+  // Both answers are formed side by side, because which one takes the cycle
+  // depends on this cycle's squash and is known late.
+  rsp_t slice_answer;
+  rsp_t held_answer;
+
+  assign slice_answer = answer_for(slice_rob_i, slice_access_i, slice_priv_i, slice_sum_i,
+                                   slice_mxr_i, slice_gmxr_i, slice_va_i, slice_trans_i,
+                                   1'b0, CauseNone, '0, 1'b0);
+  assign held_answer  = answer_for(rob_i, access_i, priv_i, sum_i, mxr_i, gmxr_i, va_i,
+                                   trans_i, fault_i, fault_kind_i, gpa_i, implicit_i);
+
+  always_comb begin
+    if (fence_ack_i) begin
+      refill_d           = '0;
+      refill_d.rob       = fence_ack_rob_i;
+      refill_d.fence_ack = 1'b1;
+      refill_d.cause     = CauseNone;
+    end else if (slice_i) begin
+      refill_d = slice_answer;
+    end else begin
+      refill_d = held_answer;
     end
   end
 
@@ -95,8 +127,10 @@ module gdt_miss_refill
     end
   end
 
+  // Loaded in every cycle and read only under refill_valid_q, so the late
+  // load decision drives no enable.
   always_ff @(posedge clk_i) begin
-    if (load_i) refill_q <= refill_d;
+    refill_q <= refill_d;
   end
 
   // An answer, fence acknowledgments included, leaves in no cycle in which a

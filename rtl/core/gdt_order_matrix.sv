@@ -11,23 +11,33 @@ module gdt_order_matrix #(
   output logic [Entries-1:0]               head_o
 );
 
-  // older_q[i][j]: slot i became pending before slot j
+  // The pushes of a cycle are registered and folded into the matrix in the
+  // next cycle, before the head is picked. A push arrives late in the cycle,
+  // and the update and its enable would otherwise sit behind it. Slots
+  // pushed in a cycle are pending from the next cycle on, so the head sees
+  // the same order as with an update at the edge.
+  logic [Entries-1:0]              push_q;
+  logic [Entries-1:0]              pushed_pending_q;
+  logic [Entries-1:0][Entries-1:0] order_q;
+
+  // older_q[i][j]: slot i became pending before slot j, pushes of the last
+  // cycle not yet counted
   logic [Entries-1:0][Entries-1:0] older_q;
-  logic [Entries-1:0][Entries-1:0] older_d;
+  logic [Entries-1:0][Entries-1:0] older;
 
   // matrix update
   always_comb begin
-    older_d = older_q;
+    older = older_q;
     for (int i = 0; i < Entries; i++) begin
       for (int j = 0; j < Entries; j++) begin
         if (i != j) begin
-          if (push_i[j]) begin
-            older_d[i][j] = push_i[i] ? order_i[i][j] : pending_i[i];
-          end else if (push_i[i]) begin
-            older_d[i][j] = !pending_i[j];
+          if (push_q[j]) begin
+            older[i][j] = push_q[i] ? order_q[i][j] : pushed_pending_q[i];
+          end else if (push_q[i]) begin
+            older[i][j] = !pushed_pending_q[j];
           end
         end else begin
-          older_d[i][j] = 1'b0;
+          older[i][j] = 1'b0;
         end
       end
     end
@@ -35,10 +45,19 @@ module gdt_order_matrix #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      older_q <= '0;
-    end else if (|push_i) begin
-      older_q <= older_d;
+      older_q          <= '0;
+      push_q           <= '0;
+      pushed_pending_q <= '0;
+    end else begin
+      older_q          <= older;
+      push_q           <= push_i;
+      pushed_pending_q <= pending_i;
     end
+  end
+
+  // only read under push_q, so it needs no reset
+  always_ff @(posedge clk_i) begin
+    order_q <= order_i;
   end
 
   // oldest pending slot
@@ -46,7 +65,7 @@ module gdt_order_matrix #(
     for (int i = 0; i < Entries; i++) begin
       head_o[i] = pending_i[i];
       for (int j = 0; j < Entries; j++) begin
-        if (pending_i[j] && older_q[j][i]) head_o[i] = 1'b0;
+        if (pending_i[j] && older[j][i]) head_o[i] = 1'b0;
       end
     end
   end

@@ -198,7 +198,9 @@ module gdt_shadow_buffer
   logic [Entries-1:0] itlb_spec;
   logic [Entries-1:0] dtlb_spec;
   logic [Entries-1:0] replaceable;
+  logic [Entries-1:0] held_replaceable;
   logic [Entries-1:0] age_by_dtlb;
+  logic [Entries-1:0] held_youngest;
   logic [Entries-1:0] youngest;
   logic [Entries-1:0] ins_beats;
   logic [Entries-1:0] first_free;
@@ -239,27 +241,38 @@ module gdt_shadow_buffer
     end
   end
 
+  // An entry leaves the replaceable set when its oldest owner retires, so
+  // retirement removes the oldest entries first and the youngest one stays
+  // the youngest until every entry has left. We pick it among the entries
+  // held before this cycle's retirement and only mask it with the retire
+  // pointer, which arrives late.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      itlb_spec[i]   = (itlb_owner_q[i].state == OwnerSpec) &&
-                       !rob_retired(itlb_owner_q[i].rob, retire_ptr_i);
-      dtlb_spec[i]   = (dtlb_owner_q[i].state == OwnerSpec) &&
-                       !rob_retired(dtlb_owner_q[i].rob, retire_ptr_i);
-      replaceable[i] = valid_q[i] && (itlb_spec[i] || dtlb_spec[i]) &&
-                       (itlb_spec[i] || itlb_owner_q[i].state == OwnerNone) &&
-                       (dtlb_spec[i] || dtlb_owner_q[i].state == OwnerNone);
+      itlb_spec[i]        = (itlb_owner_q[i].state == OwnerSpec) &&
+                            !rob_retired(itlb_owner_q[i].rob, retire_ptr_i);
+      dtlb_spec[i]        = (dtlb_owner_q[i].state == OwnerSpec) &&
+                            !rob_retired(dtlb_owner_q[i].rob, retire_ptr_i);
+      replaceable[i]      = valid_q[i] && (itlb_spec[i] || dtlb_spec[i]) &&
+                            (itlb_spec[i] || itlb_owner_q[i].state == OwnerNone) &&
+                            (dtlb_spec[i] || dtlb_owner_q[i].state == OwnerNone);
+      held_replaceable[i] = valid_q[i] &&
+                            ((itlb_owner_q[i].state == OwnerSpec) ||
+                             (dtlb_owner_q[i].state == OwnerSpec)) &&
+                            (itlb_owner_q[i].state inside {OwnerSpec, OwnerNone}) &&
+                            (dtlb_owner_q[i].state inside {OwnerSpec, OwnerNone});
     end
 
     ins_age_by_dtlb = (ins_dtlb.state == OwnerSpec) &&
                       ((ins_itlb.state != OwnerSpec) || rob_first[InsDtlbSlot][InsItlbSlot]);
 
     for (int i = 0; i < Entries; i++) begin
-      youngest[i] = replaceable[i];
+      held_youngest[i] = held_replaceable[i];
       for (int j = 0; j < Entries; j++) begin
-        if (replaceable[j] && (j != i) && younger_or_tie[i][j]) begin
-          youngest[i] = 1'b0;
+        if (held_replaceable[j] && (j != i) && younger_or_tie[i][j]) begin
+          held_youngest[i] = 1'b0;
         end
       end
+      youngest[i]  = held_youngest[i] && replaceable[i];
       ins_beats[i] = ((ins_itlb.state == OwnerSpec) || (ins_dtlb.state == OwnerSpec)) &&
                      ins_first[i][ins_age_by_dtlb];
     end
@@ -322,6 +335,26 @@ module gdt_shadow_buffer
 
   assign ins_here = ins_ok ? ins_slot : '0;
 
+  // A claim needs the lookup to be older than a speculative owner. Both lie
+  // within the ROB window then, so the sign of their difference orders them
+  // and the retire pointer only rules out a retired lookup.
+  logic               lookup_retired;
+  logic [Entries-1:0] lookup_before_itlb;
+  logic [Entries-1:0] lookup_before_dtlb;
+
+  assign lookup_retired = rob_retired(lookup_rob_i, retire_ptr_i);
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      rob_idx_t itlb_diff;
+      rob_idx_t dtlb_diff;
+      itlb_diff             = lookup_rob_i - itlb_owner_q[i].rob;
+      dtlb_diff             = lookup_rob_i - dtlb_owner_q[i].rob;
+      lookup_before_itlb[i] = !lookup_retired && itlb_diff[RobIdxWidth-1];
+      lookup_before_dtlb[i] = !lookup_retired && dtlb_diff[RobIdxWidth-1];
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       owner_t itlb;
@@ -340,12 +373,12 @@ module gdt_shadow_buffer
       // judges the older owner.
       if (match[i] && lookup_fetch &&
           ((itlb.state == OwnerNone) ||
-           ((itlb.state == OwnerSpec) && rob_older(lookup_rob_i, itlb.rob, retire_ptr_i)))) begin
+           ((itlb.state == OwnerSpec) && lookup_before_itlb[i]))) begin
         itlb = '{state: OwnerSpec, rob: lookup_rob_i};
       end
       if (match[i] && !lookup_fetch &&
           ((dtlb.state == OwnerNone) ||
-           ((dtlb.state == OwnerSpec) && rob_older(lookup_rob_i, dtlb.rob, retire_ptr_i)))) begin
+           ((dtlb.state == OwnerSpec) && lookup_before_dtlb[i]))) begin
         dtlb = '{state: OwnerSpec, rob: lookup_rob_i};
       end
 
@@ -425,19 +458,43 @@ module gdt_shadow_buffer
     end
   end
 
+  // A push needs only the owner that retires in this cycle. A slot that a
+  // scope cleans in the same cycle may still be pushed, because it is not
+  // pending afterwards and its next push rewrites its order.
+  logic [Entries-1:0] itlb_retired_d;
+  logic [Entries-1:0] dtlb_retired_d;
+  logic [Entries-1:0] itlb_retires;
+  logic [Entries-1:0] dtlb_retires;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      itlb_retires[i]   = (itlb_owner_q[i].state == OwnerSpec) && !itlb_spec[i];
+      dtlb_retires[i]   = (dtlb_owner_q[i].state == OwnerSpec) && !dtlb_spec[i];
+      itlb_retired_d[i] = ins_here[i] ? (ins_itlb.state == OwnerRetired) :
+                                        (owner_retired(itlb_owner_q[i].state) || itlb_retires[i]);
+      dtlb_retired_d[i] = ins_here[i] ? (ins_dtlb.state == OwnerRetired) :
+                                        (owner_retired(dtlb_owner_q[i].state) || dtlb_retires[i]);
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       logic itlb_first;
-      itlb_push[i]  = valid_d[i] && (itlb_owner_d[i].state == OwnerRetired) && !itlb_pending[i];
-      dtlb_push[i]  = valid_d[i] && (dtlb_owner_d[i].state == OwnerRetired) && !dtlb_pending[i];
-      slice_push[i] = valid_d[i] && !slice_done_d[i] && !slice_pending[i] &&
-                      (owner_retired(itlb_owner_d[i].state) ||
-                       owner_retired(dtlb_owner_d[i].state));
-      fill_push[i]  = valid_d[i] && (|fill_valid_d[i]) && !fill_pending[i] &&
-                      (owner_retired(itlb_owner_d[i].state) ||
-                       owner_retired(dtlb_owner_d[i].state));
-      itlb_first    = owner_retired(itlb_owner_d[i].state) &&
-                      (!owner_retired(dtlb_owner_d[i].state) ||
+      if (ins_here[i]) begin
+        itlb_push[i]  = ins_itlb.state == OwnerRetired;
+        dtlb_push[i]  = ins_dtlb.state == OwnerRetired;
+        slice_push[i] = ins_any_retired;
+        fill_push[i]  = ins_any_retired && (|ins_fill_keep);
+      end else begin
+        itlb_push[i]  = valid_q[i] && itlb_retires[i];
+        dtlb_push[i]  = valid_q[i] && dtlb_retires[i];
+        slice_push[i] = valid_q[i] && !slice_done_q[i] && !slice_pending[i] &&
+                        (itlb_retired_d[i] || dtlb_retired_d[i]);
+        fill_push[i]  = valid_q[i] && (|fill_valid_q[i]) && !fill_pending[i] &&
+                        (itlb_retired_d[i] || dtlb_retired_d[i]);
+      end
+      itlb_first    = itlb_retired_d[i] &&
+                      (!dtlb_retired_d[i] ||
                        (ins_here[i] ? rob_first[InsItlbSlot][InsDtlbSlot] :
                                       rob_first[i][Entries + i]));
       itlb_key[i]   = ins_here[i] ? KeyInsItlb : KeyItlb;
@@ -549,8 +606,10 @@ module gdt_shadow_buffer
     end
   end
 
+  // The data is taken whenever the register is free, so a fence that cleans
+  // the head drives no enable. Only the valid bit depends on it.
   always_ff @(posedge clk_i) begin
-    if (prm_load) prm_q <= prm_next;
+    if (!prm_valid_q || prm_ready_i) prm_q <= prm_next;
   end
 
   assign prm_valid_o = prm_valid_q;
@@ -604,7 +663,7 @@ module gdt_shadow_buffer
   end
 
   always_ff @(posedge clk_i) begin
-    if (fill_load) wc_q <= wc_next;
+    if (!wc_valid_q || wc_fill_ready_i) wc_q <= wc_next;
   end
 
   assign wc_fill_valid_o = wc_valid_q;
@@ -702,6 +761,60 @@ module gdt_shadow_buffer
     fill_load |-> $onehot(fill_sent));
   a_fill_stream_follows_slice : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (fill_push & ~slice_push) == '0);
+
+  // the victim picked before retirement is the youngest of what is left
+  logic [Entries-1:0] youngest_now;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      youngest_now[i] = replaceable[i];
+      for (int j = 0; j < Entries; j++) begin
+        if (replaceable[j] && (j != i) && younger_or_tie[i][j]) youngest_now[i] = 1'b0;
+      end
+    end
+  end
+
+  // Where the entry stays, every stream is pushed as its state says. Only a
+  // fill push may be left over, when a scope cleans the last fills.
+  logic [Entries-1:0] push_wrong;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic any_retired;
+      any_retired   = owner_retired(itlb_owner_d[i].state) ||
+                      owner_retired(dtlb_owner_d[i].state);
+      push_wrong[i] = valid_d[i] &&
+                      ((itlb_push[i] != ((itlb_owner_d[i].state == OwnerRetired) &&
+                                         !itlb_pending[i])) ||
+                       (dtlb_push[i] != ((dtlb_owner_d[i].state == OwnerRetired) &&
+                                         !dtlb_pending[i])) ||
+                       (slice_push[i] != (!slice_done_d[i] && !slice_pending[i] && any_retired)) ||
+                       (!fill_push[i] && (|fill_valid_d[i]) && !fill_pending[i] && any_retired));
+    end
+  end
+
+  a_push_by_state : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_wrong == '0);
+
+  a_victim_after_retire : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    youngest == youngest_now);
+
+  // the claim order agrees with ages wherever the owner is still speculative
+  logic [Entries-1:0] claim_order_wrong;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic itlb_older;
+      logic dtlb_older;
+      itlb_older           = rob_older(lookup_rob_i, itlb_owner_q[i].rob, retire_ptr_i);
+      dtlb_older           = rob_older(lookup_rob_i, dtlb_owner_q[i].rob, retire_ptr_i);
+      claim_order_wrong[i] = (itlb_spec[i] && (lookup_before_itlb[i] != itlb_older)) ||
+                             (dtlb_spec[i] && (lookup_before_dtlb[i] != dtlb_older));
+    end
+  end
+
+  a_claim_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_i |-> claim_order_wrong == '0);
 `endif
 
 endmodule
