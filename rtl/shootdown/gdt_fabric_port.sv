@@ -5,7 +5,8 @@
 // in a small queue until the engine's one credit lets it up the tree as a
 // frame, and its acknowledgment leaves once the engine's answer frame comes
 // back down. Reset notices keep a cluster that was reset from counting, or
-// being counted by, anything from before its reset.
+// being counted by, anything from before its reset. Received flits are
+// registered at the pins and decoded in the next cycle.
 module gdt_fabric_port
   import gdt_pkg::*;
 #(
@@ -89,24 +90,40 @@ module gdt_fabric_port
   // A cluster joins when its mask bit is set: a notice is sent to it, and
   // nothing from it counts until it has answered. Clearing the bit forgets
   // it, and the table stops waiting for it.
+  //
+  // The mask and the cluster number are registered before use, because
+  // both fan out to every table and the cluster number arrives as a strap
+  // at the pins. A mask write therefore takes effect one cycle later. The
+  // copies load through reset as well, so they are right in the first cycle
+  // after it.
+  cluster_t   cluster_q;
   peer_mask_t self_bit;
   peer_mask_t present;
   peer_mask_t present_q;
+  peer_mask_t joined_q;
   peer_mask_t synced_q;
   peer_mask_t notice_due_q;
   peer_mask_t answer_due_q;
 
   assign self_bit = peer_mask_t'(1) << cluster_id_i;
-  assign present  = ctrl_i.cluster_mask & ~self_bit;
+
+  always_ff @(posedge clk_i) begin
+    cluster_q <= cluster_id_i;
+    present_q <= ctrl_i.cluster_mask & ~self_bit;
+  end
+
+  assign present = present_q;
 
   // ---------------------------------------------------------------------------
   // Receive decode
   // ---------------------------------------------------------------------------
-  fabric_flit_t    rx_flit;
+  fabric_flit_t    rx_pin_flit;
+  logic            rx_take;
+  logic            rx_valid_q;
+  fabric_flit_t    rx_flit_q;
   fabric_header_t  rx_head;
   fabric_address_t rx_addr;
   cluster_t        rx_src;
-  logic         rx_fire;
   logic         rx_known;
   logic         rx_synced;
   logic         rx_malformed;
@@ -116,7 +133,8 @@ module gdt_fabric_port
   logic         rx_notice;
   logic         rx_answer;
   logic         ring_full;
-  peer_mask_t   notice_now;
+  logic         ring_room;
+  logic         notice_hold;
   logic         send_notice;
   logic         send_answer;
   logic         send_ack;
@@ -140,29 +158,42 @@ module gdt_fabric_port
   core_id_t    [TableEntries-1:0]                       entry_core_q;
   peer_state_e [TableEntries-1:0][NumClusters-1:0]      entry_state_q;
 
-  assign rx_flit = fabric_flit_t'(rx_data_i);
-  assign rx_head = fabric_header_t'(rx_flit.body);
-  assign rx_addr = fabric_address_t'(rx_flit.body);
-  assign rx_src  = rx_flit.source;
+  // Input register. Every flit it holds is decoded and applied in the next
+  // cycle, so it never stalls.
+  assign rx_pin_flit = fabric_flit_t'(rx_data_i);
+  assign rx_take     = rx_valid_i && rx_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rx_valid_q <= 1'b0;
+    else         rx_valid_q <= rx_take;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rx_take) rx_flit_q <= rx_pin_flit;
+  end
+
+  assign rx_head = fabric_header_t'(rx_flit_q.body);
+  assign rx_addr = fabric_address_t'(rx_flit_q.body);
+  assign rx_src  = rx_flit_q.source;
 
   // Well-formed flits are addressed to this cluster by another one, and
   // carry zeros wherever their kind has no field.
   always_comb begin
     rx_known = 1'b1;
-    case (rx_flit.kind)
+    case (rx_flit_q.kind)
       FabHeader:  rx_known = (rx_head.pad == '0) &&
                              (rx_head.scope_kind inside
                               {ScopeAll, ScopeAsid, ScopeAddr, ScopeAddrAsid, ScopeVmid,
                                ScopeVmidAddr, ScopeGpa});
       FabAddress: rx_known = rx_addr.pad == '0;
-      FabAck, FabNotice, FabAnswer: rx_known = rx_flit.body == '0;
+      FabAck, FabNotice, FabAnswer: rx_known = rx_flit_q.body == '0;
       default:    rx_known = 1'b0;
     endcase
-    if (rx_flit.destination != cluster_id_i) rx_known = 1'b0;
-    if (rx_flit.source == cluster_id_i)      rx_known = 1'b0;
-    if ((rx_flit.kind != FabHeader) && (rx_flit.kind != FabAck) &&
-        (rx_flit.kind != FabAddress) && (rx_flit.tag != '0)) rx_known = 1'b0;
-    if (int'(rx_flit.tag) >= TableEntries && rx_flit.kind == FabAck) rx_known = 1'b0;
+    if (rx_flit_q.destination != cluster_q) rx_known = 1'b0;
+    if (rx_flit_q.source == cluster_q)      rx_known = 1'b0;
+    if ((rx_flit_q.kind != FabHeader) && (rx_flit_q.kind != FabAck) &&
+        (rx_flit_q.kind != FabAddress) && (rx_flit_q.tag != '0)) rx_known = 1'b0;
+    if (int'(rx_flit_q.tag) >= TableEntries && rx_flit_q.kind == FabAck) rx_known = 1'b0;
   end
 
   assign rx_synced = synced_q[rx_src] && present[rx_src];
@@ -177,13 +208,13 @@ module gdt_fabric_port
     rx_notice    = 1'b0;
     rx_answer    = 1'b0;
     rx_malformed = 1'b0;
-    if (rx_valid_i) begin
+    if (rx_valid_q) begin
       if (!rx_known) begin
         rx_malformed = 1'b1;
-      end else if (rx_flit.kind == FabNotice) begin
+      end else if (rx_flit_q.kind == FabNotice) begin
         rx_notice = 1'b1;
       end else if (present[rx_src]) begin
-        case (rx_flit.kind)
+        case (rx_flit_q.kind)
           FabAnswer: begin
             if (synced_q[rx_src] || notice_due_q[rx_src]) rx_malformed = 1'b1;
             else                                          rx_answer    = 1'b1;
@@ -196,7 +227,7 @@ module gdt_fabric_port
           end
           FabAddress: begin
             if (rx_synced) begin
-              if (!partial_q[rx_src] || (partial_tag_q[rx_src] != rx_flit.tag)) begin
+              if (!partial_q[rx_src] || (partial_tag_q[rx_src] != rx_flit_q.tag)) begin
                 rx_malformed = 1'b1;
               end else begin
                 rx_address = 1'b1;
@@ -205,8 +236,8 @@ module gdt_fabric_port
           end
           FabAck: begin
             if (rx_synced) begin
-              if (!entry_valid_q[entry_idx_t'(rx_flit.tag)] ||
-                  (entry_state_q[entry_idx_t'(rx_flit.tag)][rx_src] != PeerSent)) begin
+              if (!entry_valid_q[entry_idx_t'(rx_flit_q.tag)] ||
+                  (entry_state_q[entry_idx_t'(rx_flit_q.tag)][rx_src] != PeerSent)) begin
                 rx_malformed = 1'b1;
               end else begin
                 rx_ack = 1'b1;
@@ -220,10 +251,16 @@ module gdt_fabric_port
   end
 
   // An address flit waits while the remote queue is full. Every other flit
-  // is taken at once.
-  assign rx_ready_o = rst_ni && !(rx_address && ring_full);
-  assign rx_fire    = rx_valid_i && rx_ready_o;
-  assign notice_now = (rx_fire && rx_notice) ? (peer_mask_t'(1) << rx_src) : '0;
+  // is taken at once. The request held in the input register already counts
+  // toward the queue, so the ring never overflows when it is pushed.
+  assign rx_ready_o = rst_ni && !((rx_pin_flit.kind == FabAddress) && !ring_room);
+
+  // A notice at the pins or in the input register holds back every
+  // acknowledgment and request for two cycles. Whatever left now would reach
+  // its sender ahead of our answer and be discarded there. Holding all of
+  // them keeps the decode of the source off the transmit path.
+  assign notice_hold = (rx_valid_i && (rx_pin_flit.kind == FabNotice)) ||
+                       (rx_valid_q && (rx_flit_q.kind == FabNotice));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,16 +269,16 @@ module gdt_fabric_port
       for (int unsigned p = 0; p < NumClusters; p++) begin
         if (!present[p]) partial_q[p] <= 1'b0;
       end
-      if (rx_fire && rx_header) partial_q[rx_src] <= 1'b1;
-      if (rx_fire && (rx_address || rx_notice || (rx_malformed && rx_known))) begin
+      if (rx_valid_q && rx_header) partial_q[rx_src] <= 1'b1;
+      if (rx_valid_q && (rx_address || rx_notice || (rx_malformed && rx_known))) begin
         partial_q[rx_src] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rx_fire && rx_header) begin
-      partial_tag_q[rx_src]        <= rx_flit.tag;
+    if (rx_valid_q && rx_header) begin
+      partial_tag_q[rx_src]        <= rx_flit_q.tag;
       partial_scope_q[rx_src]      <= '0;
       partial_scope_q[rx_src].kind <= scope_kind_e'(rx_head.scope_kind);
       partial_scope_q[rx_src].virt <= rx_head.virt;
@@ -278,31 +315,47 @@ module gdt_fabric_port
 
   assign ring_tail   = ring_wrap(int'(ring_head_q) + int'(ring_count_q));
   assign ring_full   = ring_count_q == ring_count_t'(RemoteDepth);
-  assign ring_push   = rx_fire && rx_address;
+  assign ring_room   = !ring_full &&
+                       !(rx_address && (ring_count_q == ring_count_t'(RemoteDepth - 1)));
+  assign ring_push   = rx_valid_q && rx_address;
   assign ring_queued = (ring_count_q != ring_applied_q);
 
   // Owed acknowledgments are flags per cluster and tag, so an applied
   // request leaves the ring at once and never waits for the transmit side.
   logic [NumClusters-1:0][(1 << TagWidth)-1:0] owed_q;
   logic                                        ack_any;
+  peer_mask_t                                  ack_peer_pick;
+  logic [(1 << TagWidth)-1:0]                  ack_tags;
+  logic [(1 << TagWidth)-1:0]                  ack_tag_pick;
   cluster_t                                    ack_peer;
   logic [TagWidth-1:0]                         ack_tag;
   logic                                        head_applied;
 
   assign head_applied = ring_applied_q != '0;
 
+  // Lowest cluster first, then its lowest tag. The two one-hot picks keep
+  // this off a priority chain across all 256 flags.
   always_comb begin
-    ack_any  = 1'b0;
+    peer_mask_t ack_peers;
+    for (int p = 0; p < NumClusters; p++) begin
+      ack_peers[p] = (owed_q[p] != '0) && !notice_due_q[p];
+    end
+    ack_any       = ack_peers != '0;
+    ack_peer_pick = ack_peers & ~(ack_peers - 1'b1);
+
+    ack_tags = '0;
+    for (int p = 0; p < NumClusters; p++) begin
+      if (ack_peer_pick[p]) ack_tags = ack_tags | owed_q[p];
+    end
+    ack_tag_pick = ack_tags & ~(ack_tags - 1'b1);
+
     ack_peer = '0;
-    ack_tag  = '0;
-    for (int p = NumClusters - 1; p >= 0; p--) begin
-      for (int t = (1 << TagWidth) - 1; t >= 0; t--) begin
-        if (owed_q[p][t] && !notice_due_q[p] && !notice_now[p]) begin
-          ack_any  = 1'b1;
-          ack_peer = cluster_t'(p);
-          ack_tag  = TagWidth'(t);
-        end
-      end
+    for (int p = 0; p < NumClusters; p++) begin
+      if (ack_peer_pick[p]) ack_peer = ack_peer | cluster_t'(p);
+    end
+    ack_tag = '0;
+    for (int t = 0; t < (1 << TagWidth); t++) begin
+      if (ack_tag_pick[t]) ack_tag = ack_tag | TagWidth'(t);
     end
   end
 
@@ -314,10 +367,10 @@ module gdt_fabric_port
         for (int unsigned t = 0; t < (1 << TagWidth); t++) begin
           logic owed_n;
           owed_n = owed_q[p][t];
-          if (send_ack && (ack_peer == cluster_t'(p)) && (ack_tag == TagWidth'(t))) owed_n = 1'b0;
+          if (send_ack && ack_peer_pick[p] && ack_tag_pick[t]) owed_n = 1'b0;
           if (head_applied && ring_want_q[ring_head_q] && (ring_source_q[ring_head_q] == cluster_t'(p)) &&
               (ring_tag_q[ring_head_q] == TagWidth'(t))) owed_n = 1'b1;
-          if (rx_fire && rx_notice && (rx_src == cluster_t'(p))) owed_n = 1'b0;
+          if (rx_valid_q && rx_notice && (rx_src == cluster_t'(p))) owed_n = 1'b0;
           if (!present[p]) owed_n = 1'b0;
           owed_q[p][t] <= owed_n;
         end
@@ -372,58 +425,76 @@ module gdt_fabric_port
   cluster_t     sending_peer_q;
 
   logic         notice_any;
+  peer_mask_t   notice_pick;
   cluster_t     notice_peer;
   logic         answer_any;
+  peer_mask_t   answer_pick;
   cluster_t     answer_peer;
   logic         request_any;
+  logic [TableEntries-1:0] request_entry_pick;
+  peer_mask_t   request_peer_pick;
   entry_idx_t   request_entry;
   cluster_t     request_peer;
   peer_mask_t   talk_ok;
 
-  assign tx_load  = !tx_valid_q || tx_ready_i;
-  // A notice arriving in this cycle already holds back requests and
-  // acknowledgments to its sender, because whatever leaves now would reach
-  // it ahead of our answer and be discarded there.
-  assign talk_ok    = synced_q & present & ~notice_due_q & ~answer_due_q & ~notice_now;
+  assign tx_load = !tx_valid_q || tx_ready_i;
+  assign talk_ok = synced_q & present & ~notice_due_q & ~answer_due_q;
 
+  // Each pick takes the lowest cluster, and requests the lowest entry first
   always_comb begin
-    notice_any  = 1'b0;
-    notice_peer = '0;
-    answer_any  = 1'b0;
-    answer_peer = '0;
-    for (int p = NumClusters - 1; p >= 0; p--) begin
-      if (notice_due_q[p] && present[p]) begin
-        notice_any  = 1'b1;
-        notice_peer = cluster_t'(p);
-      end
-      if (answer_due_q[p] && !notice_due_q[p]) begin
-        answer_any  = 1'b1;
-        answer_peer = cluster_t'(p);
-      end
+    peer_mask_t notice_peers;
+    peer_mask_t answer_peers;
+    notice_peers = notice_due_q & present;
+    answer_peers = answer_due_q & ~notice_due_q;
+    notice_any   = notice_peers != '0;
+    answer_any   = answer_peers != '0;
+    notice_pick  = notice_peers & ~(notice_peers - 1'b1);
+    answer_pick  = answer_peers & ~(answer_peers - 1'b1);
+    notice_peer  = '0;
+    answer_peer  = '0;
+    for (int p = 0; p < NumClusters; p++) begin
+      if (notice_pick[p]) notice_peer = notice_peer | cluster_t'(p);
+      if (answer_pick[p]) answer_peer = answer_peer | cluster_t'(p);
     end
   end
 
   always_comb begin
-    request_any   = 1'b0;
-    request_entry = '0;
-    request_peer  = '0;
-    for (int e = TableEntries - 1; e >= 0; e--) begin
-      for (int p = NumClusters - 1; p >= 0; p--) begin
-        if (entry_valid_q[e] && (entry_state_q[e][p] == PeerToSend) && talk_ok[p]) begin
-          request_any   = 1'b1;
-          request_entry = entry_idx_t'(e);
-          request_peer  = cluster_t'(p);
-        end
+    peer_mask_t [TableEntries-1:0] to_send;
+    logic       [TableEntries-1:0] entry_wants;
+    peer_mask_t                    entry_peers;
+    for (int e = 0; e < TableEntries; e++) begin
+      for (int p = 0; p < NumClusters; p++) begin
+        to_send[e][p] = entry_state_q[e][p] == PeerToSend;
       end
+      to_send[e]     = to_send[e] & talk_ok & {NumClusters{entry_valid_q[e]}};
+      entry_wants[e] = to_send[e] != '0;
+    end
+    request_any        = entry_wants != '0;
+    request_entry_pick = entry_wants & ~(entry_wants - 1'b1);
+
+    entry_peers = '0;
+    for (int e = 0; e < TableEntries; e++) begin
+      if (request_entry_pick[e]) entry_peers = entry_peers | to_send[e];
+    end
+    request_peer_pick = entry_peers & ~(entry_peers - 1'b1);
+
+    request_entry = '0;
+    for (int e = 0; e < TableEntries; e++) begin
+      if (request_entry_pick[e]) request_entry = request_entry | entry_idx_t'(e);
+    end
+    request_peer = '0;
+    for (int p = 0; p < NumClusters; p++) begin
+      if (request_peer_pick[p]) request_peer = request_peer | cluster_t'(p);
     end
   end
 
   assign send_address = tx_load && sending_q;
   assign send_notice  = tx_load && !sending_q && notice_any;
   assign send_answer  = tx_load && !sending_q && !notice_any && answer_any;
-  assign send_ack     = tx_load && !sending_q && !notice_any && !answer_any && ack_any;
+  assign send_ack     = tx_load && !sending_q && !notice_any && !answer_any && ack_any &&
+                        !notice_hold;
   assign send_header  = tx_load && !sending_q && !notice_any && !answer_any && !ack_any &&
-                        request_any;
+                        request_any && !notice_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -503,7 +574,7 @@ module gdt_fabric_port
       want_n = ring_want_q;
 
       // a notice cancels every acknowledgment owed to its sender
-      if (rx_fire && rx_notice) begin
+      if (rx_valid_q && rx_notice) begin
         for (int unsigned i = 0; i < RemoteDepth; i++) begin
           if (ring_source_q[i] == rx_src) want_n[i] = 1'b0;
         end
@@ -528,7 +599,7 @@ module gdt_fabric_port
       ring_scope_q[ring_tail]      <= partial_scope_q[rx_src];
       ring_scope_q[ring_tail].vpn  <= rx_addr.vpn;
       ring_source_q[ring_tail]     <= rx_src;
-      ring_tag_q[ring_tail]        <= rx_flit.tag;
+      ring_tag_q[ring_tail]        <= rx_flit_q.tag;
     end
   end
 
@@ -537,7 +608,7 @@ module gdt_fabric_port
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      present_q    <= '0;
+      joined_q     <= '0;
       synced_q     <= '0;
       notice_due_q <= '0;
       answer_due_q <= '0;
@@ -549,16 +620,16 @@ module gdt_fabric_port
       notice_n = notice_due_q;
       answer_n = answer_due_q;
 
-      if (send_notice) notice_n[notice_peer] = 1'b0;
-      if (send_answer) answer_n[answer_peer] = 1'b0;
-      if (rx_fire && rx_notice) answer_n[rx_src] = 1'b1;
-      if (rx_fire && rx_answer) synced_n[rx_src] = 1'b1;
+      if (send_notice) notice_n = notice_n & ~notice_pick;
+      if (send_answer) answer_n = answer_n & ~answer_pick;
+      if (rx_valid_q && rx_notice) answer_n[rx_src] = 1'b1;
+      if (rx_valid_q && rx_answer) synced_n[rx_src] = 1'b1;
 
-      notice_n = notice_n | (present & ~present_q);
-      synced_n = synced_n & present & present_q;
+      notice_n = notice_n | (present & ~joined_q);
+      synced_n = synced_n & present & joined_q;
       notice_n = notice_n & present;
 
-      present_q    <= present;
+      joined_q     <= present;
       synced_q     <= synced_n;
       notice_due_q <= notice_n;
       answer_due_q <= answer_n;
@@ -604,15 +675,15 @@ module gdt_fabric_port
         state_n = entry_state_q[e];
         for (int unsigned p = 0; p < NumClusters; p++) begin
           // a notice means the peer lost what it held, so it gets the request again
-          if (rx_fire && rx_notice && (rx_src == cluster_t'(p)) && (state_n[p] == PeerSent)) begin
+          if (rx_valid_q && rx_notice && (rx_src == cluster_t'(p)) &&
+              (state_n[p] == PeerSent)) begin
             state_n[p] = PeerToSend;
           end
-          if (rx_fire && rx_ack && (rx_src == cluster_t'(p)) &&
-              (rx_flit.tag == TagWidth'(e))) begin
+          if (rx_valid_q && rx_ack && (rx_src == cluster_t'(p)) &&
+              (rx_flit_q.tag == TagWidth'(e))) begin
             state_n[p] = PeerDone;
           end
-          if (send_header && (request_entry == entry_idx_t'(e)) &&
-              (request_peer == cluster_t'(p))) begin
+          if (send_header && request_entry_pick[e] && request_peer_pick[p]) begin
             state_n[p] = PeerSent;
           end
           if (!present[p]) state_n[p] = PeerDone;
@@ -653,7 +724,7 @@ module gdt_fabric_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) malformed_q <= 1'b0;
-    else         malformed_q <= rx_fire && rx_malformed;
+    else         malformed_q <= rx_valid_q && rx_malformed;
   end
 
   assign err_malformed_o = malformed_q;
@@ -675,6 +746,8 @@ module gdt_fabric_port
     local_scope && ctrl_i.broadcast && (present != '0) |-> alloc_any);
   a_ring_bounds : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ring_count_q <= ring_count_t'(RemoteDepth) && ring_applied_q <= ring_count_q);
+  a_rx_refuse_address : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rx_valid_i && !rx_ready_o |-> rx_pin_flit.kind == FabAddress);
   a_ring_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ring_push |-> !ring_full);
   a_owed_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -685,7 +758,7 @@ module gdt_fabric_port
   a_credit_in_use : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !credit_q |-> ring_queued);
   a_synced_present : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (synced_q & ~present_q) == '0);
+    (synced_q & ~joined_q) == '0);
   // a table entry waits only for present clusters, so its count of owed
   // acknowledgments never exceeds them
   for (genvar e = 0; e < TableEntries; e++) begin : g_entry_check
@@ -693,7 +766,7 @@ module gdt_fabric_port
       a_state_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
         entry_state_q[e][p] inside {PeerDone, PeerToSend, PeerSent});
       a_wait_present : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        entry_valid_q[e] && entry_state_q[e][p] != PeerDone |-> present_q[p]);
+        entry_valid_q[e] && entry_state_q[e][p] != PeerDone |-> joined_q[p]);
     end
   end
   a_reset_quiet : assert property (@(posedge clk_i)

@@ -89,9 +89,11 @@ module gdt_shootdown_engine
   assign remote_in     = up_valid_i && up_ready_o && (up_flit_i.kind == FlitFrame);
   assign arrive        = {remote_in, accept};
 
+  // A free slot loads whatever its core presents, so the late valid of a
+  // core's fence stays off the enable of these registers
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NumCores; c++) begin
-      if (accept[c]) begin
+      if (fence_ready_o[c]) begin
         scope_q[c]   <= fence_i[c].scope;
         barrier_q[c] <= is_barrier(fence_i[c].access);
       end

@@ -1,8 +1,10 @@
 // Merge table and context allocation of the walk scheduler. A request whose
 // key matches a walk in flight joins that walk, and otherwise the oldest
 // presenting request takes the lowest free context, with ties going
-// round-robin. A walk that no live miss entry waits for is abandoned, and it
-// leaves the merge table in that same cycle.
+// round-robin. The age order is taken over every presenting request, so an
+// oldest request that merges holds the allocation back for that cycle and
+// the merge compare stays off the age order. A walk that no live miss entry
+// waits for is abandoned, and it leaves the merge table in that same cycle.
 module gdt_walk_alloc
   import gdt_pkg::*;
 #(
@@ -26,7 +28,7 @@ module gdt_walk_alloc
     output logic      [NumCores-1:0][        NumCtx-1:0]                     merge_o,
     output logic                                                             alloc_o,
     output ctx_id_t                                                          alloc_ctx_o,
-    output walk_req_t                                                        alloc_req_o
+    output logic      [NumCores-1:0]                                         alloc_grant_o
 );
 
   localparam int unsigned CoreIdxWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
@@ -83,21 +85,18 @@ module gdt_walk_alloc
   // ---------------------------------------------------------------------------
   // Allocation by age
   // ---------------------------------------------------------------------------
-  logic [    NumCores-1:0] candidate;
   logic [    NumCores-1:0] oldest;
   logic [    NumCores-1:0] alloc_grant;
   logic [CoreIdxWidth-1:0] alloc_core;
+  logic                    grant_merges;
   logic                    free_found;
   logic                    alloc;
 
   always_comb begin
     for (int k = 0; k < NumCores; k++) begin
-      candidate[k] = walk_req_valid_i[k] && !merge_hit[k];
-    end
-    for (int k = 0; k < NumCores; k++) begin
-      oldest[k] = candidate[k];
+      oldest[k] = walk_req_valid_i[k];
       for (int j = 0; j < NumCores; j++) begin
-        if (candidate[j] && (walk_req_i[j].age < walk_req_i[k].age)) oldest[k] = 1'b0;
+        if (walk_req_valid_i[j] && (walk_req_i[j].age < walk_req_i[k].age)) oldest[k] = 1'b0;
       end
     end
   end
@@ -124,7 +123,8 @@ module gdt_walk_alloc
       .grant_idx_o(alloc_core)
   );
 
-  assign alloc = running_q && free_found && (oldest != '0);
+  assign grant_merges = (alloc_grant & merge_hit) != '0;
+  assign alloc        = running_q && free_found && (oldest != '0) && !grant_merges;
 
   always_comb begin
     for (int k = 0; k < NumCores; k++) begin
@@ -132,8 +132,12 @@ module gdt_walk_alloc
     end
   end
 
-  assign alloc_o     = alloc;
-  assign alloc_req_o = walk_req_i[alloc_core];
+  assign alloc_o       = alloc;
+  assign alloc_grant_o = alloc_grant;
+
+  // The scheduler selects the granted request one-hot
+  logic unused_core;
+  assign unused_core = ^alloc_core;
 
 `ifndef SYNTHESIS
   logic dup_key;

@@ -79,13 +79,19 @@ module gdt_walk_cache
     end
   end
 
-  // deepest level wins
+  // Deepest level wins. The level of the answer comes straight from the
+  // registered level hits, ahead of the entry select, because the walk
+  // state after a hit depends on it most.
   always_comb begin
     hit_entry_o = '0;
     for (int i = 0; i < Entries; i++) begin
       win[i] = match_q[i] &&
           ((level_hit_q & ((NumLevels'(1) << entry_q[i].level) - NumLevels'(1))) == '0);
       if (win[i]) hit_entry_o = hit_entry_o | entry_q[i];
+    end
+    hit_entry_o.level = '0;
+    for (int l = NumLevels - 1; l >= 0; l--) begin
+      if (level_hit_q[l]) hit_entry_o.level = LevelWidth'(l);
     end
   end
 
@@ -101,11 +107,13 @@ module gdt_walk_cache
   wc_entry_t          fill_entry;
   logic [Entries-1:0] dup;
   logic [Entries-1:0] clean;
+  logic [Entries-1:0] free;
+  logic [Entries-1:0] dup_pick;
+  logic [Entries-1:0] free_pick;
+  logic [Entries-1:0] repl_pick;
+  logic [Entries-1:0] victim;
   logic               dup_found;
-  idx_t               dup_idx;
   logic               free_found;
-  idx_t               free_idx;
-  idx_t               victim;
   logic               use_pointer;
 
   assign fill_ready_o = running_q;
@@ -119,27 +127,25 @@ module gdt_walk_cache
     if (fill_entry.kind != WcGpa) fill_entry.page = fill_entry.page & wc_level_mask(fill_entry.level);
   end
 
+  // The slot is picked one-hot, the lowest overlapping entry first, then
+  // the lowest free one, so no priority chain runs across the entries. The
+  // overlap compare masks the page by level itself, so it takes the fill as
+  // it came.
   always_comb begin
-    dup_found  = 1'b0;
-    dup_idx    = '0;
-    free_found = 1'b0;
-    free_idx   = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      dup[i]   = valid_q[i] && wc_overlap(fill_entry, entry_q[i]);
-      clean[i] = scope_valid_i && valid_q[i] && wc_scope_match(scope_i, entry_q[i]);
-      if (dup[i]) begin
-        dup_found = 1'b1;
-        dup_idx   = idx_t'(i);
-      end
-      if (!valid_q[i]) begin
-        free_found = 1'b1;
-        free_idx   = idx_t'(i);
-      end
+    for (int i = 0; i < Entries; i++) begin
+      dup[i]       = valid_q[i] && wc_overlap(fill_i.entry, entry_q[i]);
+      clean[i]     = scope_valid_i && valid_q[i] && wc_scope_match(scope_i, entry_q[i]);
+      free[i]      = !valid_q[i];
+      repl_pick[i] = repl_q == idx_t'(i);
     end
+    dup_found  = dup != '0;
+    free_found = free != '0;
+    dup_pick   = dup & ~(dup - 1'b1);
+    free_pick  = free & ~(free - 1'b1);
   end
 
   assign use_pointer = !dup_found && !free_found;
-  assign victim      = dup_found ? dup_idx : (free_found ? free_idx : repl_q);
+  assign victim      = dup_found ? dup_pick : (free_found ? free_pick : repl_pick);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,7 +153,7 @@ module gdt_walk_cache
       repl_q  <= '0;
     end else begin
       for (int i = 0; i < Entries; i++) begin
-        if (land && (victim == idx_t'(i))) valid_q[i] <= 1'b1;
+        if (land && victim[i]) valid_q[i] <= 1'b1;
         else if (clean[i] || (land && dup[i])) valid_q[i] <= 1'b0;
       end
       if (land && use_pointer) begin
@@ -157,7 +163,9 @@ module gdt_walk_cache
   end
 
   always_ff @(posedge clk_i) begin
-    if (land) entry_q[victim] <= fill_entry;
+    for (int i = 0; i < Entries; i++) begin
+      if (land && victim[i]) entry_q[i] <= fill_entry;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -189,6 +197,8 @@ module gdt_walk_cache
   a_repl_on_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (repl_q != $past(repl_q)) |-> landed_q);
+  a_one_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) land |-> $onehot(victim));
   a_repl_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(repl_q) < Entries);
   a_lookup_alone :

@@ -91,13 +91,17 @@ module gdt_walk_cache_ports
   logic                  g_fire;
   logic                  vs_rsp_q;
   ctx_idx_t              vs_ctx_q;
+  logic     [NumCtx-1:0] vs_asked_q;
   logic                  g_rsp_q;
   ctx_idx_t              g_ctx_q;
+  logic     [NumCtx-1:0] g_asked_q;
 
+  // A context is not offered again in its answer cycle. The one-hot copies
+  // of the last grants keep the index decode off the lookup path.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       logic waiting;
-      waiting    = ctx_lookup_i[c] && !vs_answer_o[c] && !g_answer_o[c];
+      waiting    = ctx_lookup_i[c] && !vs_asked_q[c] && !g_asked_q[c];
       vs_want[c] = waiting && ctx_look_vs_i[c];
       g_want[c]  = waiting && !ctx_look_vs_i[c] && ctx_look_g_i[c];
     end
@@ -132,36 +136,52 @@ module gdt_walk_cache_ports
   assign vs_valid_o  = vs_fire;
   assign g_valid_o   = g_fire;
   assign gpa_valid_o = g_fire && !ctx_walk_i[g_idx].g_final;
-  assign vs_mxr_o    = ctx_info_i[vs_idx].g_mxr;
-  assign g_mxr_o     = ctx_info_i[g_idx].g_mxr;
 
   always_comb begin
+    logic [NumCtx-1:0] ctx_mxr;
+    for (int c = 0; c < NumCtx; c++) ctx_mxr[c] = ctx_info_i[c].g_mxr;
+    vs_mxr_o = (vs_grant & ctx_mxr) != '0;
+    g_mxr_o  = (g_grant & ctx_mxr) != '0;
+  end
+
+  // Probes are selected by the one-hot grants
+  always_comb begin
     vs_probe_o       = '0;
-    vs_probe_o.kind  = WcVs;
-    vs_probe_o.level = ctx_walk_i[vs_idx].vs_level;
-    vs_probe_o.page  = ctx_info_i[vs_idx].vpn;
-    vs_probe_o.virt  = ctx_tags_i[vs_idx].virt;
-    vs_probe_o.asid  = ctx_tags_i[vs_idx].asid;
-    vs_probe_o.vmid  = ctx_tags_i[vs_idx].vmid;
-    vs_probe_o.core  = ctx_tags_i[vs_idx].core;
     g_probe_o        = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (vs_grant[c]) begin
+        vs_probe_o.level = vs_probe_o.level | ctx_walk_i[c].vs_level;
+        vs_probe_o.page  = vs_probe_o.page | ctx_info_i[c].vpn;
+        vs_probe_o.virt  = vs_probe_o.virt | ctx_tags_i[c].virt;
+        vs_probe_o.asid  = vs_probe_o.asid | ctx_tags_i[c].asid;
+        vs_probe_o.vmid  = vs_probe_o.vmid | ctx_tags_i[c].vmid;
+        vs_probe_o.core  = vs_probe_o.core | ctx_tags_i[c].core;
+      end
+      if (g_grant[c]) begin
+        g_probe_o.page = g_probe_o.page | vpn_t'(ctx_walk_i[c].gpa[GpaWidth-1:PageOffWidth]);
+        g_probe_o.vmid = g_probe_o.vmid | ctx_tags_i[c].vmid;
+        g_probe_o.core = g_probe_o.core | ctx_tags_i[c].core;
+      end
+    end
+    vs_probe_o.kind  = WcVs;
     g_probe_o.kind   = WcG;
     g_probe_o.level  = 2'd3;
-    g_probe_o.page   = vpn_t'(ctx_walk_i[g_idx].gpa[GpaWidth-1:PageOffWidth]);
     g_probe_o.virt   = 1'b1;
-    g_probe_o.vmid   = ctx_tags_i[g_idx].vmid;
-    g_probe_o.core   = ctx_tags_i[g_idx].core;
     gpa_probe_o      = g_probe_o;
     gpa_probe_o.kind = WcGpa;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vs_rsp_q <= 1'b0;
-      g_rsp_q  <= 1'b0;
+      vs_rsp_q   <= 1'b0;
+      g_rsp_q    <= 1'b0;
+      vs_asked_q <= '0;
+      g_asked_q  <= '0;
     end else begin
-      vs_rsp_q <= vs_fire;
-      g_rsp_q  <= g_fire;
+      vs_rsp_q   <= vs_fire;
+      g_rsp_q    <= g_fire;
+      vs_asked_q <= vs_fire ? vs_grant : '0;
+      g_asked_q  <= g_fire ? g_grant : '0;
     end
   end
 
@@ -178,8 +198,8 @@ module gdt_walk_cache_ports
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      vs_answer_o[c] = vs_rsp_q && (vs_ctx_q == ctx_idx_t'(c)) && ctx_lookup_i[c];
-      g_answer_o[c]  = g_rsp_q && (g_ctx_q == ctx_idx_t'(c)) && ctx_lookup_i[c];
+      vs_answer_o[c] = vs_asked_q[c] && ctx_lookup_i[c];
+      g_answer_o[c]  = g_asked_q[c] && ctx_lookup_i[c];
     end
   end
 
@@ -270,9 +290,9 @@ module gdt_walk_cache_ports
     end
   end
 
-  // Answers are used for their level, PPN and G bit, and grants by index
+  // Answers are used for their level, PPN and G bit
   logic unused_answers;
-  assign unused_answers = ^{vs_entry_i, gpa_entry_i, g_entry_i, vs_grant, g_grant};
+  assign unused_answers = ^{vs_entry_i, gpa_entry_i, g_entry_i};
 
 `ifndef SYNTHESIS
   a_quiet_in_reset :

@@ -86,8 +86,10 @@ module gdt_walk_results
         if (scope_valid_i && wc_scope_match(scope_i, fill_q[c][f])) fill_valid_d[c][f] = 1'b0;
       end
 
-      if (take_i[c] && !(scope_valid_i && wc_scope_match(scope_i, read))) begin
-        fill_valid_d[c][slot] = 1'b1;
+      // A read that the scope of its cycle covers takes its slot but stays
+      // invalid, which keeps the scope compare off the data enables.
+      if (take_i[c]) begin
+        fill_valid_d[c][slot] = !(scope_valid_i && wc_scope_match(scope_i, read));
         fill_d[c][slot]       = read;
       end
 

@@ -268,11 +268,14 @@ module gdt_walk_scheduler
   logic        [NumCores-1:0][NumCtx-1:0] merge;
   logic                                   alloc;
   ctx_id_t                                free_ctx;
-  walk_req_t                              alloc_req;
+  logic        [NumCores-1:0]             alloc_grant;
   walk_key_t                              alloc_key;
   walk_modes_t                            alloc_modes;
-  walk_info_t                             alloc_info;
   logic                                   alloc_ends;
+  logic        [           1:0]           alloc_looks;
+  walk_state_t                            alloc_walk;
+  walk_end_t                              alloc_result;
+  targets_t                               alloc_target;
 
   gdt_walk_alloc #(
       .NumCores(NumCores),
@@ -292,23 +295,50 @@ module gdt_walk_scheduler
       .merge_o         (merge),
       .alloc_o         (alloc),
       .alloc_ctx_o     (free_ctx),
-      .alloc_req_o     (alloc_req)
+      .alloc_grant_o   (alloc_grant)
   );
 
-  assign alloc_key.vpn          = alloc_req.vpn;
-  assign alloc_key.ctx          = alloc_req.ctx;
-  assign alloc_key.shared_ids   = alloc_req.shared_ids;
-  assign alloc_key.needs_d      = alloc_req.needs_d;
-  assign alloc_key.g_mxr        = alloc_req.g_mxr;
-  assign alloc_modes.mode       = alloc_req.mode;
-  assign alloc_modes.root_ppn   = alloc_req.root_ppn;
-  assign alloc_modes.g_mode     = alloc_req.g_mode;
-  assign alloc_modes.g_root_ppn = alloc_req.g_root_ppn;
-  assign alloc_info             = info_of(alloc_key, alloc_modes);
-
-  // refused modes, a vsatp root beyond the guest physical width and the
-  // Bare-Bare guest end before any read
-  assign alloc_ends             = walk_start_ends(alloc_info);
+  // Start of a new walk. Every core's request is decoded ahead of the
+  // allocation, and the one-hot grant picks one, so the walk start logic
+  // stays off the path through the merge compare and the age order.
+  // Refused modes, a vsatp root beyond the guest physical width and the
+  // Bare-Bare guest end before any read.
+  always_comb begin
+    alloc_key    = '0;
+    alloc_modes  = '0;
+    alloc_ends   = 1'b0;
+    alloc_looks  = '0;
+    alloc_walk   = '0;
+    alloc_result = '0;
+    alloc_target = '0;
+    for (int k = 0; k < NumCores; k++) begin
+      walk_key_t   key;
+      walk_modes_t modes;
+      walk_info_t  info;
+      targets_t    target;
+      key.vpn          = walk_req_i[k].vpn;
+      key.ctx          = walk_req_i[k].ctx;
+      key.shared_ids   = walk_req_i[k].shared_ids;
+      key.needs_d      = walk_req_i[k].needs_d;
+      key.g_mxr        = walk_req_i[k].g_mxr;
+      modes.mode       = walk_req_i[k].mode;
+      modes.root_ppn   = walk_req_i[k].root_ppn;
+      modes.g_mode     = walk_req_i[k].g_mode;
+      modes.g_root_ppn = walk_req_i[k].g_root_ppn;
+      info             = info_of(key, modes);
+      target           = '0;
+      target[walk_req_i[k].core][walk_req_i[k].miss] = 1'b1;
+      if (alloc_grant[k]) begin
+        alloc_key    = walk_key_t'(alloc_key | key);
+        alloc_modes  = walk_modes_t'(alloc_modes | modes);
+        alloc_ends   = alloc_ends | walk_start_ends(info);
+        alloc_looks  = alloc_looks | start_looks(info);
+        alloc_walk   = walk_state_t'(alloc_walk | walk_start(info));
+        alloc_result = walk_end_t'(alloc_result | walk_start_result(info));
+        alloc_target = targets_t'(alloc_target | target);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Walk caches
@@ -338,9 +368,15 @@ module gdt_walk_scheduler
   wc_entry_t                gpa_probe;
   logic                     gpa_found;
   wc_entry_t                gpa_entry;
+  logic                     vs_fill_offer;
+  logic                     g_fill_offer;
+  logic                     gpa_fill_offer;
+  wc_fill_t                 fill_offer;
+  logic                     fill_offer_covered;
   logic                     vs_fill_valid;
   logic                     g_fill_valid;
   logic                     gpa_fill_valid;
+  wc_fill_t                 fill_q;
   wc_fill_t                 fill;
   logic                     vs_fill_ready;
   logic                     g_fill_ready;
@@ -389,14 +425,39 @@ module gdt_walk_scheduler
       .wc_fill_valid_i   (wc_fill_valid_i),
       .wc_fill_ready_o   (wc_fill_ready_o),
       .wc_fill_i         (wc_fill_i),
-      .vs_fill_valid_o   (vs_fill_valid),
-      .g_fill_valid_o    (g_fill_valid),
-      .gpa_fill_valid_o  (gpa_fill_valid),
-      .fill_o            (fill),
+      .vs_fill_valid_o   (vs_fill_offer),
+      .g_fill_valid_o    (g_fill_offer),
+      .gpa_fill_valid_o  (gpa_fill_offer),
+      .fill_o            (fill_offer),
       .vs_fill_ready_i   (vs_fill_ready),
       .g_fill_ready_i    (g_fill_ready),
       .gpa_fill_ready_i  (gpa_fill_ready)
   );
+
+  // Promoted fills are registered on their way to the caches, so the fill
+  // arbitration and the caches' overlap compare fall in separate cycles. A
+  // scope applied while a fill waits here drops it as the cache would have,
+  // and the cache checks it again against the scope and epoch of the next
+  // cycle.
+  assign fill_offer_covered = apply && wc_scope_match(inv_flit_i.scope, fill_offer.entry);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vs_fill_valid  <= 1'b0;
+      g_fill_valid   <= 1'b0;
+      gpa_fill_valid <= 1'b0;
+    end else begin
+      vs_fill_valid  <= vs_fill_offer && !fill_offer_covered;
+      g_fill_valid   <= g_fill_offer && !fill_offer_covered;
+      gpa_fill_valid <= gpa_fill_offer && !fill_offer_covered;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vs_fill_offer || g_fill_offer || gpa_fill_offer) fill_q <= fill_offer;
+  end
+
+  assign fill = fill_q;
 
   gdt_walk_cache #(
       .Entries(Cfg.VsWalkCacheEntries)
@@ -654,17 +715,21 @@ module gdt_walk_scheduler
         end
       end
 
-      // allocation
-      if (alloc && (free_ctx == ctx_id_t'(c))) begin
-        ctrl_d[c] = '0;
-        {ctrl_d[c].look_vs, ctrl_d[c].look_g} = start_looks(alloc_info);
-        ctrl_d[c].state = alloc_ends ? CtxDone : CtxLookup;
-        ctrl_d[c].targets[alloc_req.core][alloc_req.miss] = 1'b1;
+      // Allocation. The data of a free context means nothing, so the next
+      // free one loads the granted request in every cycle, and only the
+      // control part waits for the merge compare.
+      if (ctx_free[c] && (free_ctx == ctx_id_t'(c))) begin
         data_d[c].key    = alloc_key;
         data_d[c].modes  = alloc_modes;
-        data_d[c].walk   = walk_start(alloc_info);
-        data_d[c].result = walk_start_result(alloc_info);
+        data_d[c].walk   = alloc_walk;
+        data_d[c].result = alloc_result;
         data_d[c].epoch  = epoch_d;
+      end
+      if (alloc && (free_ctx == ctx_id_t'(c))) begin
+        ctrl_d[c] = '0;
+        {ctrl_d[c].look_vs, ctrl_d[c].look_g} = alloc_looks;
+        ctrl_d[c].state = alloc_ends ? CtxDone : CtxLookup;
+        ctrl_d[c].targets = alloc_target;
         record_clear[c]  = 1'b1;
       end
     end
@@ -682,10 +747,9 @@ module gdt_walk_scheduler
     data_q <= data_d;
   end
 
-  // Retire pointer held for A/D updates. The age of a request only orders
-  // the allocation.
+  // Retire pointer held for A/D updates
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i, retire_ptr_i, alloc_req.age, alloc_req.nonspec};
+  assign unused_inputs = ^{ctrl_i, retire_ptr_i};
 
 `ifndef SYNTHESIS
   a_step_busy :
@@ -722,7 +786,7 @@ module gdt_walk_scheduler
     assert property (@(posedge clk_i) disable iff (!rst_ni) reads_q[c] <= ReadLimit);
     a_record_guest :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      record_used[c] |-> data_q[c].key.ctx.virt && ctx_nested[c]);
+      ctx_valid_q[c] && record_used[c] |-> data_q[c].key.ctx.virt && ctx_nested[c]);
     a_single_stage_walk :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (ctrl_q[c].state inside {CtxLookup, CtxIssue, CtxBusy}) && !data_q[c].key.ctx.virt |->
