@@ -146,8 +146,8 @@ module gdt_walk_cache_ports
 
   // Probes are selected by the one-hot grants
   always_comb begin
-    vs_probe_o       = '0;
-    g_probe_o        = '0;
+    vs_probe_o = '0;
+    g_probe_o  = '0;
     for (int c = 0; c < NumCtx; c++) begin
       if (vs_grant[c]) begin
         vs_probe_o.level = vs_probe_o.level | ctx_walk_i[c].vs_level;

@@ -272,7 +272,7 @@ module gdt_walk_scheduler
   walk_key_t                              alloc_key;
   walk_modes_t                            alloc_modes;
   logic                                   alloc_ends;
-  logic        [           1:0]           alloc_looks;
+  logic        [         1:0]             alloc_looks;
   walk_state_t                            alloc_walk;
   walk_end_t                              alloc_result;
   targets_t                               alloc_target;
@@ -315,7 +315,6 @@ module gdt_walk_scheduler
       walk_key_t   key;
       walk_modes_t modes;
       walk_info_t  info;
-      targets_t    target;
       key.vpn          = walk_req_i[k].vpn;
       key.ctx          = walk_req_i[k].ctx;
       key.shared_ids   = walk_req_i[k].shared_ids;
@@ -326,8 +325,6 @@ module gdt_walk_scheduler
       modes.g_mode     = walk_req_i[k].g_mode;
       modes.g_root_ppn = walk_req_i[k].g_root_ppn;
       info             = info_of(key, modes);
-      target           = '0;
-      target[walk_req_i[k].core][walk_req_i[k].miss] = 1'b1;
       if (alloc_grant[k]) begin
         alloc_key    = walk_key_t'(alloc_key | key);
         alloc_modes  = walk_modes_t'(alloc_modes | modes);
@@ -335,8 +332,8 @@ module gdt_walk_scheduler
         alloc_looks  = alloc_looks | start_looks(info);
         alloc_walk   = walk_state_t'(alloc_walk | walk_start(info));
         alloc_result = walk_end_t'(alloc_result | walk_start_result(info));
-        alloc_target = targets_t'(alloc_target | target);
       end
+      if (alloc_grant[k]) alloc_target[walk_req_i[k].core][walk_req_i[k].miss] = 1'b1;
     end
   end
 
@@ -730,7 +727,7 @@ module gdt_walk_scheduler
         {ctrl_d[c].look_vs, ctrl_d[c].look_g} = alloc_looks;
         ctrl_d[c].state = alloc_ends ? CtxDone : CtxLookup;
         ctrl_d[c].targets = alloc_target;
-        record_clear[c]  = 1'b1;
+        record_clear[c] = 1'b1;
       end
     end
   end
