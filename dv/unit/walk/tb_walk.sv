@@ -1941,6 +1941,78 @@ module tb_walk;
     if (fills_sent != 0) $error("a fill was promoted, so the walk caches were not cold");
   endtask
 
+  // A guest data page that is also the guest's own last-level table page.
+  // A first walk through that table puts its GPA entry in the GPA cache.
+  // The second walk finds the table there, but its final page must still
+  // go through the G-stage, so it reads the G leaf and returns its
+  // permissions.
+  task automatic test_own_table();
+    mapping_t      m;
+    ref_t          exp;
+    longint        pointer_slot;
+    longint        table_gpa;
+    longint        slot;
+    vpn_t          vpn;
+    int            gpa_hits_before;
+    int            done;
+    int            started;
+    logic   [63:0] leaf;
+    lat_min    = 30;
+    lat_max    = 30;
+    fills_on   = 1;
+    fill_drop  = 0;
+    fill_delay = 4;
+    done       = 0;
+    started    = 0;
+    for (int round = 0; round < 12 && done < 4; round++) begin
+      int space;
+      space = NestedSpace + round % 2;
+      m     = pick_map(space, 0);
+
+      // table walk that fills the GPA cache
+      @(negedge clk);
+      present(0, 0, space, m.base, 0, 8'd1, 0);
+      started++;
+      wait_result(0, 0, 2000);
+      while (fill_queue[0].size() != 0) @(negedge clk);
+      wait_cycles(4);
+
+      // a page next to the first, mapped onto the table that holds both
+      pointer_slot = pte_slot(space, m.base, 1, 0);
+      table_gpa    = read_word(pointer_slot, 0) >> 10 & 64'hfffffffffff;
+      vpn          = m.base;
+      slot         = -1;
+      for (int i = 1; i < 512 && slot < 0; i++) begin
+        vpn[8:0] = 9'(m.base[8:0] + i);
+        if (vpn[8:0] == 0) continue;
+        slot = pte_slot(space, vpn, 0, 0);
+        if (slot >= 0 && (mem.exists(slot) || poison.exists(slot))) slot = -1;
+      end
+      if (slot < 0) continue;
+      leaf        = '0;
+      leaf[53:10] = table_gpa;
+      leaf[7:0]   = 8'hc7;
+      mem[slot]   = leaf;
+      exp         = reference(space, vpn, round % 4 >= 2, 0, 0);
+
+      gpa_hits_before = gpa_hits;
+      @(negedge clk);
+      present(0, 1, space, vpn, round % 4 >= 2, 8'd1, 0);
+      started++;
+      wait_result(0, 1, 2000);
+      if (gpa_hits == gpa_hits_before) begin
+        $error("space %0d vpn %h: the walk did not find its table in the GPA cache", space, vpn);
+      end
+      $display("space %0d vpn %h: data page is table page %h, fault %0d gperm %b", space, vpn,
+               table_gpa, exp.fault, exp.entry.gperm);
+      mem.delete(slot);
+      done++;
+      drain(2000);
+    end
+    if (done < 4) $error("only %0d walks onto their own table page", done);
+    if (walks_done != started) $error("%0d walks checked, expected %0d", walks_done, started);
+  endtask
+
   // Walk rate for independent 4 KiB misses from all four cores, first with
   // the walk caches cold, then with their upper levels warm. ASIDs are
   // cluster-wide here, so the four cores share one address space.
@@ -2090,6 +2162,7 @@ module tb_walk;
       "rate":    test_rate();
       "gpa":     test_gpa();
       "fill_fence": test_fill_fence();
+      "own_table": test_own_table();
       "reset":   test_reset();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
