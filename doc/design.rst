@@ -133,6 +133,12 @@ after admission and the refill lane carries the answer one cycle later, so
 an uncontended L2 hit answers at T+8 and every lost presentation cycle adds
 two.
 
+A miss that a squash covers in T+2 still takes its entry and presents its
+lookup, but gets no waiter, so the entry frees when the slice answers. We
+keep the squash off the admission path this way, because the squash index
+arrives late in the cycle. A lookup changes no slice state, so nothing of
+the squashed request stays behind.
+
 Refill lane
 -----------
 
