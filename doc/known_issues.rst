@@ -14,99 +14,101 @@ No test is known to fail.
 Missed targets
 --------------
 
-- Walk rate: ``walk_rate_1`` measures about 0.044 walks per cycle for
-  independent cold 4 KiB misses at 40-cycle memory, against the
-  requirement's 0.14. The target assumes warm upper-level walk caches, which
-  come in release 2; without them every walk makes four dependent reads.
+- Coverage: ``make coverage`` misses the 90% target because 105 of its
+  rows cannot run under Verilator (see Checks not in CI yet below).
 
-Features not built (later releases)
------------------------------------
+Features not built
+------------------
 
-- Release 2: Sv39 at the core port (the walker has it, the core answers
-  Sv39 with a page fault), V = 1 and the hypervisor loads and stores, nested
-  Sv48x4 walks and guest-page faults, the three walk caches, hardware A/D
-  update with AtomicCompare and the A/D parking of review finding DR-04.
-  Until then a leaf with A clear, or D clear for a store, is a page fault,
-  and the AXI AW, W and B channels are idle (valid low, B ready high).
-- Release 3: the exact HFENCE and Svinval scopes and SINVAL queueing (in
-  release 1 SINVAL.VMA runs as SFENCE.VMA and the HFENCE forms use the
-  VMID scopes), the fabric protocol with broadcast, the reset notice and the
-  remote acknowledgment table (review findings DR-10, DR-15 fabric part and
-  R2-6). The fabric port keeps tx valid and rx ready low. The fabric leaf
-  has no input for the present-cluster mask yet, so release 3 adds one
-  internal port to it.
+- Hardware A/D update by AtomicCompare (release 2). With ``CTRL.AD_HARDWARE``
+  set or clear, a leaf with A clear, or D clear for a store, AMO or HSV, is a
+  page fault (a guest-page fault at the G-stage), and the AXI AW, W and B
+  channels are idle (valid low, B ready high). Review finding DR-04 is
+  therefore tested with faulting stores only, and the AtomicCompare corner
+  case of the requirements is not reached.
+- ``make pnr`` (release 3) has not been run: no layout, equivalence check or
+  gate-level simulation exists yet.
 
 Checks not in CI yet
 --------------------
 
-- ``make coverage`` (99.3% of lines, 97.5% of branches) took 25 minutes on a
-  loaded machine and ``make formal`` about 15 minutes, so CI runs lint,
-  elab, mutants and test only. Both run from make and their figures are in
-  the README.
-- ``make synth`` gives the layout estimate of synthesis only. No layout,
-  equivalence check or gate-level simulation has been run (``make pnr``
-  belongs to release 3).
+- ``make coverage``, ``make formal``, ``make model``, ``make xcheck`` and
+  ``make synth`` run from make but not in CI, because of their run time (see
+  the README for their figures). CI runs lint, elab, mutants and test.
+- ``make coverage`` fails as it stands. 105 of its 242 rows cannot run under
+  Verilator: the top-level testbench crashes Verilator's conversion since the
+  fabric model was added (the last call it handles is a queue push in
+  ``gdt_tb_fabric.svh``), the walk and walker benches use type-keyed
+  assignment patterns that Verilator rejects, and the C++ generated for a
+  two-index ``foreach`` of the fabric bench does not compile. Three rows
+  (``core_tlb_guest_2``, ``core_tlb_modes_2``, ``miss_guest_4``) fail under
+  Verilator only, because its random stream differs and their own
+  reach checks then miss a case. On what ran, rtl/ reaches 96.0% of lines
+  and 95.2% of branches, but ``gdt_walker`` (43%), ``gdt_miss_refill``
+  (72% of branches) and ``gdt_fence_slot`` (89% of branches) stay under 90%
+  because the rows that reach them are among those that cannot run, and 7 of
+  36 cover points of the formal harnesses are never hit in their simulation
+  rows (dv/coverage/README.rst).
 
 Weaknesses
 ----------
 
-- No core-level property is proved unbounded. The core TLB proofs are
-  bounded at depths 11 to 20 and the squash property at depth 14, which
-  covers only the earliest promotions after a squash; the shadow buffer's
-  unbounded attempt did not converge in 30 minutes.
-- Paths that cross units still miss the clock before buffering repair (slice
-  admission from the core's retire pointer by 221 ps, the AXI request by
-  184 ps, the event counters by 175 ps); the layout estimate meets the clock
-  by 42 ps overall. Registering the slice and walk requests in the miss
-  handler would give margin at the cost of a cycle that the L2 latency
-  cannot spare for the slice request. The whole cluster is 740 ps short
-  before repair, on the retire pointer into the shadow buffer's slice order.
-- When the shadow buffer is full, a correct-path translation replaces a
-  wrong-path entry, where without the wrong-path work it would have taken a
-  free slot. The buffer then holds the same translations in different slots
-  after the squash. Promotion follows retire order, so the L1s and slices
-  end the same, but a slot-by-slot comparison of the shadow buffer would
-  differ. No test reaches a full buffer with a wrong-path burst.
-- The top-level shootdown test fills the shadow buffers of cores 1 to 3
-  only, because the fencing core must retire its own work first, and does
-  not confirm the fill through the state probe.
-- The top-level testbench classifies an answer as an L2 hit only when no walk
-  of the same page is near it, so some L2 answers are not checked against
-  8 + 2k.
+- Most proofs are bounded. Unbounded: the switches, the engine's part of the
+  fence property and the walk cache's squash property. Bounded: the core TLB
+  answer and squash properties (depths 11 to 20 and 14), the fence property
+  at the core arrays (10), the miss handler (16), the slice (14) and the walk
+  scheduler (18), and the shadow buffer's fill stream (10). The walk
+  scheduler proof replaces the walker by a harness model, and with two
+  contexts it never reaches the sticky mark of a finished result, which only
+  the top-level tests exercise. The proofs never let epochs wrap.
+- The clock is met by the layout estimate of synthesis only, by 19 ps (an
+  earlier run of nearly the same RTL gave 82 ps), and paths miss it before
+  buffering repair by up to 603 ps in the core TLB (the tree's leaf output
+  into the L1's same-cycle fence mask, and the retire pointer into the shadow
+  buffer's slice order), 241 ps in the walk scheduler (walk-cache lookups),
+  180 ps in the slices (admission) and 105 ps in the event counters. This is
+  the result of two rounds of timing work; registering the tree's leaf
+  outputs or pipelining the L1 compare would give margin, at a cost to the
+  fence bounds. No layout has been run.
+- ``gdt_miss_handler`` has about 794 lines since the timing work, past the
+  600-line split point of the requirements, and ``gdt_shadow_buffer`` is
+  near it.
+- A refill answer is counted as a walk answer, and so is not checked against
+  8 + 2k, when another walk happens to read the same last PTE while it
+  waits (cluster-wide IDs, or another 4 KiB page of the same superpage). A
+  hook that tells slice answers apart would close this.
 - The two counterexamples of the epoch-path model are covered by
-  ``walk_fence_1`` (a two-scope group landing on finished walk results),
-  ``miss_fence_1`` and ``top_epoch_window`` (a fence swept across the cycle a
-  walk result arrives), but no top-level test remaps pages under a group of
-  several scopes that reach the walker and a core in different cycles.
-- Coverage misses the guest-request paths, the HFENCE decodes of the fence
-  slot and the guest-page fault causes of the refill lane, which belong to
-  release 2 and 3 features.
-
-- Four fences from four cores in the same cycle are acknowledged at exactly
-  the 24-cycle bound measured at the core (``engine_latency_1`` gives 20
-  cycles at the engine). Any leaf that takes one cycle longer to
-  acknowledge would break it.
-- The sweep bound of the interface specification was first written as
-  T+108 for every lookup. ``top_sweep_bound`` found answers at k = 206 when
-  a core has many lookups waiting for one sweeping slice, because the slice
-  admits one lookup per twenty-cycle window and a core's lookups queue behind
-  each other. The bound now counts them (k at most 10 + 40 * (n + 1)). The
-  test checks k against the worst case for its phase (n = 0 or n = 7), not
-  against each request's own n.
-- A lookup already waiting when a sweep starts may lose one more window than
-  ``slice_sweep_7`` measures; the stated bound allows for it, but no test
-  isolates that case.
+  ``walk_fence_1``, ``miss_fence_1`` and ``top_epoch_window``, but no
+  top-level test remaps pages under a group of several scopes that reach the
+  walker and a core in different cycles.
+- Four fences from four cores in the same cycle are acknowledged in 22
+  cycles at the core (``top_shootdown_bound``), two short of the 24-cycle
+  bound.
+- The sweep bound is checked against the worst case for each phase of
+  ``top_sweep_bound`` (n = 0 or n = 7), not against each request's own n, and
+  no test isolates a lookup already waiting when a sweep starts.
 - Planted bugs 7 and 8 of dv/planted/bugs.rst each remove one of a pair of
   epoch checks and are not caught, because the other check of the pair
-  drops the same stale item (``top_epoch_window`` reaches the window). Each
-  check alone is therefore untested at the ports.
-- The bank-conflict event counter undercounts: it gives one pulse per cycle
-  and counts a stale slice answer once instead of three times.
+  drops the same stale item. Each check alone is therefore untested at the
+  ports.
 - When three shadow inserts arrive within two cycles, the walk insert is
   dropped. Only performance is lost, because the shadow buffer is a cache.
-- ``hold_o`` stuck low is not caught by any unit test.
-- Two matching 1 GiB entries for one lookup, and clearing a second
-  overlapping duplicate in a slice, are faults the slice tests did not
-  catch when planted by hand; the testbench almost never produces them.
-- The slice's P5 pick and its admission path have marginal timing in
-  synthesis of the slice alone (about 10 ps of slack).
+- A full shadow buffer with a wrong-path burst leaves the same translations
+  in different slots. ``top_shadow_full_squash`` shows that later answers,
+  their cycles and the L1, slice and walk-cache state are unchanged, but the
+  shadow slots themselves differ, so the slot-by-slot comparison of the
+  other squash tests would not hold in that case.
+- The fabric reset rule (a cluster must not be reset again while its
+  handshake is open) cannot be checked by the cluster. ``FABRIC_STATUS``
+  shows the notices answered but not the answers this cluster still owes.
+- Slices pick their sets from VA bits only, so three or more cores that use
+  the same VA offsets in different address spaces thrash the same sets and
+  get no L2 hits. Only performance is lost.
+- A GPA-cache hit after mstatus.MXR is cleared can give an implicit
+  guest-page fault with no memory read. No test reaches it.
+- Walk-cache tags hold no satp or hgatp mode or root. The privileged
+  specification requires a fence after such a change under one ASID or
+  VMID, and the design relies on it.
+- The cross-check compares single-stage translations only, and no leaf
+  that points outside memory, because the cluster checks no physical
+  memory protection.
