@@ -425,6 +425,18 @@
       end
       drain(40000, 50);
     end
+    // a form the random draw missed is issued once, so every form is reached
+    for (int c = 0; c < Cores; c++) env.cores[c].random_on = 0;
+    drain(40000, 50);
+    foreach (kinds[k]) begin
+      access_e forms [8] = '{AccSfenceVma, AccSinvalVma, AccHfenceVvma, AccHfenceGvma,
+                             AccHinvalVvma, AccHinvalGvma, AccSfenceWInval, AccSfenceInvalIr};
+      tb_instr fence;
+      if (fence_kind_count(kinds[k]) > 0) continue;
+      fence = env.cores[k % Cores].alloc_fence(1, 0, 1, 0, forms[k]);
+      wait_done(fence);
+      drain(20000, 20);
+    end
     print_fence_kinds("random");
     foreach (kinds[k])
       require(fence_kind_count(kinds[k]) > 0, $sformatf("no %s was acknowledged", kinds[k]));

@@ -175,6 +175,31 @@
     require(env.guest_hist.count(PathWalk) > 0, "no guest translation walked");
   endfunction
 
+  // A size pair that the random draw missed is reached by one load of each
+  // privilege on a page built for it
+  task automatic nested_reach_combos();
+    priv_e privs [2] = '{PrivS, PrivU};
+    for (int c = 0; c < Cores; c++) env.cores[c].random_on = 0;
+    drain(40000, 50);
+    for (int phase = 0; phase < 6; phase++) begin
+      nested_assign(phase);
+      for (int c = 0; c < Cores; c++) begin
+        tb_guest_space sp = guest_spaces[guest_of_core[c]];
+        foreach (sp.pages[i]) begin
+          string key = {ref_size_name(sp.page_vs_level[i], sp.page_vs_level[i] < 0), " x ",
+                        ref_size_name(sp.page_g_level[i], sp.page_g_level[i] < 0)};
+          if (!sp.want_combo.exists(key) || env.combo_seen.exists(key)) continue;
+          foreach (privs[k]) begin
+            tb_instr in = env.cores[c].alloc_guest(sp.pages[i].va + 64'h80, AccLoad, privs[k]);
+            wait_done(in);
+            if (env.combo_seen.exists(key)) break;
+          end
+        end
+      end
+      drain(40000, 50);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
@@ -215,6 +240,7 @@
       drain(40000, 50);
     end
     require(env.answers_checked > 400, "too few answers");
+    nested_reach_combos();
     nested_check_coverage();
   endtask
 
