@@ -112,3 +112,15 @@ Weaknesses
 - The cross-check compares single-stage translations only, and no leaf
   that points outside memory, because the cluster checks no physical
   memory protection.
+- Mutant rows 46 and 53 survive and are waived. Row 46 changes the reset
+  value of a flag in ``gdt_hit_pick`` that is written at the first clock
+  edge after reset before anything reads it. Row 53 forces a free-waiter flag
+  of ``gdt_miss_waiters`` that feeds only assertions. Neither can be killed
+  by a test at the ports, and each changes a port of its own module, so eqy
+  cannot prove it there; row 53 could be proved at the miss handler level.
+  Both waivers of the requirements are now used.
+- ``top_fence_random_1``, ``top_fence_random_2`` and ``top_nested_quiet``
+  stopped reaching every fence form or page-size pair after the timing work
+  changed the schedule. Each now issues the forms or loads it missed once
+  after its random phases, so the reach is by construction in those runs.
+
