@@ -310,6 +310,11 @@ Three fully associative caches in flops keep the upper levels of recent
 walks, so that a miss near a recently walked page skips most of its reads.
 All three are instances of ``gdt_walk_cache`` inside the scheduler.
 
+A promoted fill spends one cycle in a register before it reaches the caches,
+and it is checked against the scope applied in each of the two cycles. When
+the oldest presenting walk request merges into a walk in flight, allocation
+waits one cycle, so age order holds over every presenting request.
+
 .. list-table::
    :header-rows: 1
 
@@ -564,6 +569,10 @@ the table, so two clusters broadcasting at once never wait on each other
 at least four entries are free, so a full table holds fences back and never
 drops one. SFENCE.W.INVAL and SFENCE.INVAL.IR wait until every earlier
 broadcast of their core has freed its entry.
+
+The port registers every received flit at the pins and decodes it one cycle
+later, so a malformed flit sets its error bit, and a ``CLUSTER_MASK`` write
+takes effect at the port, one cycle later than at the register.
 
 A remote request is queued in the port (four places) and reaches the engine
 as a frame up the tree, one at a time, because the port holds a single
