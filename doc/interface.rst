@@ -63,7 +63,7 @@ Types are those of ``gdt_pkg``. The top is ``gdt_cluster`` with parameters
    * - ``axi_aw_*``, ``axi_w_*``, ``axi_b_*``
      - 
      - ``axi_aw_t``, ``axi_w_t``, ``axi_b_t``
-     - write and atomic channels, idle until hardware A/D update is built
+     - AtomicCompare of a PTE for hardware A/D update
    * - ``axi_ar_*``, ``axi_r_*``
      - 
      - ``axi_ar_t``, ``axi_r_t``
@@ -210,10 +210,11 @@ GPA bits 49:39, and the levels below it are those of Sv48.
 
 A single-stage walk faults with a page fault when a PTE has V clear, W set
 with R clear, or any of bits 63 to 54 set (no Svnapot or Svpbmt), when a
-non-leaf PTE has D, A or U set, when level 0 holds a non-leaf, when a leaf is
-a misaligned superpage, or when the leaf has A clear or a store, AMO or HSV
-finds D clear (hardware A/D update is not built yet). A 512 GiB leaf is
-legal and translates as its 1 GiB part.
+non-leaf PTE has D, A or U set, when level 0 holds a non-leaf, or when a leaf
+is a misaligned superpage. A leaf with A clear, or D clear for a store, AMO
+or HSV, is a page fault while ``CTRL.AD_HARDWARE`` is clear and is updated
+while it is set (see A/D update below). A 512 GiB leaf is legal and
+translates as its 1 GiB part.
 
 A nested walk (V = 1) runs the VS-stage in guest physical space. Every
 VS-stage table address (the vsatp root and each non-leaf PPN) and finally the
@@ -265,6 +266,52 @@ Fault causes are the RISC-V codes:
      - 23
 
 An AXI error response on any PTE read gives an access fault.
+
+A/D update
+~~~~~~~~~~
+
+While ``CTRL.AD_HARDWARE`` is set, the cluster sets A, and D for a store,
+AMO or HSV, in the page tables instead of faulting. The updates are exact.
+A PTE is written only for an access that needs the update, and only once
+that access's ROB index is at its core's retire pointer, so a wrong-path
+access never writes a PTE.
+
+An access walks as usual first. When its walk finds a PTE that needs an
+update, the access waits without holding a walk context until it reaches
+the retire pointer. The cluster then walks again from the root for that
+access. At each PTE that needs an update it sends one AtomicCompare with the
+PTE as read for the compare value and the PTE with the bits set as the swap
+value, and then starts the walk again from the root. The walk ends when it
+finds nothing to update. A compare that finds another value (another hart or
+cluster changed the PTE) writes nothing, and the walk starts again in the
+same way. Every PTE the answer depends on is therefore read after the
+access reached the retire pointer and after the last update.
+
+The checks that come before the update in the privileged specification come
+first. An access that the leaf refuses (R, W, X, U, SUM, MXR) takes its
+fault and writes nothing. A misaligned superpage or a reserved bit is a page
+fault as before.
+
+A nested walk makes its updates in the order it needs them:
+
+#. the G-stage leaf of a VS-stage table page gets A when it has A clear
+   (reading a VS-stage table is a load at the G-stage);
+#. before a VS-stage leaf is updated, its table page is translated at the
+   G-stage for a store. That G-stage leaf needs W, else the access takes a
+   guest-page fault of its own type with ``implicit`` set and ``gpa`` the GPA
+   of the VS-stage PTE. If it has A or D clear, it gets both;
+#. the VS-stage leaf gets A, and D for a store, AMO or HSV, at the host
+   physical address of the PTE;
+#. the G-stage leaf of the final GPA gets A, and D for a store, AMO or HSV.
+
+An AXI error response to an AtomicCompare gives the access an access fault
+of its type. A squash that covers the access before its AtomicCompare is
+sent writes nothing. A squash can still take the access at the retire
+pointer after an AtomicCompare was sent (a squash index of the retire
+pointer minus one). That write stands, because the access was the oldest
+instruction, and the access is not answered. A fence that covers a walk in
+flight restarts it as for any walk, and an AtomicCompare already sent
+completes.
 
 Faults are never cached. A store that finds a cached translation with D
 clear walks again. A guest translation is cached as one entry that covers the
@@ -461,10 +508,47 @@ non-speculative read and 4'b1011 (no allocate) for a speculative one, so the
 cluster cache serves a speculative read without allocating. An R beat whose ID
 is not outstanding is dropped and sets the sticky error bit. An error
 response (SLVERR or DECERR) gives an access fault to every request waiting on
-that walk and sets a sticky error bit. The AW and W channels keep valid low
-and B keeps ready high, because hardware A/D update is not built yet. The memory side of AXI is reset with the
-cluster, so no read from before a reset returns after it. ``rready`` is high
-whenever the cluster is out of reset.
+that walk and sets a sticky error bit. The memory side of AXI is reset with
+the cluster, so no read or AtomicCompare from before a reset returns after
+it. ``rready`` and ``bready`` are high whenever the cluster is out of reset.
+
+A/D updates are AXI5 AtomicCompare transactions, at most one outstanding:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - value
+   * - ``awid``
+     - an ID with no read or AtomicCompare outstanding
+   * - ``awaddr``
+     - the PTE address, 8-byte aligned
+   * - ``awlen``, ``awsize``
+     - 1 and 3: two 8-byte beats, 16 bytes of outbound data
+   * - ``awburst``
+     - INCR when the address is 16-byte aligned, else WRAP
+   * - ``awatop``
+     - 6'b110001 (AtomicCompare)
+   * - ``awlock``, ``awqos``, ``awuser``
+     - 0
+   * - ``awcache``, ``awprot``
+     - 4'b1111 and 3'b001
+   * - ``wdata``
+     - beat 0 the compare value (the PTE as read), beat 1 the swap value
+   * - ``wstrb``, ``wlast``, ``wuser``
+     - all ones, set on beat 1 only, 0
+
+So the compare value always travels at the PTE address, and the swap value
+in the other half of the 16-byte block. AW and W follow the usual AXI
+handshake rules, and the first W beat may come before, with or after AW.
+The memory writes the swap value only when the PTE equals the compare
+value, and answers with one R beat (``rid`` equal to ``awid``, ``rlast``
+set, the PTE before the operation) and one B (``bid`` equal to ``awid``), in
+either order. The ID stays taken until both have arrived. A B beat whose ID
+has no AtomicCompare outstanding is dropped and sets the sticky error bit,
+as does an R beat with no read outstanding. An error in R or B gives an
+access fault to every request waiting on that walk and sets the sticky
+error bit.
 
 Fabric port
 -----------

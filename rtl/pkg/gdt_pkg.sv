@@ -474,6 +474,13 @@ package gdt_pkg;
     logic      g_mxr;       // mstatus.MXR, for G-stage reads of VS-stage tables
     rob_idx_t  age;         // oldest live waiter minus retire pointer
     logic      nonspec;     // oldest waiter is at the ROB head or not speculative
+    // A commit walk is requested for a waiter at the retire pointer, and it
+    // may update A and D for that waiter's access, given here.
+    logic      commit;
+    access_e   access;
+    priv_e     priv;
+    logic      sum;
+    logic      mxr;         // VS-stage MXR of the waiter
   } walk_req_t;
 
   // Where a walk stands between two PTE reads. The scheduler holds one per
@@ -489,6 +496,11 @@ package gdt_pkg;
     pa_t                   addr;        // host physical address of the next read
     logic                  any_global;
     perm_t                 vs_perm;     // VS-stage leaf, kept for the final G-stage walk
+    // A commit walk that must update a VS-stage leaf first translates the
+    // leaf's table page for a write (g_write), then reads the leaf again
+    // (write_ok: that page allows the write and has A and D set).
+    logic                  g_write;
+    logic                  write_ok;
   } walk_state_t;
 
   // What a walk needs besides its state, fixed for its lifetime
@@ -501,10 +513,36 @@ package gdt_pkg;
     logic [3:0] g_mode;      // hgatp MODE, used when virt
     ppn_t       g_root_ppn;
     logic       g_mxr;
+    logic       ad;          // CTRL.AD_HARDWARE when the walk was allocated
+    logic       commit;      // may update A and D for the access below
+    access_e    access;
+    priv_e      priv;
+    logic       sum;
+    logic       mxr;
   } walk_info_t;
 
+  // Where a walk found a PTE that needs A (and D). A table PTE is the
+  // G-stage leaf of a VS-stage table page, which every waiter needs. A VS
+  // leaf (or the G-stage leaf of its table page, read for the write) is
+  // needed by waiters the VS-stage leaf allows, and a final G-stage leaf by
+  // waiters both stages allow.
+  typedef enum logic [1:0] {
+    AdTable  = 2'd0,
+    AdVsLeaf = 2'd1,
+    AdGLeaf  = 2'd2
+  } ad_kind_e;
+
+  typedef enum logic [1:0] {
+    AdNeeded     = 2'd0,   // the waiter waits for the update
+    AdPageFault  = 2'd1,
+    AdGuestFault = 2'd2    // guest-page fault with the GPA of the access
+  } ad_verdict_e;
+
   // How a walk ended. ppn is the host page with the bits below the page
-  // size clear. A fault in the G-stage translation of the final page keeps
+  // size clear. An update outcome (update set, fault clear) carries the
+  // leaves found so far as for a translation, perm with A set, so the
+  // waiters can be judged by ad_verdict. A fault in the G-stage translation
+  // of the final page, or of a VS leaf's table page for its update, keeps
   // the VS-stage leaf in perm (A set) and vs_bare, and any other fault
   // leaves perm clear.
   typedef struct packed {
@@ -518,6 +556,8 @@ package gdt_pkg;
     gperm_t gperm;
     logic   vs_bare;
     logic   g;
+    logic     update;
+    ad_kind_e ad_kind;
   } walk_end_t;
 
   // A walk's cause is a kind only (CauseLoadPage, CauseLoadGuestPage or
@@ -535,6 +575,8 @@ package gdt_pkg;
     tlb_entry_t entry;
     wc_fills_t  fills;       // walk-cache entries to promote, none on a fault
     epoch_t     epoch;
+    logic       update;      // stopped at a PTE that needs A or D, no translation
+    ad_kind_e   ad_kind;
   } walk_rsp_t;
 
   // Walk helpers
@@ -774,6 +816,10 @@ package gdt_pkg;
     logic                    last;
     logic [AxiUserWidth-1:0] user;
   } axi_r_t;
+
+  localparam logic [5:0] AxiAtopCompare = 6'b110001;
+  localparam logic [1:0] AxiBurstIncr   = 2'b01;
+  localparam logic [1:0] AxiBurstWrap   = 2'b10;
 
   localparam logic [1:0] AxiRespOkay   = 2'b00;
   localparam logic [1:0] AxiRespExOkay = 2'b01;
@@ -1025,6 +1071,25 @@ package gdt_pkg;
   function automatic logic entry_perm_ok(tlb_entry_t entry, access_e access, priv_e priv,
                                          logic sum, logic mxr);
     return entry.vs_bare || perm_ok(entry.perm, access, priv, sum, mxr);
+  endfunction
+
+  // A waiter of a walk that stopped at a PTE needing A or D. The checks are
+  // those that come before the update in the privileged specification.
+  function automatic ad_verdict_e ad_verdict(ad_kind_e kind, tlb_entry_t entry, access_e access,
+                                             priv_e priv, logic sum, logic mxr, logic gmxr);
+    if (kind == AdTable) return AdNeeded;
+    if (!entry_perm_ok(entry, access, priv, sum, mxr)) return AdPageFault;
+    if ((kind == AdGLeaf) && !gperm_ok(entry.gperm, access, gmxr)) return AdGuestFault;
+    return AdNeeded;
+  endfunction
+
+  // PTE after the update
+  function automatic logic [XLEN-1:0] pte_updated(logic [XLEN-1:0] pte, logic set_d);
+    logic [XLEN-1:0] updated;
+    updated    = pte;
+    updated[6] = 1'b1;
+    if (set_d) updated[7] = 1'b1;
+    return updated;
   endfunction
 
   // An entry can answer an access when A is set, D is set for a write, and
