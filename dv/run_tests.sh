@@ -5,7 +5,7 @@
 #        run_tests.sh --names
 # A line is: name file-list top seed [plusargs...] [randinit=MODULE]
 # A test passes when the simulator exits 0 and its log ends with TEST PASSED.
-# With a glob, every matching row runs, up to TEST_JOBS at once. Tests listed
+# With globs (one argument, separated by spaces), every matching row runs, up to TEST_JOBS at once. Tests listed
 # in doc/known_issues.rst as "- ``name``: reason" are run and reported, but
 # do not fail the run. With --one, the single row NAME runs in DIR (a copy of
 # the sources, by default this tree), the last line printed is pass, fail or
@@ -29,6 +29,7 @@ while [ $# -gt 0 ]; do
   esac
 done
 filter="${1:-}"
+read -ra globs <<<"$filter"
 
 # every row of the tests.list files: name file-list top seed args
 list_rows() {
@@ -107,7 +108,13 @@ known=$(sed -n 's/^- ``\([A-Za-z0-9_]*\)``: .*/\1/p' doc/known_issues.rst 2>/dev
 # A timeout counts as a failure here, with the exit code of the time limit.
 names=()
 while read -r name flist top seed args; do
-  [ -n "$filter" ] && [[ "$name" != $filter ]] && continue
+  if [ -n "$filter" ]; then
+    picked=0
+    for glob in "${globs[@]}"; do
+      [[ "$name" == $glob ]] && picked=1
+    done
+    [ $picked -eq 0 ] && continue
+  fi
   names+=("$name")
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_one . "$build/$name.log" "$flist" "$top" "$seed" "$args" |
