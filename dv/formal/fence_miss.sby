@@ -18,7 +18,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv
+read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv
 prep -top gdt_fence_miss_fv
 memory_map
 opt -fast
@@ -29,6 +29,9 @@ opt -fast
 ../../rtl/core/gdt_miss_oldest.sv
 ../../rtl/core/gdt_miss_insert.sv
 ../../rtl/core/gdt_miss_refill.sv
+../../rtl/core/gdt_miss_answer.sv
+../../rtl/core/gdt_miss_lookup.sv
+../../rtl/core/gdt_miss_result.sv
 ../../rtl/core/gdt_miss_waiters.sv
 ../../rtl/core/gdt_miss_entries.sv
 ../../rtl/core/gdt_miss_walk_req.sv

@@ -1,9 +1,11 @@
 // Entry table of the miss handler. An entry holds one key (4 KiB VPN,
 // context, needs-D) from allocation through its L2 lookup, a walk if the
 // slice misses, and the answer phase, and it keeps the translation or fault
-// its waiters are answered from. An entry is freed as soon as no live
-// waiter is left, and a scope that covers a held result sends it back to
-// the lookup.
+// its waiters are answered from. A walk that stops at a PTE needing A or D
+// answers only the waiters it refuses, and the entry then parks without a
+// walk until one of its waiters reaches the retire pointer and sends the
+// commit walk. An entry is freed as soon as no live waiter is left, and a
+// scope that covers a held result sends it back to the lookup.
 module gdt_miss_entries
   import gdt_pkg::*;
 #(
@@ -40,6 +42,7 @@ module gdt_miss_entries
   input  logic [Entries-1:0]      walk_target_i,
   input  logic [Entries-1:0]      walk_drop_i,
   input  walk_rsp_t               walk_rsp_i,
+  input  logic [Waiters-1:0]      walk_refused_i,   // answered now from an update outcome
 
   // leaf
   input  logic                    inv_apply_i,
@@ -48,6 +51,7 @@ module gdt_miss_entries
   // waiters
   input  logic [Waiters-1:0]      member_i    [Entries],
   input  logic [Waiters-1:0]      live_next_i [Entries],
+  input  logic [Waiters-1:0]      pending_i,
   output logic [Waiters-1:0]      pending_set_o,
   output logic [Waiters-1:0]      pending_clear_o,
 
@@ -58,6 +62,7 @@ module gdt_miss_entries
   output logic [Entries-1:0]      walk_req_o,    // L2 missed, walk request not yet issued
   output logic [Entries-1:0]      walk_o,        // walk request issued, result outstanding
   output logic [Entries-1:0]      answer_o,      // holds a result, waiters being answered
+  output logic [Entries-1:0]      park_o,        // waits for a waiter at the retire pointer
 
   output logic                    parity_o,      // parity of this cycle
   output logic [Entries-1:0]      lookup_parity_o,
@@ -72,7 +77,9 @@ module gdt_miss_entries
   output logic [Entries-1:0]      fault_o,
   output cause_e                  cause_o    [Entries],
   output pa_t                     gpa_o      [Entries],
-  output logic [Entries-1:0]      implicit_o
+  output logic [Entries-1:0]      implicit_o,
+  output logic [Entries-1:0]      update_o,
+  output ad_kind_e                ad_kind_o  [Entries]
 );
 
   typedef logic [EntryIdWidth-1:0] entry_id_t;
@@ -83,7 +90,8 @@ module gdt_miss_entries
     EntSlice   = 3'd2,
     EntWalkReq = 3'd3,
     EntWalk    = 3'd4,
-    EntAnswer  = 3'd5
+    EntAnswer  = 3'd5,
+    EntPark    = 3'd6
   } entry_state_e;
 
   logic               parity_q;
@@ -104,7 +112,12 @@ module gdt_miss_entries
   cause_e             cause_q    [Entries];
   pa_t                gpa_q      [Entries];
   logic [Entries-1:0] implicit_q;
+  logic [Entries-1:0] update_q;
+  ad_kind_e           ad_kind_q  [Entries];
   logic [Entries-1:0] in_scope;
+  logic               walk_update;
+
+  assign walk_update = walk_rsp_i.update && !walk_rsp_i.fault;
 
   // state by kind
   always_comb begin
@@ -115,6 +128,7 @@ module gdt_miss_entries
       walk_req_o[e] = state_q[e] == EntWalkReq;
       walk_o[e]     = state_q[e] == EntWalk;
       answer_o[e]   = state_q[e] == EntAnswer;
+      park_o[e]     = state_q[e] == EntPark;
       for (int unsigned i = 0; i < Entries; i++) begin
         older_than_o[e][i] = older_q[i][e];
       end
@@ -141,6 +155,7 @@ module gdt_miss_entries
   // next state
   always_comb begin
     logic [Waiters-1:0] live_next;
+    logic [Waiters-1:0] refused;
     logic               started;
     logic               walk_sent;
 
@@ -152,6 +167,7 @@ module gdt_miss_entries
 
     for (int unsigned e = 0; e < Entries; e++) begin
       live_next = live_next_i[e];
+      refused   = live_next & walk_refused_i;
       started   = admit_i && (admit_index_i == entry_id_t'(e));
       walk_sent = walk_load_i && (walk_index_i == entry_id_t'(e));
 
@@ -190,19 +206,33 @@ module gdt_miss_entries
               state_d[e] = EntFree;
             end else if (walk_drop_i[e]) begin
               state_d[e] = EntLookup;
+            end else if (walk_update && !(|refused)) begin
+              state_d[e] = EntPark;
             end else begin
               state_d[e]    = EntAnswer;
-              pending_set_o = pending_set_o | live_next;
+              pending_set_o = pending_set_o | (walk_update ? refused : live_next);
             end
           end
         end
 
+        // After an update outcome the waiters it did not refuse stay live
+        // but never pending, and the entry parks once the others are gone.
         EntAnswer: begin
           if (!(|live_next)) begin
             state_d[e] = EntFree;
           end else if (inv_apply_i && in_scope[e]) begin
             state_d[e]      = EntLookup;
             pending_clear_o = pending_clear_o | member_i[e];
+          end else if (update_q[e] && !(|(live_next & pending_i))) begin
+            state_d[e] = EntPark;
+          end
+        end
+
+        EntPark: begin
+          if (walk_sent) begin
+            state_d[e] = EntWalk;
+          end else if (!(|live_next)) begin
+            state_d[e] = EntFree;
           end
         end
 
@@ -229,6 +259,7 @@ module gdt_miss_entries
       parity_q     <= 1'b0;
       lookup_parity_q <= '0;
       poison_q     <= '0;
+      update_q     <= '0;
       for (int unsigned e = 0; e < Entries; e++) begin
         state_q[e] <= EntFree;
         older_q[e] <= '0;
@@ -239,6 +270,10 @@ module gdt_miss_entries
       lookup_parity_q <= lookup_parity_d;
       poison_q     <= poison_d;
       older_q      <= older_d;
+      if (slice_answer_i) update_q[slice_index_i] <= 1'b0;
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (walk_target_i[e] && !walk_drop_i[e]) update_q[e] <= walk_update;
+      end
     end
   end
 
@@ -260,6 +295,7 @@ module gdt_miss_entries
         cause_q[e]    <= walk_rsp_i.cause;
         gpa_q[e]      <= walk_rsp_i.gpa;
         implicit_q[e] <= walk_rsp_i.implicit;
+        ad_kind_q[e]  <= walk_rsp_i.ad_kind;
       end
     end
   end
@@ -275,6 +311,8 @@ module gdt_miss_entries
   assign cause_o      = cause_q;
   assign gpa_o        = gpa_q;
   assign implicit_o   = implicit_q;
+  assign update_o     = update_q;
+  assign ad_kind_o    = ad_kind_q;
 
   // the targets, drop flag and epoch of a walk result are judged outside
   logic unused_bits;
@@ -286,15 +324,26 @@ module gdt_miss_entries
   a_slice_outstanding : assert property (@(posedge clk_i) disable iff (!rst_ni)
     slice_valid_i |-> state_q[slice_index_i] == EntSlice);
   a_walk_load_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_load_i |-> state_q[walk_index_i] == EntWalkReq);
+    walk_load_i |-> state_q[walk_index_i] inside {EntWalkReq, EntPark});
+  a_pending_set_new : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pending_set_o & pending_i) == '0);
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_assert
     a_state_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q[e] inside {EntFree, EntLookup, EntSlice, EntWalkReq, EntWalk, EntAnswer});
+      state_q[e] inside {EntFree, EntLookup, EntSlice, EntWalkReq, EntWalk, EntAnswer,
+                         EntPark});
     a_walk_target_state : assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_target_i[e] |-> state_q[e] == EntWalk);
     a_free_no_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[e] == EntFree |-> member_i[e] == '0);
+    a_park_not_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[e] == EntPark |-> (member_i[e] & pending_i) == '0);
+    a_park_no_result : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[e] == EntPark |-> !walk_target_i[e] &&
+                                !(slice_valid_i && slice_index_i == entry_id_t'(e)));
+    a_park_after_update : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[e] != EntPark && state_d[e] == EntPark |->
+        update_q[e] || (walk_target_i[e] && walk_update));
   end
 `endif
 

@@ -3,6 +3,8 @@
 // lookup, a walk if the slice misses, and an answer phase, while waiter slots hold the
 // requests that wait on it. New misses merge only into entries that have gone to walk, and
 // a lookup is presented only on its own parity, so an L2 hit always answers at 8 + 2k.
+// An entry whose walk stopped at a PTE needing A or D parks without a walk context until
+// one of its waiters is at the retire pointer, and then sends a commit walk for it.
 module gdt_miss_handler
   import gdt_pkg::*;
 #(
@@ -80,7 +82,6 @@ module gdt_miss_handler
   output logic         walk_event_o
 );
 
-
   localparam int unsigned Entries          = Cfg.MissEntries;
   localparam int unsigned Waiters          = Cfg.WaiterSlots;
   localparam int unsigned WaiterIdWidth    = (Waiters > 1) ? $clog2(Waiters) : 1;
@@ -92,26 +93,9 @@ module gdt_miss_handler
   typedef logic [EntryIdWidth-1:0]  entry_id_t;
 
   typedef struct packed {
-    logic       found;
-    waiter_id_t index;
-  } waiter_pick_t;
-
-  typedef struct packed {
     logic      found;
     entry_id_t index;
   } entry_pick_t;
-
-  function automatic waiter_pick_t first_waiter(logic [Waiters-1:0] mask);
-    waiter_pick_t pick;
-    pick = '0;
-    for (int w = Waiters - 1; w >= 0; w--) begin
-      if (mask[w]) begin
-        pick.found = 1'b1;
-        pick.index = waiter_id_t'(w);
-      end
-    end
-    return pick;
-  endfunction
 
   function automatic entry_pick_t first_entry(logic [Entries-1:0] mask);
     entry_pick_t pick;
@@ -202,6 +186,7 @@ module gdt_miss_handler
   logic [Entries-1:0] ent_walk_req;
   logic [Entries-1:0] ent_walk;
   logic [Entries-1:0] ent_answer;
+  logic [Entries-1:0] ent_park;
   logic               parity;
   logic [Entries-1:0] ent_parity;
   logic [Entries-1:0] ent_poison;
@@ -214,6 +199,8 @@ module gdt_miss_handler
   cause_e             ent_cause    [Entries];
   pa_t                ent_gpa      [Entries];
   logic [Entries-1:0] ent_implicit;
+  logic [Entries-1:0] ent_update;
+  ad_kind_e           ent_ad_kind  [Entries];
 
   logic               new_alloc;
   entry_pick_t        free_entry_pick;
@@ -223,6 +210,7 @@ module gdt_miss_handler
   logic               lookup_admit;
   entry_id_t          lookup_entry;
   entry_id_t          slice_entry;
+  waiter_id_t         slice_waiter;
   logic               slice_drop;
   logic               slice_usable;
   logic               slice_answer;
@@ -230,6 +218,7 @@ module gdt_miss_handler
   entry_id_t          walk_load_entry;
   logic [Entries-1:0] walk_target;
   logic [Entries-1:0] walk_drop;
+  logic [Waiters-1:0] walk_refused;
 
   gdt_miss_entries #(
     .Entries(Entries),
@@ -256,10 +245,12 @@ module gdt_miss_handler
     .walk_target_i  (walk_target),
     .walk_drop_i    (walk_drop),
     .walk_rsp_i     (walk_rsp_i),
+    .walk_refused_i (walk_refused),
     .inv_apply_i    (inv_apply_i),
     .inv_scope_i    (inv_scope_i),
     .member_i       (wt_member),
     .live_next_i    (wt_live_next),
+    .pending_i      (wt_pending),
     .pending_set_o  (pending_set),
     .pending_clear_o(pending_clear),
     .free_o         (ent_free),
@@ -268,6 +259,7 @@ module gdt_miss_handler
     .walk_req_o     (ent_walk_req),
     .walk_o         (ent_walk),
     .answer_o       (ent_answer),
+    .park_o         (ent_park),
     .parity_o       (parity),
     .lookup_parity_o(ent_parity),
     .poison_o       (ent_poison),
@@ -279,7 +271,9 @@ module gdt_miss_handler
     .fault_o        (ent_fault),
     .cause_o        (ent_cause),
     .gpa_o          (ent_gpa),
-    .implicit_o     (ent_implicit)
+    .implicit_o     (ent_implicit),
+    .update_o       (ent_update),
+    .ad_kind_o      (ent_ad_kind)
   );
 
   // ---------------------------------------------------------------------------
@@ -324,9 +318,10 @@ module gdt_miss_handler
   assign new_squashed = squash_valid_i &&
                         squash_covers(miss_req_i.rob, squash_idx_i, retire_ptr_i);
 
+  // A parked entry takes no new waiter, so a new miss of its key gets its
+  // own entry and lookup.
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      walk_target[e] = walk_rsp_valid_i && walk_rsp_i.targets[CoreId][e];
       merge_match[e] = (ent_walk_req[e] || ent_walk[e]) &&
                        !walk_target[e] &&
                        (ent_vpn[e] == new_vpn) &&
@@ -343,285 +338,144 @@ module gdt_miss_handler
   assign new_entry  = new_merge ? merge_pick.index : free_entry_pick.index;
 
   // ---------------------------------------------------------------------------
-  // Lookup presentation
+  // L2 lookups
   // ---------------------------------------------------------------------------
-  // Retries of this cycle's parity go oldest first, and a new miss is younger
-  // than every retry. An entry waiting to retry always has a waiter, because
-  // it is freed in the cycle its last waiter goes.
-  logic [Entries-1:0] retry_cand;
-  entry_pick_t        retry_pick;
-  vpn_t               lookup_vpn;
-  tlb_ctx_t           lookup_ctx;
-
-  always_comb begin
-    retry_pick = '0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      retry_cand[e] = ent_lookup[e] && (ent_parity[e] == parity);
-    end
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (retry_cand[e] && !(|(retry_cand & ent_older_than[e]))) begin
-        retry_pick.found = 1'b1;
-        retry_pick.index = entry_id_t'(e);
-      end
-    end
-  end
-
-  assign present_new  = new_alloc && !retry_pick.found;
-  assign lookup_entry = retry_pick.found ? retry_pick.index : free_entry_pick.index;
-  assign lookup_vpn   = retry_pick.found ? ent_vpn[retry_pick.index] : new_vpn;
-  assign lookup_ctx   = retry_pick.found ? ent_ctx[retry_pick.index] : miss_ctx_i;
-
-  assign slc_req_valid_o      = retry_pick.found || present_new;
-  assign slc_req_o.slice      = slice_hash(lookup_vpn);
-  assign slc_req_o.core       = core_id_t'(CoreId);
-  assign slc_req_o.miss       = miss_id_t'(lookup_entry);
-  assign slc_req_o.vpn        = lookup_vpn;
-  assign slc_req_o.ctx        = lookup_ctx;
-  assign slc_req_o.shared_ids = ctrl_i.shared_ids;
-  assign lookup_admit         = slc_req_valid_o && slc_req_ready_i;
-
-  // Every candidate beyond the admitted one lost its presentation cycle. A
-  // slice answer that a fence overtook sends its lookup back to be presented
-  // again, which costs it three presentation cycles.
-  logic slice_repeat;
-
-  // The slice's ready comes back late, so both counts are formed before it
-  // and it only selects one.
-  always_comb begin
-    logic [ConflictCountWidth-1:0] candidates;
-    logic [ConflictCountWidth-1:0] refused_all;
-    candidates = ConflictCountWidth'(new_alloc);
-    for (int unsigned e = 0; e < Entries; e++) begin
-      candidates = candidates + ConflictCountWidth'(retry_cand[e]);
-    end
-    refused_all      = candidates + (slice_repeat ? ConflictCountWidth'(3) : '0);
-    conflict_count_o = lookup_admit ? refused_all - ConflictCountWidth'(1) : refused_all;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Slice answer
-  // ---------------------------------------------------------------------------
-  // The answer must be usable by every live waiter of its entry. A guest
-  // translation that the G-stage refuses for one of them goes to walk, so
-  // that waiter gets its guest-page fault with the guest physical address.
-  logic [Waiters-1:0] wt_slice_usable;
-  waiter_pick_t       slice_primary;
-
-  always_comb begin
-    for (int unsigned w = 0; w < Waiters; w++) begin
-      wt_slice_usable[w] = entry_usable(slc_rsp_i.entry, wt_access[w], wt_gmxr[w]);
-    end
-  end
-
-  // A squash covers every waiter younger than its index, so when the oldest
-  // of a set of waiters is squashed, all of them are. Both answer sources
-  // pick their oldest waiter from held state, and the squash of this cycle,
-  // which arrives late, only cancels the answer.
-  logic       slice_oldest_found;
-  waiter_id_t slice_oldest;
-
-  gdt_miss_oldest #(
-    .Width     (Waiters),
-    .IndexWidth(WaiterIdWidth)
-  ) u_slice_oldest (
-    .rst_ni (rst_ni),
-    .mask_i (wt_member[slice_entry]),
-    .older_i(wt_older),
-    .found_o(slice_oldest_found),
-    .index_o(slice_oldest)
+  gdt_miss_lookup #(
+    .Entries(Entries),
+    .Waiters(Waiters),
+    .CoreId (CoreId)
+  ) u_lookup (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctrl_i          (ctrl_i),
+    .parity_i        (parity),
+    .lookup_i        (ent_lookup),
+    .slice_i         (ent_slice),
+    .lookup_parity_i (ent_parity),
+    .poison_i        (ent_poison),
+    .older_than_i    (ent_older_than),
+    .vpn_i           (ent_vpn),
+    .ctx_i           (ent_ctx),
+    .new_alloc_i     (new_alloc),
+    .new_index_i     (free_entry_pick.index),
+    .new_vpn_i       (new_vpn),
+    .new_ctx_i       (miss_ctx_i),
+    .member_i        (wt_member),
+    .live_of_i       (wt_live_of),
+    .squash_i        (wt_squash),
+    .access_i        (wt_access),
+    .gmxr_i          (wt_gmxr),
+    .older_i         (wt_older),
+    .epoch_i         (epoch_i),
+    .inv_apply_i     (inv_apply_i),
+    .slc_req_valid_o (slc_req_valid_o),
+    .slc_req_ready_i (slc_req_ready_i),
+    .slc_req_o       (slc_req_o),
+    .slc_rsp_valid_i (slc_rsp_valid_i),
+    .slc_rsp_i       (slc_rsp_i),
+    .admit_o         (lookup_admit),
+    .admit_index_o   (lookup_entry),
+    .present_new_o   (present_new),
+    .slice_index_o   (slice_entry),
+    .slice_drop_o    (slice_drop),
+    .slice_usable_o  (slice_usable),
+    .slice_answer_o  (slice_answer),
+    .slice_waiter_o  (slice_waiter),
+    .conflict_count_o(conflict_count_o)
   );
-
-  assign slice_entry   = entry_id_t'(slc_rsp_i.miss);
-  assign slice_drop    = epoch_stale(slc_rsp_i.epoch, epoch_i) ||
-                         ent_poison[slice_entry] || inv_apply_i;
-  assign slice_usable  = slc_rsp_i.hit && ((wt_live_of[slice_entry] & ~wt_slice_usable) == '0);
-  assign slice_primary = '{found: slice_oldest_found && !wt_squash[slice_oldest],
-                           index: slice_oldest};
-  assign slice_answer  = slc_rsp_valid_i && !slice_drop && slice_usable &&
-                         slice_primary.found;
-  assign slice_repeat  = slc_rsp_valid_i && slice_drop && (|wt_live_of[slice_entry]);
 
   assign l2_hit_event_o = slice_answer;
 
   // ---------------------------------------------------------------------------
-  // Walk result
+  // Walk results
   // ---------------------------------------------------------------------------
-  logic walk_success;
+  logic               walk_success;
+  logic [Waiters-1:0] walk_waiters;
+  slice_id_t          walk_slice;
 
-  // Walk results are judged by epoch alone, unlike slice answers. The
-  // scheduler restarts every walk a scope covers, so a result whose walk saw
-  // a fence is still good, and dropping it would starve any walk that takes
-  // longer than the time between fences.
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      walk_drop[e] = walk_rsp_i.dropped || inv_apply_i ||
-                     epoch_stale(walk_rsp_i.epoch, epoch_i);
-    end
-  end
-
-  assign walk_success = walk_rsp_valid_i && !walk_rsp_i.fault &&
-                        (|(walk_target & ~walk_drop));
+  gdt_miss_result #(
+    .Entries(Entries),
+    .Waiters(Waiters),
+    .CoreId (CoreId)
+  ) u_result (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .walk_rsp_valid_i(walk_rsp_valid_i),
+    .walk_rsp_i      (walk_rsp_i),
+    .epoch_i         (epoch_i),
+    .inv_apply_i     (inv_apply_i),
+    .vpn_i           (ent_vpn),
+    .member_i        (wt_member),
+    .access_i        (wt_access),
+    .priv_i          (wt_priv),
+    .sum_i           (wt_sum),
+    .mxr_i           (wt_mxr),
+    .gmxr_i          (wt_gmxr),
+    .target_o        (walk_target),
+    .drop_o          (walk_drop),
+    .success_o       (walk_success),
+    .refused_o       (walk_refused),
+    .waiters_o       (walk_waiters),
+    .slice_o         (walk_slice)
+  );
 
   // ---------------------------------------------------------------------------
   // Refill lane
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    rob_idx_t        rob;
-    access_e         access;
-    priv_e           priv;
-    logic            sum;
-    logic            mxr;
-    logic            gmxr;
-    logic [XLEN-1:0] va;
-    tlb_entry_t      trans;
-    logic            fault;
-    cause_e          cause;
-    pa_t             gpa;
-    logic            implicit;
-  } held_t;
-
-  logic            pending_oldest_found;
-  waiter_id_t      pending_oldest;
-  waiter_pick_t    pending_first;
-  logic            pending_use_oldest;
-  waiter_pick_t    pending_pick;
-  logic            pending_any;
-  logic            pending_take;
-  logic            refill_load;
-  logic            hold_q;
-  held_t           held_first;
-  held_t           held_oldest;
-  held_t           held;
-  logic [XLEN-1:0] slice_va;
-
-  gdt_miss_oldest #(
-    .Width     (Waiters),
-    .IndexWidth(WaiterIdWidth)
-  ) u_pending_oldest (
-    .rst_ni (rst_ni),
-    .mask_i (wt_pending),
-    .older_i(wt_older),
-    .found_o(pending_oldest_found),
-    .index_o(pending_oldest)
-  );
-
-  // The lowest pending slot answers first. When this cycle's squash covers
-  // it, the oldest pending waiter stands in, which is live if any is.
-  assign pending_first      = first_waiter(wt_pending);
-  assign pending_use_oldest = wt_squash[pending_first.index];
-  assign pending_pick       = '{found: pending_oldest_found && !wt_squash[pending_oldest],
-                                index: pending_use_oldest ? pending_oldest : pending_first.index};
-  assign pending_any        = pending_pick.found;
-  // A scope applied this cycle may cover the held results, so none is read.
-  assign pending_take = pending_any && !slice_answer && !fence_ack_valid_i && !inv_apply_i;
-  assign fence_ack_taken_o = fence_ack_valid_i && !slice_answer;
-  assign refill_load  = slice_answer || fence_ack_valid_i || pending_take;
-  assign answer_taken = slice_answer || pending_take;
-
-  assign answer_waiter = slice_answer ? slice_primary.index : pending_pick.index;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= 1'b0;
-    end else begin
-      hold_q <= (pending_any && !pending_take) || (fence_ack_valid_i && slice_answer);
-    end
-  end
-
-  assign hold_o = hold_q;
-
-  always_comb begin
-    waiter_id_t waiter [2];
-    held_t      pick   [2];
-    waiter[0] = pending_first.index;
-    waiter[1] = pending_oldest;
-    for (int unsigned p = 0; p < 2; p++) begin
-      entry_id_t entry;
-      entry                              = wt_entry[waiter[p]];
-      pick[p].rob                        = wt_rob[waiter[p]];
-      pick[p].access                     = wt_access[waiter[p]];
-      pick[p].priv                       = wt_priv[waiter[p]];
-      pick[p].sum                        = wt_sum[waiter[p]];
-      pick[p].mxr                        = wt_mxr[waiter[p]];
-      pick[p].gmxr                       = wt_gmxr[waiter[p]];
-      pick[p].va                         = '0;
-      pick[p].va[PageOffWidth-1:0]       = wt_offset[waiter[p]];
-      pick[p].va[PageOffWidth+:VpnWidth] = ent_vpn[entry];
-      pick[p].trans                      = ent_trans[entry];
-      pick[p].fault                      = ent_fault[entry];
-      pick[p].cause                      = ent_cause[entry];
-      pick[p].gpa                        = ent_gpa[entry];
-      pick[p].implicit                   = ent_implicit[entry];
-    end
-    held_first  = pick[0];
-    held_oldest = pick[1];
-  end
-
-  assign held = pending_use_oldest ? held_oldest : held_first;
-
-  always_comb begin
-    slice_va                         = '0;
-    slice_va[PageOffWidth-1:0]       = wt_offset[slice_primary.index];
-    slice_va[PageOffWidth+:VpnWidth] = ent_vpn[slice_entry];
-  end
-
-  gdt_miss_refill #(
-    .rsp_t (rsp_t)
-  ) u_refill (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .retire_ptr_i    (retire_ptr_i),
-    .squash_valid_i  (squash_valid_i),
-    .squash_idx_i    (squash_idx_i),
-    .load_i          (refill_load),
-    .fence_ack_i     (fence_ack_taken_o),
-    .fence_ack_rob_i (fence_ack_rob_i),
-    .slice_i         (slice_answer),
-    .slice_rob_i     (wt_rob[slice_primary.index]),
-    .slice_access_i  (wt_access[slice_primary.index]),
-    .slice_priv_i    (wt_priv[slice_primary.index]),
-    .slice_sum_i     (wt_sum[slice_primary.index]),
-    .slice_mxr_i     (wt_mxr[slice_primary.index]),
-    .slice_gmxr_i    (wt_gmxr[slice_primary.index]),
-    .slice_va_i      (slice_va),
-    .slice_trans_i   (slc_rsp_i.entry),
-    .rob_i           (held.rob),
-    .access_i        (held.access),
-    .priv_i          (held.priv),
-    .sum_i           (held.sum),
-    .mxr_i           (held.mxr),
-    .gmxr_i          (held.gmxr),
-    .va_i            (held.va),
-    .trans_i         (held.trans),
-    .fault_i         (held.fault),
-    .fault_kind_i    (held.cause),
-    .gpa_i           (held.gpa),
-    .implicit_i      (held.implicit),
-    .refill_valid_o  (refill_valid_o),
-    .refill_o        (refill_o)
+  gdt_miss_answer #(
+    .rsp_t  (rsp_t),
+    .Entries(Entries),
+    .Waiters(Waiters)
+  ) u_answer (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .retire_ptr_i     (retire_ptr_i),
+    .squash_valid_i   (squash_valid_i),
+    .squash_idx_i     (squash_idx_i),
+    .inv_apply_i      (inv_apply_i),
+    .pending_i        (wt_pending),
+    .live_i           (wt_live),
+    .squash_i         (wt_squash),
+    .older_i          (wt_older),
+    .entry_i          (wt_entry),
+    .rob_i            (wt_rob),
+    .access_i         (wt_access),
+    .priv_i           (wt_priv),
+    .sum_i            (wt_sum),
+    .mxr_i            (wt_mxr),
+    .gmxr_i           (wt_gmxr),
+    .offset_i         (wt_offset),
+    .answer_i         (ent_answer),
+    .vpn_i            (ent_vpn),
+    .trans_i          (ent_trans),
+    .fault_i          (ent_fault),
+    .cause_i          (ent_cause),
+    .gpa_i            (ent_gpa),
+    .implicit_i       (ent_implicit),
+    .update_i         (ent_update),
+    .ad_kind_i        (ent_ad_kind),
+    .slice_answer_i   (slice_answer),
+    .slice_index_i    (slice_entry),
+    .slice_waiter_i   (slice_waiter),
+    .slice_entry_i    (slc_rsp_i.entry),
+    .fence_ack_valid_i(fence_ack_valid_i),
+    .fence_ack_rob_i  (fence_ack_rob_i),
+    .fence_ack_taken_o(fence_ack_taken_o),
+    .answer_valid_o   (answer_taken),
+    .answer_index_o   (answer_waiter),
+    .hold_o           (hold_o),
+    .refill_valid_o   (refill_valid_o),
+    .refill_o         (refill_o)
   );
 
   // ---------------------------------------------------------------------------
   // Shadow insert
   // ---------------------------------------------------------------------------
   logic [Waiters-1:0] wt_fetch;
-  logic [Waiters-1:0] walk_waiters;
-  slice_id_t          walk_slice;
 
   always_comb begin
-    walk_waiters = '0;
-    walk_slice   = '0;
     for (int unsigned w = 0; w < Waiters; w++) begin
       wt_fetch[w] = is_fetch(wt_access[w]);
-    end
-    // Owners are taken from every target, which keeps the epoch compare off
-    // the owner search. A result is dropped for all of its targets or none.
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (walk_target[e]) walk_waiters = walk_waiters | wt_member[e];
-    end
-    // every target shares the walk's 4 KiB VPN, so any of them names the slice
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (walk_target[e]) walk_slice = slice_hash(ent_vpn[e]);
     end
   end
 
@@ -670,6 +524,7 @@ module gdt_miss_handler
     .csr_i           (csr_i),
     .retire_ptr_i    (retire_ptr_i),
     .ready_i         (ent_walk_req),
+    .park_i          (ent_park),
     .vpn_i           (ent_vpn),
     .ctx_i           (ent_ctx),
     .needs_d_i       (ent_needs_d),
@@ -679,6 +534,10 @@ module gdt_miss_handler
     .entry_i         (wt_entry),
     .rob_i           (wt_rob),
     .spec_i          (wt_spec),
+    .access_i        (wt_access),
+    .priv_i          (wt_priv),
+    .sum_i           (wt_sum),
+    .mxr_i           (wt_mxr),
     .older_i         (wt_older),
     .load_o          (walk_load),
     .load_index_o    (walk_load_entry),
@@ -690,6 +549,7 @@ module gdt_miss_handler
 
   assign walk_event_o = walk_req_valid_o && walk_req_ready_i;
 
+  // A parked entry holds no walk, so the scheduler does not see it.
   always_comb begin
     miss_live_o = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -701,45 +561,17 @@ module gdt_miss_handler
     assign miss_nonspec_o[MaxMissEntries-1:Entries] = '0;
   end
 
-  // Only some fields of the control and request structs matter here. The
-  // answer's core and the presence of a free entry and waiter, which room_o
-  // guarantees, are checked by assertions alone, and a pending waiter is
-  // known to exist from the oldest pick.
+  // Only some fields of the request struct matter here. The presence of a
+  // free entry and waiter, which room_o guarantees, is checked by assertions
+  // alone.
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, miss_req_i, slc_rsp_i.core, free_entry_pick.found,
-                        free_waiter_found, pending_first.found};
+  assign unused_bits = ^{miss_req_i, free_entry_pick.found, free_waiter_found};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // admitted lookups, to check the slice answer's cycle
-  localparam int unsigned LookupLatency = 5;
-
-  logic [LookupLatency-1:0] lookup_pipe_valid_q;
-  entry_id_t                lookup_pipe_entry_q [LookupLatency];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_pipe_valid_q <= '0;
-    end else begin
-      lookup_pipe_valid_q <= {lookup_pipe_valid_q[LookupLatency-2:0], lookup_admit};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lookup_pipe_entry_q[0] <= lookup_entry;
-    for (int unsigned i = 1; i < LookupLatency; i++) begin
-      lookup_pipe_entry_q[i] <= lookup_pipe_entry_q[i-1];
-    end
-  end
-
   logic new_is_head;
-  logic [Entries-1:0] entry_has_waiter;
-
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) entry_has_waiter[e] = |wt_member[e];
-  end
 
   assign new_is_head = miss_req_i.rob == retire_ptr_i;
 
@@ -756,38 +588,17 @@ module gdt_miss_handler
   a_new_squash_rule : assert property (@(posedge clk_i) disable iff (!rst_ni)
     miss_valid_i |-> new_squashed == (squash_valid_i &&
                                       rob_squashed(miss_req_i.rob, squash_idx_i, retire_ptr_i)));
-  a_slice_answer_timing : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slc_rsp_valid_i == lookup_pipe_valid_q[LookupLatency-1]);
-  a_slice_answer_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slc_rsp_valid_i |-> slc_rsp_i.miss == miss_id_t'(lookup_pipe_entry_q[LookupLatency-1]) &&
-                        slc_rsp_i.core == core_id_t'(CoreId) &&
-                        ent_slice[slice_entry]);
-  a_walk_result_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_rsp_valid_i |-> (MaxMissEntries'(walk_rsp_i.targets[CoreId]) &
-                          ~MaxMissEntries'((1 << Entries) - 1)) == '0);
-  a_lookup_parity : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slc_req_valid_o && retry_pick.found |-> ent_parity[retry_pick.index] == parity);
-  a_retry_has_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (retry_cand & ~entry_has_waiter) == '0);
-  a_pending_in_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_take |-> ent_answer[wt_entry[pending_pick.index]]);
-  a_slice_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slc_rsp_valid_i |-> slice_primary.found == (|wt_live_of[slice_entry]));
-  a_pending_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_pick.found == (|(wt_pending & wt_live)));
-  a_one_lookup : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slc_req_valid_o |-> !(present_new && retry_pick.found));
-  a_conflict_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    conflict_count_o <= ConflictCountWidth'(Entries + 4));
-  a_admit_has_candidate : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lookup_admit |-> new_alloc || (|retry_cand));
-  a_slice_answer_usable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slice_answer |-> entry_usable(slc_rsp_i.entry, wt_access[slice_primary.index],
-                                  wt_gmxr[slice_primary.index]));
+  a_no_merge_parked : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    new_merge |-> !ent_park[merge_pick.index]);
+  a_update_not_inserted : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_success |-> !walk_rsp_i.update);
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_assert
     a_walk_not_outstanding : assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_req_valid_o && walk_req_o.miss == miss_id_t'(e) |-> ent_walk[e]);
+    a_park_no_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_park[e] |-> !miss_live_o[e] &&
+                      !(walk_req_valid_o && walk_req_o.miss == miss_id_t'(e)));
   end
 `endif
 

@@ -1,6 +1,8 @@
 // Walk-request stage of the miss handler. The entry of the oldest live
 // waiter among those that missed the slice goes first, so the head's walk is
-// never queued behind younger ones. The request register keeps its age
+// never queued behind younger ones. A parked entry competes only with its
+// waiter at the retire pointer, which is then the oldest of all, and sends a
+// commit walk for that waiter's access. The request register keeps its age
 // current while the scheduler holds it back.
 module gdt_miss_walk_req
   import gdt_pkg::*;
@@ -19,6 +21,7 @@ module gdt_miss_walk_req
 
   // entries that missed the slice, and their keys
   input  logic [Entries-1:0]              ready_i,
+  input  logic [Entries-1:0]              park_i,
   input  vpn_t                            vpn_i     [Entries],
   input  tlb_ctx_t                        ctx_i     [Entries],
   input  logic [Entries-1:0]              needs_d_i,
@@ -30,6 +33,10 @@ module gdt_miss_walk_req
   input  logic [EntryIdWidth-1:0]         entry_i   [Waiters],
   input  rob_idx_t [Waiters-1:0]          rob_i,
   input  logic [Waiters-1:0]              spec_i,
+  input  access_e                         access_i  [Waiters],
+  input  priv_e                           priv_i    [Waiters],
+  input  logic [Waiters-1:0]              sum_i,
+  input  logic [Waiters-1:0]              mxr_i,
   input  logic [Waiters-1:0][Waiters-1:0] older_i,
 
   // entry taken into the request register this cycle
@@ -45,17 +52,23 @@ module gdt_miss_walk_req
   typedef logic [EntryIdWidth-1:0]  entry_id_t;
   typedef logic [WaiterIdWidth-1:0] waiter_id_t;
 
-  // oldest waiter of a ready entry
+  // oldest waiter of a ready entry, or a parked waiter at the head
+  logic [Waiters-1:0] at_head;
   logic [Waiters-1:0] ready_waiters;
   logic               oldest_found;
   waiter_id_t         oldest_index;
   logic               pick_found;
   entry_id_t          pick_index;
+  logic               pick_commit;
 
   always_comb begin
     ready_waiters = '0;
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      at_head[w] = rob_i[w] == retire_ptr_i;
+    end
     for (int unsigned e = 0; e < Entries; e++) begin
       if (ready_i[e]) ready_waiters = ready_waiters | member_i[e];
+      if (park_i[e])  ready_waiters = ready_waiters | (member_i[e] & at_head);
     end
   end
 
@@ -75,6 +88,7 @@ module gdt_miss_walk_req
 
   assign pick_found   = oldest_found && !squash_i[oldest_index];
   assign pick_index   = entry_i[oldest_index];
+  assign pick_commit  = park_i[pick_index];
   assign load_o       = pick_found && (!walk_req_valid_q || walk_req_ready_i);
   assign load_index_o = pick_index;
 
@@ -82,7 +96,7 @@ module gdt_miss_walk_req
     for (int unsigned e = 0; e < Entries; e++) begin
       nonspec_o[e] = 1'b0;
       for (int unsigned w = 0; w < Waiters; w++) begin
-        if (member_i[e][w] && (!spec_i[w] || rob_i[w] == retire_ptr_i)) nonspec_o[e] = 1'b1;
+        if (member_i[e][w] && (!spec_i[w] || at_head[w])) nonspec_o[e] = 1'b1;
       end
     end
   end
@@ -141,6 +155,11 @@ module gdt_miss_walk_req
       walk_req_q.g_mxr      <= csr_i.mstatus_mxr;
       walk_req_q.age        <= age[oldest_index];
       walk_req_q.nonspec    <= nonspec_o[pick_index];
+      walk_req_q.commit     <= pick_commit;
+      walk_req_q.access     <= pick_commit ? access_i[oldest_index] : access_e'('0);
+      walk_req_q.priv       <= pick_commit ? priv_i[oldest_index] : priv_e'('0);
+      walk_req_q.sum        <= pick_commit && sum_i[oldest_index];
+      walk_req_q.mxr        <= pick_commit && mxr_i[oldest_index];
     end else if (walk_req_valid_q) begin
       walk_req_q.age <= (queued_age < held_age) ? queued_age : held_age;
     end
@@ -168,7 +187,19 @@ module gdt_miss_walk_req
     walk_req_valid_o && !walk_req_ready_i && pick_found |=>
     walk_req_o.age <= $past(queued_age));
   a_walk_pick_candidate : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_found |-> ready_i[pick_index] && (|live_of_i[pick_index]));
+    pick_found |-> (ready_i[pick_index] || park_i[pick_index]) && (|live_of_i[pick_index]));
+  a_commit_at_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_o && pick_commit |-> rob_i[oldest_index] == retire_ptr_i &&
+                              member_i[pick_index][oldest_index]);
+  a_commit_oldest : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_o && pick_commit |=> walk_req_o.commit && walk_req_o.nonspec &&
+                              walk_req_o.age == '0);
+  a_plain_fields_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_valid_o && !walk_req_o.commit |->
+      walk_req_o.access == access_e'('0) && walk_req_o.priv == priv_e'('0) &&
+      !walk_req_o.sum && !walk_req_o.mxr);
+  a_ready_not_parked : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ready_i & park_i) == '0);
 `endif
 
 endmodule

@@ -575,6 +575,12 @@ module tb_miss_handler
         $error("cycle %0d: walk request carries the wrong core or root", cycle);
         errors++;
       end
+      // no waiter here ever parks, so every walk is a plain one
+      if (walk_req.commit || walk_req.access != AccFetch || walk_req.priv != PrivU ||
+          walk_req.sum || walk_req.mxr) begin
+        $error("cycle %0d: plain walk request carries commit fields", cycle);
+        errors++;
+      end
     end
     walk_req_seen = walk_req_valid && !walk_req_ready;
     retire_prev   = retire_ptr;
@@ -611,7 +617,7 @@ module tb_miss_handler
         !dut.slice_usable && slc_rsp.entry.virt) begin
       cov_guest_slice_walk++;
     end
-    if (dut.pending_take) cov_pending_answer++;
+    if (dut.u_answer.pending_take) cov_pending_answer++;
     if (walk_rsp_valid && $countones(walk_rsp.targets[CoreId]) > 1) cov_walk_multi++;
   endtask
 

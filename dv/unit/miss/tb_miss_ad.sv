@@ -1,0 +1,691 @@
+// Directed tests of gdt_miss_handler for update outcomes, parking and commit walks
+module tb_miss_ad;
+  import gdt_pkg::*;
+
+  localparam gdt_cfg_t    Cfg          = ReleaseCfg;
+  localparam int unsigned CoreId       = 1;
+  localparam int unsigned SliceLatency = 5;
+  localparam logic [13:0] Vmid         = 14'h13b;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic         clk;
+  logic         rst_n;
+  ctrl_t        ctrl;
+  csr_t         csr;
+  logic         miss_valid;
+  core_req_t    miss_req;
+  tlb_ctx_t     miss_ctx;
+  logic         miss_sum;
+  logic         miss_mxr;
+  logic         miss_gmxr;
+  logic         room;
+  logic         room_head;
+  logic         hold;
+  rob_idx_t     retire_ptr;
+  logic         squash_valid;
+  rob_idx_t     squash_idx;
+  logic         refill_valid;
+  core_rsp_t    refill;
+  logic         fence_ack_taken;
+  logic         shadow_ins_valid;
+  shadow_ins_t  shadow_ins;
+  logic         slc_req_valid;
+  slice_req_t   slc_req;
+  logic         slc_rsp_valid;
+  slice_rsp_t   slc_rsp;
+  logic         walk_req_valid;
+  logic         walk_req_ready;
+  walk_req_t    walk_req;
+  logic         walk_rsp_valid;
+  walk_rsp_t    walk_rsp;
+  logic [MaxMissEntries-1:0] miss_live;
+  logic [MaxMissEntries-1:0] miss_nonspec;
+  logic         inv_apply;
+  scope_t       inv_scope;
+  logic         l2_hit_event;
+  logic [ConflictCountWidth-1:0] conflict_count;
+  logic         walk_event;
+
+  gdt_miss_handler #(
+    .Cfg    (Cfg),
+    .CoreId (CoreId),
+    .rsp_t  (core_rsp_t)
+  ) dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .ctrl_i             (ctrl),
+    .csr_i              (csr),
+    .miss_valid_i       (miss_valid),
+    .miss_req_i         (miss_req),
+    .miss_ctx_i         (miss_ctx),
+    .miss_sum_i         (miss_sum),
+    .miss_mxr_i         (miss_mxr),
+    .miss_gmxr_i        (miss_gmxr),
+    .inflight_i         (2'd0),
+    .room_o             (room),
+    .room_head_o        (room_head),
+    .hold_o             (hold),
+    .retire_ptr_i       (retire_ptr),
+    .squash_valid_i     (squash_valid),
+    .squash_idx_i       (squash_idx),
+    .refill_valid_o     (refill_valid),
+    .refill_o           (refill),
+    .fence_ack_valid_i  (1'b0),
+    .fence_ack_rob_i    ('0),
+    .fence_ack_taken_o  (fence_ack_taken),
+    .shadow_ins_valid_o (shadow_ins_valid),
+    .shadow_ins_o       (shadow_ins),
+    .slc_req_valid_o    (slc_req_valid),
+    .slc_req_ready_i    (1'b1),
+    .slc_req_o          (slc_req),
+    .slc_rsp_valid_i    (slc_rsp_valid),
+    .slc_rsp_i          (slc_rsp),
+    .walk_req_valid_o   (walk_req_valid),
+    .walk_req_ready_i   (walk_req_ready),
+    .walk_req_o         (walk_req),
+    .walk_rsp_valid_i   (walk_rsp_valid),
+    .walk_rsp_i         (walk_rsp),
+    .miss_live_o        (miss_live),
+    .miss_nonspec_o     (miss_nonspec),
+    .epoch_i            ('0),
+    .inv_apply_i        (inv_apply),
+    .inv_scope_i        (inv_scope),
+    .l2_hit_event_o     (l2_hit_event),
+    .conflict_count_o   (conflict_count),
+    .walk_event_o       (walk_event)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Requests, answers and what the models saw
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    core_req_t req;
+    tlb_ctx_t  ctx;
+    bit        sum;
+    bit        mxr;
+    bit        gmxr;
+  } request_t;
+
+  string       test_name;
+  int          cycle;
+  int          errors;
+  request_t    requests [int];       // by ROB index
+  core_rsp_t   answers  [int];
+  int          answer_count [int];
+  bit          answer_checked [int];
+  walk_req_t   walk_reqs [$];
+  int          walk_req_cycle [$];
+  int          slice_due [$];
+  miss_id_t    slice_miss [$];
+  int          lookups;
+  shadow_ins_t shadow_seen [$];
+
+  task automatic fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+  endtask
+
+  // A cycle: its inputs are set after the previous edge, its outputs are
+  // sampled just before the next one, and then the one-shot inputs clear.
+  task automatic step();
+    #2;
+    if (refill_valid) begin
+      int rob;
+      rob = int'(refill.rob);
+      if (refill.fence_ack) fail("fence acknowledgment with no fence");
+      if (answer_count.exists(rob) && answer_count[rob] > 0) begin
+        fail($sformatf("second answer for rob %0d", rob));
+      end
+      if (!answer_count.exists(rob)) answer_count[rob] = 0;
+      answer_count[rob]++;
+      answers[rob] = refill;
+    end
+    if (walk_req_valid && walk_req_ready) begin
+      walk_reqs.push_back(walk_req);
+      walk_req_cycle.push_back(cycle);
+      if (!walk_req.commit && (walk_req.access != access_e'('0) || walk_req.priv != priv_e'('0) ||
+                               walk_req.sum || walk_req.mxr)) begin
+        fail("a plain walk request carries commit fields");
+      end
+    end
+    if (slc_req_valid) begin
+      slice_due.push_back(cycle + SliceLatency);
+      slice_miss.push_back(slc_req.miss);
+      lookups++;
+    end
+    if (shadow_ins_valid) shadow_seen.push_back(shadow_ins);
+    @(posedge clk);
+    #1;
+    cycle++;
+    miss_valid     = 1'b0;
+    miss_req       = '0;
+    walk_rsp_valid = 1'b0;
+    walk_rsp       = '0;
+    squash_valid   = 1'b0;
+    squash_idx     = '0;
+    inv_apply      = 1'b0;
+    inv_scope      = '0;
+    // every lookup misses the slice
+    slc_rsp_valid  = 1'b0;
+    slc_rsp        = '0;
+    if (slice_due.size() > 0 && slice_due[0] == cycle) begin
+      void'(slice_due.pop_front());
+      slc_rsp_valid = 1'b1;
+      slc_rsp.core  = core_id_t'(CoreId);
+      slc_rsp.miss  = slice_miss.pop_front();
+      slc_rsp.hit   = 1'b0;
+    end
+  endtask
+
+  task automatic steps(int n);
+    repeat (n) step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pages and requests
+  // ---------------------------------------------------------------------------
+  function automatic vpn_t page_vpn(int page);
+    return vpn_t'(38'h0_0040_0000 + 38'(page) * 38'h1_0003);
+  endfunction
+
+  function automatic ppn_t page_ppn(int page);
+    return ppn_t'(44'h8_0000 + 44'(page) * 44'h111);
+  endfunction
+
+  function automatic pa_t page_gpa(int page);
+    return {ppn_t'(44'h3_0000 + 44'(page) * 44'h21), 12'h000};
+  endfunction
+
+  function automatic tlb_entry_t leaf(int page, bit virt, perm_t perm, gperm_t gperm);
+    tlb_entry_t entry;
+    entry       = '0;
+    entry.vpn   = page_vpn(page);
+    entry.level = Level4K;
+    entry.virt  = virt;
+    entry.asid  = asid_t'(16'h0042);
+    entry.vmid  = virt ? vmid_t'(Vmid) : '0;
+    entry.core  = core_id_t'(CoreId);
+    entry.ppn   = page_ppn(page);
+    entry.perm  = perm;
+    entry.gperm = virt ? gperm : 3'b111;
+    return entry;
+  endfunction
+
+  // The miss arrives at T+2, and the core port accepted it at T only with
+  // room, or with the reserve for the request at the retire pointer.
+  task automatic present(int page, bit virt, rob_idx_t rob, access_e access, priv_e priv,
+                         bit sum, bit mxr, bit gmxr, logic [11:0] offset);
+    request_t r;
+    r.req          = '0;
+    r.req.va[PageOffWidth+:VpnWidth] = page_vpn(page);
+    r.req.va[PageOffWidth-1:0]       = offset;
+    r.req.access   = access;
+    r.req.priv     = priv;
+    r.req.virt     = virt;
+    r.req.rob      = rob;
+    r.req.spec     = 1'b1;
+    r.ctx          = '0;
+    r.ctx.virt     = virt;
+    r.ctx.asid     = asid_t'(16'h0042);
+    r.ctx.vmid     = virt ? vmid_t'(Vmid) : '0;
+    r.ctx.core     = core_id_t'(CoreId);
+    r.sum          = sum;
+    r.mxr          = mxr;
+    r.gmxr         = gmxr;
+    if (!((rob == retire_ptr) ? room_head : room)) fail($sformatf("no room for rob %0d", rob));
+    requests[int'(rob)] = r;
+    miss_valid = 1'b1;
+    miss_req   = r.req;
+    miss_ctx   = r.ctx;
+    miss_sum   = sum;
+    miss_mxr   = mxr;
+    miss_gmxr  = gmxr;
+    step();
+  endtask
+
+  // next walk request, within a bound
+  task automatic next_walk(int bound, output walk_req_t req);
+    int start;
+    start = walk_reqs.size();
+    for (int i = 0; i < bound && walk_reqs.size() == start; i++) step();
+    if (walk_reqs.size() == start) begin
+      fail($sformatf("no walk request within %0d cycles", bound));
+      req = '0;
+    end else begin
+      req = walk_reqs[start];
+    end
+  endtask
+
+  task automatic check_no_walk(int cycles);
+    int start;
+    start = walk_reqs.size();
+    steps(cycles);
+    if (walk_reqs.size() != start) fail("walk request from a parked entry");
+  endtask
+
+  // what a request at the retire pointer must carry in its commit walk
+  task automatic check_commit_req(walk_req_t req, rob_idx_t rob, bit virt);
+    request_t r;
+    r = requests[int'(rob)];
+    if (!req.commit) fail("walk request is not a commit walk");
+    if (req.access != r.req.access || req.priv != r.req.priv || req.sum != r.sum ||
+        req.mxr != r.mxr) begin
+      fail($sformatf("commit walk carries access %s priv %0d sum %0d mxr %0d, expected rob %0d",
+                     req.access.name(), req.priv, req.sum, req.mxr, rob));
+    end
+    if (req.age != '0 || !req.nonspec) fail("commit walk is not the oldest and non-speculative");
+    if (req.core != core_id_t'(CoreId) || req.vpn != r.req.va[PageOffWidth+:VpnWidth] ||
+        req.ctx != r.ctx ||
+        req.needs_d != (r.req.access inside {AccStore, AccAmo, AccHsv})) begin
+      fail("commit walk carries the wrong key");
+    end
+    if (req.mode != (virt ? csr.vsatp_mode : csr.satp_mode) ||
+        req.root_ppn != (virt ? csr.vsatp_ppn : csr.satp_ppn) ||
+        req.g_mode != csr.hgatp_mode || req.g_root_ppn != csr.hgatp_ppn ||
+        req.g_mxr != csr.mstatus_mxr) begin
+      fail("commit walk carries the wrong roots");
+    end
+  endtask
+
+  task automatic check_plain_req(walk_req_t req, int page);
+    if (req.commit) fail("a first walk is a commit walk");
+    if (req.vpn != page_vpn(page)) fail($sformatf("walk request for vpn %h, expected page %0d",
+                                                  req.vpn, page));
+  endtask
+
+  // walk results
+  task automatic walk_result(walk_req_t req, walk_rsp_t rsp);
+    rsp.targets[CoreId][req.miss] = 1'b1;
+    walk_rsp_valid = 1'b1;
+    walk_rsp       = rsp;
+    step();
+  endtask
+
+  function automatic walk_rsp_t update_rsp(ad_kind_e kind, tlb_entry_t entry, pa_t gpa);
+    walk_rsp_t rsp;
+    rsp         = '0;
+    rsp.update  = 1'b1;
+    rsp.ad_kind = kind;
+    rsp.entry   = entry;
+    rsp.gpa     = gpa;
+    return rsp;
+  endfunction
+
+  function automatic walk_rsp_t translation_rsp(tlb_entry_t entry, pa_t gpa);
+    walk_rsp_t rsp;
+    rsp       = '0;
+    rsp.entry = entry;
+    rsp.gpa   = gpa;
+    return rsp;
+  endfunction
+
+  function automatic walk_rsp_t dropped_rsp();
+    walk_rsp_t rsp;
+    rsp         = '0;
+    rsp.dropped = 1'b1;
+    return rsp;
+  endfunction
+
+  // expected answers, from the access and the leaf as the specification states them
+  task automatic expect_answer(rob_idx_t rob, cause_e cause, pa_t pa, logic [XLEN-1:0] gpa);
+    int key;
+    key = int'(rob);
+    if (!answers.exists(key)) begin
+      fail($sformatf("rob %0d not answered, expected cause %0d", rob, cause));
+      return;
+    end
+    answer_checked[key] = 1'b1;
+    if (answers[key].cause != cause || answers[key].gpa != gpa || answers[key].implicit ||
+        (cause == CauseNone && answers[key].pa != pa)) begin
+      fail($sformatf("rob %0d answered cause %0d pa %h gpa %h, expected %0d %h %h", rob,
+                     answers[key].cause, answers[key].pa, answers[key].gpa, cause, pa, gpa));
+    end
+  endtask
+
+  task automatic expect_unanswered(rob_idx_t rob);
+    if (answers.exists(int'(rob))) fail($sformatf("rob %0d answered while it waits", rob));
+  endtask
+
+  function automatic pa_t pa_of(int page, logic [11:0] offset);
+    return {page_ppn(page), offset};
+  endfunction
+
+  function automatic logic [XLEN-1:0] gpa_of(int page, logic [11:0] offset);
+    return XLEN'({page_gpa(page)[PaWidth-1:12], offset});
+  endfunction
+
+  task automatic expect_insert(int count, rob_idx_t owner);
+    if (shadow_seen.size() != count) begin
+      fail($sformatf("%0d shadow inserts, expected %0d", shadow_seen.size(), count));
+    end else if (count > 0 && (!shadow_seen[count-1].dtlb_owner_valid ||
+                               shadow_seen[count-1].dtlb_owner != owner)) begin
+      fail($sformatf("shadow insert not owned by rob %0d", owner));
+    end
+  endtask
+
+  task automatic expect_all_free();
+    if (dut.u_entries.free_o != '1) fail($sformatf("entries %b still taken",
+                                                   ~dut.u_entries.free_o));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  localparam perm_t  PermUserRead  = '{r: 1, w: 0, x: 0, u: 1, a: 1, d: 0};
+  localparam gperm_t GpermExecOnly = '{r: 0, w: 0, x: 1};
+  localparam gperm_t GpermAll      = '{r: 1, w: 1, x: 1};
+
+  // Three loads of one guest page end at a final G-stage leaf with A clear.
+  // Rob 5 (S-mode, SUM clear) fails the VS leaf, rob 6 (U-mode, mstatus.MXR
+  // clear) fails the G leaf, which allows execute only, and rob 7 (U-mode,
+  // MXR set) needs the update and parks.
+  task automatic mixed_waiters(output walk_req_t first);
+    retire_ptr = rob_idx_t'(2);
+    present(0, 1'b1, 8'd5, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h123);
+    next_walk(12, first);
+    check_plain_req(first, 0);
+    present(0, 1'b1, 8'd6, AccLoad, PrivU, 1'b0, 1'b0, 1'b0, 12'h456);
+    present(0, 1'b1, 8'd7, AccLoad, PrivU, 1'b1, 1'b1, 1'b1, 12'h789);
+    steps(2);
+    walk_result(first, update_rsp(AdGLeaf, leaf(0, 1'b1, PermUserRead, GpermExecOnly),
+                                  page_gpa(0)));
+    steps(6);
+    expect_answer(8'd5, CauseLoadPage, '0, '0);
+    expect_answer(8'd6, CauseLoadGuestPage, '0, gpa_of(0, 12'h456));
+    expect_unanswered(8'd7);
+    if (miss_live[first.miss]) fail("a parked entry is shown to the scheduler");
+    check_no_walk(20);
+    expect_unanswered(8'd7);
+    expect_insert(0, '0);
+  endtask
+
+  task automatic test_ad_mixed();
+    walk_req_t first;
+    mixed_waiters(first);
+  endtask
+
+  // The parked load reaches the retire pointer and sends its commit walk.
+  task automatic test_ad_commit();
+    walk_req_t first;
+    walk_req_t commit;
+    mixed_waiters(first);
+    retire_ptr = rob_idx_t'(7);
+    next_walk(4, commit);
+    check_commit_req(commit, 8'd7, 1'b1);
+    if (commit.miss != first.miss) fail("commit walk from another entry");
+    steps(3);
+    expect_unanswered(8'd7);
+    walk_result(commit, translation_rsp(leaf(0, 1'b1, PermUserRead, GpermExecOnly),
+                                        page_gpa(0)));
+    steps(3);
+    expect_answer(8'd7, CauseNone, pa_of(0, 12'h789), '0);
+    expect_insert(1, 8'd7);
+    expect_all_free();
+  endtask
+
+  // Two stores park after a G-stage leaf of a VS table page with A clear,
+  // which every waiter needs, and are then squashed.
+  task automatic test_ad_squash_parked();
+    walk_req_t first;
+    retire_ptr = rob_idx_t'(30);
+    present(1, 1'b1, 8'd32, AccStore, PrivS, 1'b0, 1'b0, 1'b0, 12'h010);
+    next_walk(12, first);
+    check_plain_req(first, 1);
+    present(1, 1'b1, 8'd33, AccAmo, PrivS, 1'b0, 1'b0, 1'b0, 12'h018);
+    steps(2);
+    walk_result(first, update_rsp(AdTable, '0, '0));
+    check_no_walk(10);
+    expect_unanswered(8'd32);
+    expect_unanswered(8'd33);
+    // rob 31 is the oldest and stays, the two stores go
+    squash_valid = 1'b1;
+    squash_idx   = rob_idx_t'(31);
+    step();
+    steps(2);
+    expect_all_free();
+    retire_ptr = rob_idx_t'(32);
+    check_no_walk(10);
+    expect_unanswered(8'd32);
+    expect_unanswered(8'd33);
+  endtask
+
+  // A store at the head parks on a clean VS leaf, sends its commit walk and
+  // is squashed while that walk is in flight.
+  task automatic park_head_store(int page, rob_idx_t rob, output walk_req_t commit);
+    walk_req_t first;
+    retire_ptr = rob;
+    present(page, 1'b0, rob, AccStore, PrivS, 1'b0, 1'b0, 1'b0, 12'h208);
+    next_walk(12, first);
+    check_plain_req(first, page);
+    steps(2);
+    walk_result(first, update_rsp(AdVsLeaf, leaf(page, 1'b0, '{r: 1, w: 1, x: 0, u: 0, a: 1,
+                                                               d: 0}, '0), '0));
+    next_walk(4, commit);
+    check_commit_req(commit, rob, 1'b0);
+    if (commit.miss != first.miss) fail("commit walk from another entry");
+  endtask
+
+  task automatic test_ad_commit_abandon();
+    walk_req_t commit;
+    park_head_store(2, 8'd50, commit);
+    steps(2);
+    if (!miss_live[commit.miss]) fail("commit walk not shown live");
+    squash_valid = 1'b1;
+    squash_idx   = rob_idx_t'(49);
+    step();
+    if (miss_live[commit.miss]) fail("abandoned commit walk still shown live");
+    steps(3);
+    walk_result(commit, dropped_rsp());
+    steps(3);
+    expect_all_free();
+    expect_unanswered(8'd50);
+    check_no_walk(10);
+    expect_insert(0, '0);
+  endtask
+
+  // A dropped commit walk repeats the lookup and a plain walk, parks again
+  // and commits at once because its waiter is still at the head.
+  task automatic test_ad_commit_dropped();
+    walk_req_t commit;
+    walk_req_t again;
+    walk_req_t second;
+    int        lookups_before;
+    park_head_store(3, 8'd60, commit);
+    steps(2);
+    lookups_before = lookups;
+    walk_result(commit, dropped_rsp());
+    next_walk(14, again);
+    if (lookups != lookups_before + 1) fail("a dropped commit walk did not repeat its lookup");
+    check_plain_req(again, 3);
+    steps(2);
+    walk_result(again, update_rsp(AdVsLeaf, leaf(3, 1'b0, '{r: 1, w: 1, x: 0, u: 0, a: 1,
+                                                             d: 0}, '0), '0));
+    next_walk(4, second);
+    check_commit_req(second, 8'd60, 1'b0);
+    steps(2);
+    walk_result(second, translation_rsp(leaf(3, 1'b0, '{r: 1, w: 1, x: 0, u: 0, a: 1, d: 1},
+                                             '0), '0));
+    steps(3);
+    expect_answer(8'd60, CauseNone, pa_of(3, 12'h208), '0);
+    expect_insert(1, 8'd60);
+    expect_all_free();
+  endtask
+
+  // A scope applied while the refused waiter of an update outcome waits for
+  // its answer sends the whole entry back to the lookup.
+  task automatic test_ad_scope();
+    walk_req_t first;
+    walk_req_t again;
+    tlb_entry_t vs_user;
+    vs_user = leaf(4, 1'b0, PermUserRead, '0);
+    retire_ptr = rob_idx_t'(70);
+    present(4, 1'b0, 8'd72, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h0a0);
+    next_walk(12, first);
+    present(4, 1'b0, 8'd73, AccLoad, PrivU, 1'b0, 1'b0, 1'b0, 12'h0b0);
+    steps(2);
+    walk_result(first, update_rsp(AdVsLeaf, vs_user, '0));
+    inv_apply      = 1'b1;
+    inv_scope.kind = ScopeAll;
+    step();
+    next_walk(14, again);
+    check_plain_req(again, 4);
+    expect_unanswered(8'd72);
+    expect_unanswered(8'd73);
+    steps(2);
+    walk_result(again, update_rsp(AdVsLeaf, vs_user, '0));
+    steps(4);
+    expect_answer(8'd72, CauseLoadPage, '0, '0);
+    expect_unanswered(8'd73);
+    check_no_walk(10);
+  endtask
+
+  // Seven younger stores park on clean pages, and the load at the retire
+  // pointer still gets the last entry and its walk. Then every store
+  // commits in turn as the retire pointer reaches it.
+  task automatic test_ad_reserve();
+    walk_req_t req;
+    walk_req_t load_req;
+    perm_t     clean;
+    perm_t     dirty;
+    int        presented;
+    clean      = '{r: 1, w: 1, x: 0, u: 0, a: 1, d: 0};
+    dirty      = '{r: 1, w: 1, x: 0, u: 0, a: 1, d: 1};
+    retire_ptr = rob_idx_t'(100);
+    for (int s = 0; s < 7; s++) begin
+      present(5 + s, 1'b0, rob_idx_t'(101 + s), AccStore, PrivS, 1'b0, 1'b0, 1'b0, 12'h300);
+      next_walk(12, req);
+      check_plain_req(req, 5 + s);
+      step();
+      walk_result(req, update_rsp(AdVsLeaf, leaf(5 + s, 1'b0, clean, '0), '0));
+    end
+    steps(4);
+    if (room) fail("room for a younger request with seven parked entries");
+    if (!room_head) fail("no room for the request at the retire pointer");
+    presented = cycle;
+    present(12, 1'b0, rob_idx_t'(100), AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h040);
+    next_walk(10, load_req);
+    check_plain_req(load_req, 12);
+    $display("head load walk requested %0d cycles after it arrived", cycle - presented);
+    steps(2);
+    walk_result(load_req, translation_rsp(leaf(12, 1'b0, dirty, '0), '0));
+    steps(3);
+    expect_answer(rob_idx_t'(100), CauseNone, pa_of(12, 12'h040), '0);
+    for (int s = 0; s < 7; s++) begin
+      retire_ptr = rob_idx_t'(101 + s);
+      next_walk(6, req);
+      check_commit_req(req, rob_idx_t'(101 + s), 1'b0);
+      if (req.vpn != page_vpn(5 + s)) fail("commit walk for the wrong store");
+      steps(2);
+      walk_result(req, translation_rsp(leaf(5 + s, 1'b0, dirty, '0), '0));
+      steps(3);
+      expect_answer(rob_idx_t'(101 + s), CauseNone, pa_of(5 + s, 12'h300), '0);
+    end
+    expect_all_free();
+  endtask
+
+  // The commit walk finds the leaf changed to execute-only, which the head
+  // load (MXR clear) is refused, while the younger load (MXR set) parks again.
+  task automatic test_ad_commit_update();
+    walk_req_t first;
+    walk_req_t commit;
+    walk_req_t second;
+    perm_t     user_exec;
+    user_exec  = '{r: 0, w: 0, x: 1, u: 1, a: 1, d: 0};
+    retire_ptr = rob_idx_t'(120);
+    present(13, 1'b0, 8'd121, AccLoad, PrivS, 1'b1, 1'b0, 1'b0, 12'h5c0);
+    next_walk(12, first);
+    present(13, 1'b0, 8'd122, AccLoad, PrivU, 1'b0, 1'b1, 1'b0, 12'h5c8);
+    steps(2);
+    walk_result(first, update_rsp(AdVsLeaf, leaf(13, 1'b0, PermUserRead, '0), '0));
+    check_no_walk(6);
+    retire_ptr = rob_idx_t'(121);
+    next_walk(4, commit);
+    check_commit_req(commit, 8'd121, 1'b0);
+    steps(2);
+    walk_result(commit, update_rsp(AdVsLeaf, leaf(13, 1'b0, user_exec, '0), '0));
+    steps(4);
+    expect_answer(8'd121, CauseLoadPage, '0, '0);
+    expect_unanswered(8'd122);
+    check_no_walk(6);
+    retire_ptr = rob_idx_t'(122);
+    next_walk(4, second);
+    check_commit_req(second, 8'd122, 1'b0);
+    steps(2);
+    walk_result(second, translation_rsp(leaf(13, 1'b0, '{r: 0, w: 0, x: 1, u: 1, a: 1, d: 0},
+                                              '0), '0));
+    steps(3);
+    expect_answer(8'd122, CauseNone, pa_of(13, 12'h5c8), '0);
+    expect_insert(1, 8'd122);
+    expect_all_free();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "ad_mixed";
+    ctrl            = '0;
+    ctrl.ad_hardware = 1'b1;
+    csr             = '0;
+    csr.satp_mode   = SatpSv48;
+    csr.satp_ppn    = ppn_t'(44'h321);
+    csr.vsatp_mode  = SatpSv48;
+    csr.vsatp_ppn   = ppn_t'(44'h654);
+    csr.hgatp_mode  = HgatpSv48x4;
+    csr.hgatp_vmid  = vmid_t'(Vmid);
+    csr.hgatp_ppn   = ppn_t'(44'h988);
+    csr.mstatus_mxr = 1'b0;
+    rst_n           = 1'b0;
+    miss_valid      = 1'b0;
+    miss_req        = '0;
+    miss_ctx        = '0;
+    miss_sum        = 1'b0;
+    miss_mxr        = 1'b0;
+    miss_gmxr       = 1'b0;
+    retire_ptr      = '0;
+    squash_valid    = 1'b0;
+    squash_idx      = '0;
+    slc_rsp_valid   = 1'b0;
+    slc_rsp         = '0;
+    walk_req_ready  = 1'b1;
+    walk_rsp_valid  = 1'b0;
+    walk_rsp        = '0;
+    inv_apply       = 1'b0;
+    inv_scope       = '0;
+    cycle           = 0;
+    errors          = 0;
+    lookups         = 0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    steps(2);
+
+    case (test_name)
+      "ad_mixed":         test_ad_mixed();
+      "ad_commit":        test_ad_commit();
+      "ad_squash_parked": test_ad_squash_parked();
+      "ad_commit_abandon": test_ad_commit_abandon();
+      "ad_commit_dropped": test_ad_commit_dropped();
+      "ad_scope":         test_ad_scope();
+      "ad_reserve":       test_ad_reserve();
+      "ad_commit_update": test_ad_commit_update();
+      default:            $fatal(1, "unknown test %s", test_name);
+    endcase
+    steps(4);
+
+    foreach (answers[rob]) begin
+      if (!answer_checked.exists(rob)) fail($sformatf("unexpected answer for rob %0d", rob));
+    end
+    $display("%s: %0d answers, %0d walk requests, %0d lookups, %0d shadow inserts, %0d cycles",
+             test_name, answers.size(), walk_reqs.size(), lookups, shadow_seen.size(), cycle);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,237 @@
+// Answer selection of the miss handler. An L2 hit takes its fixed refill
+// cycle, a fence acknowledgment takes the next free one, and a pending waiter
+// of a held result takes any cycle left. When answers wait, the core port is
+// asked to withhold ready so that new lookups leave a cycle free.
+module gdt_miss_answer
+  import gdt_pkg::*;
+#(
+  parameter type         rsp_t   = core_rsp_t,
+  parameter int unsigned Entries = 8,
+  parameter int unsigned Waiters = 16,
+  localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
+  localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  rob_idx_t                        retire_ptr_i,
+  input  logic                            squash_valid_i,
+  input  rob_idx_t                        squash_idx_i,
+  input  logic                            inv_apply_i,
+
+  // waiters
+  input  logic [Waiters-1:0]              pending_i,
+  input  logic [Waiters-1:0]              live_i,
+  input  logic [Waiters-1:0]              squash_i,
+  input  logic [Waiters-1:0][Waiters-1:0] older_i,
+  input  logic [EntryIdWidth-1:0]         entry_i  [Waiters],
+  input  rob_idx_t [Waiters-1:0]          rob_i,
+  input  access_e                         access_i [Waiters],
+  input  priv_e                           priv_i   [Waiters],
+  input  logic [Waiters-1:0]              sum_i,
+  input  logic [Waiters-1:0]              mxr_i,
+  input  logic [Waiters-1:0]              gmxr_i,
+  input  logic [PageOffWidth-1:0]         offset_i [Waiters],
+
+  // held results
+  input  logic [Entries-1:0]              answer_i,
+  input  vpn_t                            vpn_i      [Entries],
+  input  tlb_entry_t                      trans_i    [Entries],
+  input  logic [Entries-1:0]              fault_i,
+  input  cause_e                          cause_i    [Entries],
+  input  pa_t                             gpa_i      [Entries],
+  input  logic [Entries-1:0]              implicit_i,
+  input  logic [Entries-1:0]              update_i,
+  input  ad_kind_e                        ad_kind_i  [Entries],
+
+  // L2 hit answered in this cycle
+  input  logic                            slice_answer_i,
+  input  logic [EntryIdWidth-1:0]         slice_index_i,
+  input  logic [WaiterIdWidth-1:0]        slice_waiter_i,
+  input  tlb_entry_t                      slice_entry_i,
+
+  input  logic                            fence_ack_valid_i,
+  input  rob_idx_t                        fence_ack_rob_i,
+  output logic                            fence_ack_taken_o,
+
+  // waiter answered in this cycle
+  output logic                            answer_valid_o,
+  output logic [WaiterIdWidth-1:0]        answer_index_o,
+  output logic                            hold_o,
+
+  output logic                            refill_valid_o,
+  output rsp_t                            refill_o
+);
+
+  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [WaiterIdWidth-1:0] waiter_id_t;
+
+  typedef struct packed {
+    rob_idx_t        rob;
+    access_e         access;
+    priv_e           priv;
+    logic            sum;
+    logic            mxr;
+    logic            gmxr;
+    logic [XLEN-1:0] va;
+    tlb_entry_t      trans;
+    logic            fault;
+    cause_e          cause;
+    pa_t             gpa;
+    logic            implicit;
+    logic            update;
+    ad_kind_e        ad_kind;
+  } held_t;
+
+  // pending waiters
+  logic       first_found;
+  waiter_id_t first_index;
+  logic       oldest_found;
+  waiter_id_t oldest_index;
+  logic       use_oldest;
+  logic       pick_found;
+  waiter_id_t pick_index;
+  logic       hold_q;
+  logic       pending_take;
+
+  always_comb begin
+    first_found = 1'b0;
+    first_index = '0;
+    for (int w = Waiters - 1; w >= 0; w--) begin
+      if (pending_i[w]) begin
+        first_found = 1'b1;
+        first_index = waiter_id_t'(w);
+      end
+    end
+  end
+
+  gdt_miss_oldest #(
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
+  ) u_oldest (
+    .rst_ni (rst_ni),
+    .mask_i (pending_i),
+    .older_i(older_i),
+    .found_o(oldest_found),
+    .index_o(oldest_index)
+  );
+
+  // The lowest pending slot answers first. When this cycle's squash covers
+  // it, the oldest pending waiter stands in, which is live if any is.
+  assign use_oldest = squash_i[first_index];
+  assign pick_found = oldest_found && !squash_i[oldest_index];
+  assign pick_index = use_oldest ? oldest_index : first_index;
+
+  // A scope applied this cycle may cover the held results, so none is read.
+  assign pending_take      = pick_found && !slice_answer_i && !fence_ack_valid_i && !inv_apply_i;
+  assign fence_ack_taken_o = fence_ack_valid_i && !slice_answer_i;
+  assign answer_valid_o    = slice_answer_i || pending_take;
+  assign answer_index_o    = slice_answer_i ? slice_waiter_i : pick_index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= (pick_found && !pending_take) || (fence_ack_valid_i && slice_answer_i);
+    end
+  end
+
+  assign hold_o = hold_q;
+
+  // Both candidates are read before the squash picks one.
+  held_t held_first;
+  held_t held_oldest;
+  held_t held;
+
+  always_comb begin
+    waiter_id_t waiter [2];
+    held_t      pick   [2];
+    waiter[0] = first_index;
+    waiter[1] = oldest_index;
+    for (int unsigned p = 0; p < 2; p++) begin
+      entry_id_t entry;
+      entry                              = entry_i[waiter[p]];
+      pick[p].rob                        = rob_i[waiter[p]];
+      pick[p].access                     = access_i[waiter[p]];
+      pick[p].priv                       = priv_i[waiter[p]];
+      pick[p].sum                        = sum_i[waiter[p]];
+      pick[p].mxr                        = mxr_i[waiter[p]];
+      pick[p].gmxr                       = gmxr_i[waiter[p]];
+      pick[p].va                         = '0;
+      pick[p].va[PageOffWidth-1:0]       = offset_i[waiter[p]];
+      pick[p].va[PageOffWidth+:VpnWidth] = vpn_i[entry];
+      pick[p].trans                      = trans_i[entry];
+      pick[p].fault                      = fault_i[entry];
+      pick[p].cause                      = cause_i[entry];
+      pick[p].gpa                        = gpa_i[entry];
+      pick[p].implicit                   = implicit_i[entry];
+      pick[p].update                     = update_i[entry];
+      pick[p].ad_kind                    = ad_kind_i[entry];
+    end
+    held_first  = pick[0];
+    held_oldest = pick[1];
+  end
+
+  assign held = use_oldest ? held_oldest : held_first;
+
+  logic [XLEN-1:0] slice_va;
+
+  always_comb begin
+    slice_va                         = '0;
+    slice_va[PageOffWidth-1:0]       = offset_i[slice_waiter_i];
+    slice_va[PageOffWidth+:VpnWidth] = vpn_i[slice_index_i];
+  end
+
+  gdt_miss_refill #(
+    .rsp_t (rsp_t)
+  ) u_refill (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .retire_ptr_i    (retire_ptr_i),
+    .squash_valid_i  (squash_valid_i),
+    .squash_idx_i    (squash_idx_i),
+    .load_i          (slice_answer_i || fence_ack_valid_i || pending_take),
+    .fence_ack_i     (fence_ack_taken_o),
+    .fence_ack_rob_i (fence_ack_rob_i),
+    .slice_i         (slice_answer_i),
+    .slice_rob_i     (rob_i[slice_waiter_i]),
+    .slice_access_i  (access_i[slice_waiter_i]),
+    .slice_priv_i    (priv_i[slice_waiter_i]),
+    .slice_sum_i     (sum_i[slice_waiter_i]),
+    .slice_mxr_i     (mxr_i[slice_waiter_i]),
+    .slice_gmxr_i    (gmxr_i[slice_waiter_i]),
+    .slice_va_i      (slice_va),
+    .slice_trans_i   (slice_entry_i),
+    .rob_i           (held.rob),
+    .access_i        (held.access),
+    .priv_i          (held.priv),
+    .sum_i           (held.sum),
+    .mxr_i           (held.mxr),
+    .gmxr_i          (held.gmxr),
+    .va_i            (held.va),
+    .trans_i         (held.trans),
+    .fault_i         (held.fault),
+    .fault_kind_i    (held.cause),
+    .gpa_i           (held.gpa),
+    .implicit_i      (held.implicit),
+    .update_i        (held.update),
+    .ad_kind_i       (held.ad_kind),
+    .refill_valid_o  (refill_valid_o),
+    .refill_o        (refill_o)
+  );
+
+  // a pending waiter is known to exist from the oldest pick
+  logic unused_bits;
+  assign unused_bits = ^{first_found};
+
+`ifndef SYNTHESIS
+  a_pending_in_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pending_take |-> answer_i[entry_i[pick_index]]);
+  a_pending_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_found == (|(pending_i & live_i)));
+  a_answer_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pending_take |-> pending_i[pick_index] && !squash_i[pick_index]);
+  a_slice_not_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slice_answer_i |-> !pending_i[slice_waiter_i]);
+`endif
+
+endmodule

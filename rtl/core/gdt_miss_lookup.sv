@@ -1,0 +1,217 @@
+// L2 lookups of the miss handler. Entries waiting to present go oldest first
+// on their own parity, a new miss is presented only when none waits, and
+// each slice answer is judged against the live waiters of its entry. The
+// bank-conflict count of the cycle is formed here too.
+module gdt_miss_lookup
+  import gdt_pkg::*;
+#(
+  parameter int unsigned Entries = 8,
+  parameter int unsigned Waiters = 16,
+  parameter int unsigned CoreId  = 0,
+  localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
+  localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  ctrl_t                           ctrl_i,
+
+  // entries
+  input  logic                            parity_i,
+  input  logic [Entries-1:0]              lookup_i,
+  input  logic [Entries-1:0]              slice_i,
+  input  logic [Entries-1:0]              lookup_parity_i,
+  input  logic [Entries-1:0]              poison_i,
+  input  logic [Entries-1:0]              older_than_i [Entries],
+  input  vpn_t                            vpn_i        [Entries],
+  input  tlb_ctx_t                        ctx_i        [Entries],
+
+  // new miss that takes a free entry this cycle
+  input  logic                            new_alloc_i,
+  input  logic [EntryIdWidth-1:0]         new_index_i,
+  input  vpn_t                            new_vpn_i,
+  input  tlb_ctx_t                        new_ctx_i,
+
+  // waiters
+  input  logic [Waiters-1:0]              member_i  [Entries],
+  input  logic [Waiters-1:0]              live_of_i [Entries],
+  input  logic [Waiters-1:0]              squash_i,
+  input  access_e                         access_i  [Waiters],
+  input  logic [Waiters-1:0]              gmxr_i,
+  input  logic [Waiters-1:0][Waiters-1:0] older_i,
+
+  input  epoch_t                          epoch_i,
+  input  logic                            inv_apply_i,
+
+  output logic                            slc_req_valid_o,
+  input  logic                            slc_req_ready_i,
+  output slice_req_t                      slc_req_o,
+  input  logic                            slc_rsp_valid_i,
+  input  slice_rsp_t                      slc_rsp_i,
+
+  // lookup admitted this cycle
+  output logic                            admit_o,
+  output logic [EntryIdWidth-1:0]         admit_index_o,
+  output logic                            present_new_o,
+
+  // slice answer and the waiter it answers first
+  output logic [EntryIdWidth-1:0]         slice_index_o,
+  output logic                            slice_drop_o,
+  output logic                            slice_usable_o,
+  output logic                            slice_answer_o,
+  output logic [WaiterIdWidth-1:0]        slice_waiter_o,
+
+  output logic [ConflictCountWidth-1:0]   conflict_count_o
+);
+
+  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [WaiterIdWidth-1:0] waiter_id_t;
+
+  // Retries of this cycle's parity go oldest first, and a new miss is younger
+  // than every retry. An entry waiting to retry always has a waiter, because
+  // it is freed in the cycle its last waiter goes.
+  logic [Entries-1:0] retry_cand;
+  logic               retry_found;
+  entry_id_t          retry_index;
+  vpn_t               lookup_vpn;
+  tlb_ctx_t           lookup_ctx;
+
+  always_comb begin
+    retry_found = 1'b0;
+    retry_index = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      retry_cand[e] = lookup_i[e] && (lookup_parity_i[e] == parity_i);
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (retry_cand[e] && !(|(retry_cand & older_than_i[e]))) begin
+        retry_found = 1'b1;
+        retry_index = entry_id_t'(e);
+      end
+    end
+  end
+
+  assign present_new_o = new_alloc_i && !retry_found;
+  assign admit_index_o = retry_found ? retry_index : new_index_i;
+  assign lookup_vpn    = retry_found ? vpn_i[retry_index] : new_vpn_i;
+  assign lookup_ctx    = retry_found ? ctx_i[retry_index] : new_ctx_i;
+
+  assign slc_req_valid_o      = retry_found || present_new_o;
+  assign slc_req_o.slice      = slice_hash(lookup_vpn);
+  assign slc_req_o.core       = core_id_t'(CoreId);
+  assign slc_req_o.miss       = miss_id_t'(admit_index_o);
+  assign slc_req_o.vpn        = lookup_vpn;
+  assign slc_req_o.ctx        = lookup_ctx;
+  assign slc_req_o.shared_ids = ctrl_i.shared_ids;
+  assign admit_o              = slc_req_valid_o && slc_req_ready_i;
+
+  // Every candidate beyond the admitted one lost its presentation cycle. A
+  // slice answer that a fence overtook sends its lookup back to be presented
+  // again, which costs it three presentation cycles.
+  logic slice_repeat;
+
+  // The slice's ready comes back late, so both counts are formed before it
+  // and it only selects one.
+  always_comb begin
+    logic [ConflictCountWidth-1:0] candidates;
+    logic [ConflictCountWidth-1:0] refused_all;
+    candidates = ConflictCountWidth'(new_alloc_i);
+    for (int unsigned e = 0; e < Entries; e++) begin
+      candidates = candidates + ConflictCountWidth'(retry_cand[e]);
+    end
+    refused_all      = candidates + (slice_repeat ? ConflictCountWidth'(3) : '0);
+    conflict_count_o = admit_o ? refused_all - ConflictCountWidth'(1) : refused_all;
+  end
+
+  // The answer must be usable by every live waiter of its entry. A guest
+  // translation that the G-stage refuses for one of them goes to walk, so
+  // that waiter gets its guest-page fault with the guest physical address.
+  logic [Waiters-1:0] usable;
+
+  always_comb begin
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      usable[w] = entry_usable(slc_rsp_i.entry, access_i[w], gmxr_i[w]);
+    end
+  end
+
+  // A squash covers every waiter younger than its index, so when the oldest
+  // of a set of waiters is squashed, all of them are. The oldest waiter is
+  // picked from held state, and the squash of this cycle, which arrives
+  // late, only cancels the answer.
+  logic       oldest_found;
+  waiter_id_t oldest;
+  logic       primary_found;
+
+  gdt_miss_oldest #(
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
+  ) u_oldest (
+    .rst_ni (rst_ni),
+    .mask_i (member_i[slice_index_o]),
+    .older_i(older_i),
+    .found_o(oldest_found),
+    .index_o(oldest)
+  );
+
+  assign slice_index_o  = entry_id_t'(slc_rsp_i.miss);
+  assign slice_drop_o   = epoch_stale(slc_rsp_i.epoch, epoch_i) ||
+                          poison_i[slice_index_o] || inv_apply_i;
+  assign slice_usable_o = slc_rsp_i.hit && ((live_of_i[slice_index_o] & ~usable) == '0);
+  assign primary_found  = oldest_found && !squash_i[oldest];
+  assign slice_waiter_o = oldest;
+  assign slice_answer_o = slc_rsp_valid_i && !slice_drop_o && slice_usable_o && primary_found;
+  assign slice_repeat   = slc_rsp_valid_i && slice_drop_o && (|live_of_i[slice_index_o]);
+
+  // only the sharing bit of the control register is used, and the slice
+  // position of a hit goes to the shadow insert
+  logic unused_bits;
+  assign unused_bits = ^{ctrl_i, slc_rsp_i.core, slc_rsp_i.set, slc_rsp_i.way};
+
+`ifndef SYNTHESIS
+  // admitted lookups, to check the slice answer's cycle
+  localparam int unsigned LookupLatency = 5;
+
+  logic [LookupLatency-1:0] pipe_valid_q;
+  entry_id_t                pipe_entry_q [LookupLatency];
+  logic [Entries-1:0]       has_waiter;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[LookupLatency-2:0], admit_o};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_entry_q[0] <= admit_index_o;
+    for (int unsigned i = 1; i < LookupLatency; i++) begin
+      pipe_entry_q[i] <= pipe_entry_q[i-1];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) has_waiter[e] = |member_i[e];
+  end
+
+  a_slice_answer_timing : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slc_rsp_valid_i == pipe_valid_q[LookupLatency-1]);
+  a_slice_answer_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slc_rsp_valid_i |-> slc_rsp_i.miss == miss_id_t'(pipe_entry_q[LookupLatency-1]) &&
+                        slc_rsp_i.core == core_id_t'(CoreId) &&
+                        slice_i[slice_index_o]);
+  a_lookup_parity : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slc_req_valid_o && retry_found |-> lookup_parity_i[retry_index] == parity_i);
+  a_retry_has_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (retry_cand & ~has_waiter) == '0);
+  a_slice_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slc_rsp_valid_i |-> primary_found == (|live_of_i[slice_index_o]));
+  a_one_lookup : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slc_req_valid_o |-> !(present_new_o && retry_found));
+  a_conflict_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conflict_count_o <= ConflictCountWidth'(Entries + 4));
+  a_admit_has_candidate : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admit_o |-> new_alloc_i || (|retry_cand));
+  a_slice_answer_usable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slice_answer_o |-> entry_usable(slc_rsp_i.entry, access_i[oldest], gmxr_i[oldest]));
+`endif
+
+endmodule

@@ -1,0 +1,94 @@
+// Walk results of the miss handler. A result names its target entries and
+// is dropped for all of them or none. A translation goes to the shadow
+// buffer. An update outcome is judged for every waiter with ad_verdict, and
+// the waiters it refuses are answered while the others wait for the update.
+module gdt_miss_result
+  import gdt_pkg::*;
+#(
+  parameter int unsigned Entries = 8,
+  parameter int unsigned Waiters = 16,
+  parameter int unsigned CoreId  = 0
+) (
+  input  logic                clk_i,    // for the checks only
+  input  logic                rst_ni,
+  input  logic                walk_rsp_valid_i,
+  input  walk_rsp_t           walk_rsp_i,
+  input  epoch_t              epoch_i,
+  input  logic                inv_apply_i,
+
+  input  vpn_t                vpn_i     [Entries],
+  input  logic [Waiters-1:0]  member_i  [Entries],
+  input  access_e             access_i  [Waiters],
+  input  priv_e               priv_i    [Waiters],
+  input  logic [Waiters-1:0]  sum_i,
+  input  logic [Waiters-1:0]  mxr_i,
+  input  logic [Waiters-1:0]  gmxr_i,
+
+  output logic [Entries-1:0]  target_o,
+  output logic [Entries-1:0]  drop_o,
+  output logic                success_o,   // a translation for the shadow buffer
+  output logic [Waiters-1:0]  refused_o,   // waiters an update outcome answers
+  output logic [Waiters-1:0]  waiters_o,   // every waiter of the targets
+  output slice_id_t           slice_o
+);
+
+  // Walk results are judged by epoch alone, unlike slice answers. The
+  // scheduler restarts every walk a scope covers, so a result whose walk saw
+  // a fence is still good, and dropping it would starve any walk that takes
+  // longer than the time between fences.
+  logic drop;
+
+  assign drop = walk_rsp_i.dropped || inv_apply_i || epoch_stale(walk_rsp_i.epoch, epoch_i);
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      target_o[e] = walk_rsp_valid_i && walk_rsp_i.targets[CoreId][e];
+      drop_o[e]   = drop;
+    end
+  end
+
+  assign success_o = walk_rsp_valid_i && !walk_rsp_i.fault && !walk_rsp_i.update &&
+                     (|(target_o & ~drop_o));
+
+  // Every waiter is judged, and the entry table keeps only the live ones
+  // of its targets.
+  always_comb begin
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      refused_o[w] = walk_rsp_i.update && !walk_rsp_i.fault &&
+                     (ad_verdict(walk_rsp_i.ad_kind, walk_rsp_i.entry, access_i[w], priv_i[w],
+                                 sum_i[w], mxr_i[w], gmxr_i[w]) != AdNeeded);
+    end
+  end
+
+  // Owners are taken from every target, which keeps the epoch compare off
+  // the owner search. Every target shares the walk's 4 KiB VPN, so any of
+  // them names the slice.
+  always_comb begin
+    waiters_o = '0;
+    slice_o   = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (target_o[e]) waiters_o = waiters_o | member_i[e];
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (target_o[e]) slice_o = slice_hash(vpn_i[e]);
+    end
+  end
+
+  // the cause, fills and other cores' targets are read elsewhere
+  logic unused_bits;
+  assign unused_bits = ^{walk_rsp_i};
+
+`ifndef SYNTHESIS
+  a_targets_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_rsp_valid_i |-> (MaxMissEntries'(walk_rsp_i.targets[CoreId]) &
+                          ~MaxMissEntries'((1 << Entries) - 1)) == '0);
+  a_update_not_fault : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_rsp_valid_i && (|(target_o & ~drop_o)) && walk_rsp_i.update |-> !walk_rsp_i.fault);
+  a_update_no_fills : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_rsp_valid_i && (|(target_o & ~drop_o)) && walk_rsp_i.update |->
+      walk_rsp_i.fills.valid == '0);
+  a_update_no_shadow : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    success_o |-> !walk_rsp_i.update);
+`endif
+
+endmodule
