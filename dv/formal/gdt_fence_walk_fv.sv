@@ -229,6 +229,12 @@ module gdt_fence_walk_fv
   logic                       done_fill_valid_q;
   wc_entry_t                  done_fill_q;
   logic        [NumCores-1:0][MaxMissEntries-1:0] miss_live;
+  // A/D update is off (ctrl_i is zero), so no AtomicCompare is asked for
+  logic                       at_req_valid;
+  ctx_id_t                    at_req_ctx;
+  pa_t                        at_req_addr;
+  logic        [XLEN-1:0]     at_req_compare;
+  logic        [XLEN-1:0]     at_req_swap;
 
   always_comb begin
     for (int k = 0; k < NumCores; k++) miss_live[k] = miss_live_i[k];
@@ -265,6 +271,16 @@ module gdt_fence_walk_fv
     .rd_rsp_ctx_i      (ctx_id_t'(rd_rsp_ctx_i)),
     .rd_rsp_data_i     ('0),
     .rd_rsp_error_i    (rd_rsp_error_i),
+    .at_req_valid_o    (at_req_valid),
+    .at_req_ready_i    (1'b0),
+    .at_req_ctx_o      (at_req_ctx),
+    .at_req_addr_o     (at_req_addr),
+    .at_req_compare_o  (at_req_compare),
+    .at_req_swap_o     (at_req_swap),
+    .at_rsp_valid_i    (1'b0),
+    .at_rsp_ctx_i      ('0),
+    .at_rsp_error_i    (1'b0),
+    .at_rsp_data_i     ('0),
     .step_valid_o      (step_valid),
     .step_ctx_o        (step_ctx),
     .step_pte_o        (step_pte),
@@ -280,7 +296,10 @@ module gdt_fence_walk_fv
     .done_gleaf_page_i (done_gleaf_page_q),
     .done_gleaf_level_i(done_gleaf_level_q),
     .done_fill_valid_i (done_fill_valid_q),
-    .done_fill_i       (done_fill_q)
+    .done_fill_i       (done_fill_q),
+    .done_atomic_i     (1'b0),
+    .done_pte_i        ('0),
+    .done_pte_new_i    ('0)
   );
 
   // ---------------------------------------------------------------------------

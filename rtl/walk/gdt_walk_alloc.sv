@@ -43,14 +43,14 @@ module gdt_walk_alloc
   end
 
   // mstatus.MXR decides G-stage reads of VS-stage tables, so guest walks
-  // merge only under the same MXR
+  // merge only under the same MXR. A commit walk serves its requester alone.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic key_match(walk_req_t a, walk_req_t b);
     logic core_ok;
     logic vmid_ok;
     core_ok = a.shared_ids || (a.ctx.core == b.ctx.core);
     vmid_ok = !a.ctx.virt || ((a.ctx.vmid == b.ctx.vmid) && (a.g_mxr == b.g_mxr));
-    return (a.vpn == b.vpn) && (a.ctx.virt == b.ctx.virt) &&
+    return !a.commit && !b.commit && (a.vpn == b.vpn) && (a.ctx.virt == b.ctx.virt) &&
            (a.ctx.asid == b.ctx.asid) && vmid_ok && core_ok &&
            (a.shared_ids == b.shared_ids) && (a.needs_d == b.needs_d);
   endfunction

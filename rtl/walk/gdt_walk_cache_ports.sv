@@ -132,10 +132,12 @@ module gdt_walk_cache_ports
   assign vs_fire     = (vs_want != '0) && vs_ready_i;
   assign g_fire      = (g_want != '0) && g_ready_i && gpa_ready_i;
 
-  // Table pages only: the final page of a walk is never a GPA entry
+  // Table pages only: the final page of a walk is never a GPA entry. A
+  // table page translated for a store skips the GPA cache, whose entries
+  // were read for loads.
   assign vs_valid_o  = vs_fire;
   assign g_valid_o   = g_fire;
-  assign gpa_valid_o = g_fire && !ctx_walk_i[g_idx].g_final;
+  assign gpa_valid_o = g_fire && !ctx_walk_i[g_idx].g_final && !ctx_walk_i[g_idx].g_write;
 
   always_comb begin
     logic [NumCtx-1:0] ctx_mxr;
@@ -307,6 +309,9 @@ module gdt_walk_cache_ports
   a_one_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(vs_fire && g_fire && (vs_idx == g_idx)));
+  a_write_no_gpa :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    g_rsp_q && ctx_walk_i[g_ctx_q].g_write |-> !gpa_hit_i);
   a_one_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (vs_answer_o & g_answer_o) == '0);
 `endif

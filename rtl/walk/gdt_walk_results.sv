@@ -142,7 +142,10 @@ module gdt_walk_results
     send_rsp.implicit      = send_rsp.fault && result.implicit;
     send_rsp.gpa           = ctx_drop_i[send_idx] ? '0 : result.gpa;
     send_rsp.epoch         = ctx_epoch_i[send_idx];
-    send_rsp.fills.valid   = send_rsp.dropped || send_rsp.fault ? '0 : fill_valid_q[send_idx];
+    send_rsp.update        = !ctx_drop_i[send_idx] && !result.fault && result.update;
+    send_rsp.ad_kind       = result.ad_kind;
+    send_rsp.fills.valid   = send_rsp.dropped || send_rsp.fault || send_rsp.update ? '0 :
+                             fill_valid_q[send_idx];
     send_rsp.fills.entry   = fill_q[send_idx];
     send_rsp.entry.level   = result.level;
     send_rsp.entry.vpn     = ctx_vpn_i[send_idx] & level_mask(send_rsp.entry.level);
@@ -184,7 +187,11 @@ module gdt_walk_results
     walk_rsp_valid_o |-> !(walk_rsp_o.dropped && walk_rsp_o.fault));
   a_no_fill_on_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_rsp_valid_o && (walk_rsp_o.fault || walk_rsp_o.dropped) |-> walk_rsp_o.fills.valid == '0);
+    walk_rsp_valid_o && (walk_rsp_o.fault || walk_rsp_o.dropped || walk_rsp_o.update) |->
+    walk_rsp_o.fills.valid == '0);
+  a_update_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_rsp_valid_o && walk_rsp_o.update |-> !walk_rsp_o.fault && !walk_rsp_o.dropped);
 `endif
 
 endmodule

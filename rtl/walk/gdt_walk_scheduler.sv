@@ -5,7 +5,9 @@
 // in gdt_walk_alloc, and gdt_walk_fence is the walker leaf of the
 // invalidation tree. A walk starts from the longest prefix in the VS cache,
 // and every G-stage translation it needs starts from the GPA or G cache,
-// both reached through gdt_walk_cache_ports.
+// both reached through gdt_walk_cache_ports. A commit walk that stops at a
+// PTE needing A or D hands an AtomicCompare to the AXI master through
+// gdt_walk_atomic and walks again from the root once it is answered.
 module gdt_walk_scheduler
   import gdt_pkg::*;
 #(
@@ -42,6 +44,17 @@ module gdt_walk_scheduler
     input  ctx_id_t                                            rd_rsp_ctx_i,
     input  logic        [AxiDataWidth-1:0]                     rd_rsp_data_i,
     input  logic                                               rd_rsp_error_i,
+    // AtomicCompare toward gdt_axi_master (present/admit)
+    output logic                                               at_req_valid_o,
+    input  logic                                               at_req_ready_i,
+    output ctx_id_t                                            at_req_ctx_o,
+    output pa_t                                                at_req_addr_o,
+    output logic        [        XLEN-1:0]                     at_req_compare_o,
+    output logic        [        XLEN-1:0]                     at_req_swap_o,
+    input  logic                                               at_rsp_valid_i,
+    input  ctx_id_t                                            at_rsp_ctx_i,
+    input  logic                                               at_rsp_error_i,
+    input  logic        [        XLEN-1:0]                     at_rsp_data_i,
     // steps through gdt_walker
     output logic                                               step_valid_o,
     output ctx_id_t                                            step_ctx_o,
@@ -58,7 +71,10 @@ module gdt_walk_scheduler
     input  vpn_t                                               done_gleaf_page_i,
     input  logic        [  LevelWidth-1:0]                     done_gleaf_level_i,
     input  logic                                               done_fill_valid_i,
-    input  wc_entry_t                                          done_fill_i
+    input  wc_entry_t                                          done_fill_i,
+    input  logic                                               done_atomic_i,
+    input  logic        [        XLEN-1:0]                     done_pte_i,
+    input  logic        [        XLEN-1:0]                     done_pte_new_i
 );
 
   localparam int unsigned NumCtx = Cfg.WalkContexts;
@@ -70,12 +86,16 @@ module gdt_walk_scheduler
 
   // Lookup: waits for a walk-cache answer. Issue: waits for its next PTE
   // read. Busy: read or step outstanding. Done: holds a result to send.
+  // Atomic: waits to hand over an AtomicCompare. AtomicBusy: one is
+  // outstanding.
   typedef enum logic [2:0] {
     CtxFree,
     CtxIssue,
     CtxBusy,
     CtxDone,
-    CtxLookup
+    CtxLookup,
+    CtxAtomic,
+    CtxAtomicBusy
   } ctx_state_e;
 
   typedef struct packed {
@@ -93,6 +113,16 @@ module gdt_walk_scheduler
     ppn_t       g_root_ppn;
   } walk_modes_t;
 
+  // the requester a commit walk may update A and D for
+  typedef struct packed {
+    logic    ad;
+    logic    commit;
+    access_e access;
+    priv_e   priv;
+    logic    sum;
+    logic    mxr;
+  } walk_access_t;
+
   // control part of a context, reset
   typedef struct packed {
     ctx_state_e state;
@@ -109,9 +139,10 @@ module gdt_walk_scheduler
   // Data part of a context, valid while the state says so. Once done, walk
   // keeps the state of the last step, so its VS level bounds the result.
   typedef struct packed {
-    walk_key_t   key;
-    walk_modes_t modes;
-    walk_state_t walk;
+    walk_key_t    key;
+    walk_modes_t  modes;
+    walk_access_t access;
+    walk_state_t  walk;
     walk_end_t   result;
     epoch_t      epoch;
   } ctx_data_t;
@@ -121,7 +152,8 @@ module gdt_walk_scheduler
   // ---------------------------------------------------------------------------
   // shared_ids takes no part in the walk itself
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic walk_info_t info_of(walk_key_t key, walk_modes_t modes);
+  function automatic walk_info_t info_of(walk_key_t key, walk_modes_t modes,
+                                         walk_access_t access);
     walk_info_t info;
     info.vpn        = key.vpn;
     info.virt       = key.ctx.virt;
@@ -131,6 +163,12 @@ module gdt_walk_scheduler
     info.g_mode     = modes.g_mode;
     info.g_root_ppn = modes.g_root_ppn;
     info.g_mxr      = key.g_mxr;
+    info.ad         = access.ad;
+    info.commit     = access.commit;
+    info.access     = access.access;
+    info.priv       = access.priv;
+    info.sum        = access.sum;
+    info.mxr        = access.mxr;
     return info;
   endfunction
 
@@ -194,7 +232,8 @@ module gdt_walk_scheduler
       ctx_global[c] = (ctrl_q[c].state == CtxDone) && data_q[c].result.g;
       ctx_look_vs[c] = ctrl_q[c].look_vs;
       ctx_look_g[c] = ctrl_q[c].look_g;
-      in_table[c] = (ctrl_q[c].state inside {CtxLookup, CtxIssue, CtxBusy}) && !ctrl_q[c].abandoned;
+      in_table[c] = (ctrl_q[c].state inside {CtxLookup, CtxIssue, CtxBusy, CtxAtomic, CtxAtomicBusy}) &&
+                    !ctrl_q[c].abandoned;
       vs_used[c] = ctrl_q[c].vs_cached || (vs_answer[c] && vs_found);
       ctx_targets[c] = ctrl_q[c].targets;
     end
@@ -204,7 +243,7 @@ module gdt_walk_scheduler
     for (int c = 0; c < NumCtx; c++) begin
       ctx_vpn[c]            = data_q[c].key.vpn;
       ctx_tags[c]           = data_q[c].key.ctx;
-      ctx_info[c]           = info_of(data_q[c].key, data_q[c].modes);
+      ctx_info[c]           = info_of(data_q[c].key, data_q[c].modes, data_q[c].access);
       ctx_walk[c]           = data_q[c].walk;
 
       ctx_key[c]            = '0;
@@ -213,6 +252,7 @@ module gdt_walk_scheduler
       ctx_key[c].shared_ids = data_q[c].key.shared_ids;
       ctx_key[c].needs_d    = data_q[c].key.needs_d;
       ctx_key[c].g_mxr      = data_q[c].key.g_mxr;
+      ctx_key[c].commit     = data_q[c].access.commit;
     end
   end
 
@@ -271,6 +311,7 @@ module gdt_walk_scheduler
   logic        [NumCores-1:0]             alloc_grant;
   walk_key_t                              alloc_key;
   walk_modes_t                            alloc_modes;
+  walk_access_t                           alloc_access;
   logic                                   alloc_ends;
   logic        [         1:0]             alloc_looks;
   walk_state_t                            alloc_walk;
@@ -306,6 +347,7 @@ module gdt_walk_scheduler
   always_comb begin
     alloc_key    = '0;
     alloc_modes  = '0;
+    alloc_access = '0;
     alloc_ends   = 1'b0;
     alloc_looks  = '0;
     alloc_walk   = '0;
@@ -313,8 +355,9 @@ module gdt_walk_scheduler
     alloc_target = '0;
     for (int k = 0; k < NumCores; k++) begin
       walk_key_t   key;
-      walk_modes_t modes;
-      walk_info_t  info;
+      walk_modes_t  modes;
+      walk_access_t access;
+      walk_info_t   info;
       key.vpn          = walk_req_i[k].vpn;
       key.ctx          = walk_req_i[k].ctx;
       key.shared_ids   = walk_req_i[k].shared_ids;
@@ -324,10 +367,17 @@ module gdt_walk_scheduler
       modes.root_ppn   = walk_req_i[k].root_ppn;
       modes.g_mode     = walk_req_i[k].g_mode;
       modes.g_root_ppn = walk_req_i[k].g_root_ppn;
-      info             = info_of(key, modes);
+      access.ad        = ctrl_i.ad_hardware;
+      access.commit    = walk_req_i[k].commit;
+      access.access    = walk_req_i[k].access;
+      access.priv      = walk_req_i[k].priv;
+      access.sum       = walk_req_i[k].sum;
+      access.mxr       = walk_req_i[k].mxr;
+      info             = info_of(key, modes, access);
       if (alloc_grant[k]) begin
         alloc_key    = walk_key_t'(alloc_key | key);
         alloc_modes  = walk_modes_t'(alloc_modes | modes);
+        alloc_access = walk_access_t'(alloc_access | access);
         alloc_ends   = alloc_ends | walk_start_ends(info);
         alloc_looks  = alloc_looks | start_looks(info);
         alloc_walk   = walk_state_t'(alloc_walk | walk_start(info));
@@ -568,6 +618,49 @@ module gdt_walk_scheduler
   assign step_info_o  = ctx_info[step_idx];
 
   // ---------------------------------------------------------------------------
+  // AtomicCompare
+  // ---------------------------------------------------------------------------
+  logic [NumCtx-1:0] atomic_take;
+  logic [NumCtx-1:0] atomic_want;
+  pa_t  [NumCtx-1:0] ctx_addr;
+  logic [NumCtx-1:0] handed;
+  logic [NumCtx-1:0] atomic_answer;
+  logic              atomic_error;
+
+  // An abandoned context never hands its AtomicCompare over
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      atomic_want[c] = (ctrl_q[c].state == CtxAtomic) && !abandon[c];
+      ctx_addr[c]    = data_q[c].walk.addr;
+    end
+  end
+
+  gdt_walk_atomic #(
+      .NumCtx(NumCtx)
+  ) u_atomic (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .take_i          (atomic_take),
+      .pte_i           (done_pte_i),
+      .pte_new_i       (done_pte_new_i),
+      .want_i          (atomic_want),
+      .ctx_addr_i      (ctx_addr),
+      .handed_o        (handed),
+      .answer_o        (atomic_answer),
+      .answer_error_o  (atomic_error),
+      .at_req_valid_o  (at_req_valid_o),
+      .at_req_ready_i  (at_req_ready_i),
+      .at_req_ctx_o    (at_req_ctx_o),
+      .at_req_addr_o   (at_req_addr_o),
+      .at_req_compare_o(at_req_compare_o),
+      .at_req_swap_o   (at_req_swap_o),
+      .at_rsp_valid_i  (at_rsp_valid_i),
+      .at_rsp_ctx_i    (at_rsp_ctx_i),
+      .at_rsp_error_i  (at_rsp_error_i),
+      .at_rsp_data_i   (at_rsp_data_i)
+  );
+
+  // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
   logic      [NumCtx-1:0] fill_take;
@@ -621,6 +714,7 @@ module gdt_walk_scheduler
     for (int c = 0; c < NumCtx; c++) begin
       logic       done;
       logic       drop_left;
+      logic       from_root;
       walk_info_t info;
 
       ctrl_d[c]       = ctrl_q[c];
@@ -628,6 +722,8 @@ module gdt_walk_scheduler
       info            = ctx_info[c];
       record_clear[c] = 1'b0;
       fill_take[c]    = 1'b0;
+      atomic_take[c]  = 1'b0;
+      from_root       = 1'b0;
       done            = done_valid_i && (done_ctx_i == ctx_id_t'(c));
       drop_left       = ctrl_q[c].drop && !sent[c];
 
@@ -661,15 +757,18 @@ module gdt_walk_scheduler
       // the receiver drops it even after later scopes miss it. Other
       // finished results move to the new epoch.
       if (in_scope[c] && (ctrl_q[c].state == CtxDone)) ctrl_d[c].fenced = 1'b1;
+      // An AtomicCompare not yet handed over is dropped with the walk.
       if (in_scope[c]) begin
-        if (ctrl_q[c].state inside {CtxIssue, CtxLookup}) begin
+        if ((ctrl_q[c].state inside {CtxIssue, CtxLookup}) ||
+            ((ctrl_q[c].state == CtxAtomic) && !handed[c])) begin
           {ctrl_d[c].look_vs, ctrl_d[c].look_g} = start_looks(info);
           ctrl_d[c].state                       = CtxLookup;
           ctrl_d[c].vs_cached                   = 1'b0;
           data_d[c].walk                        = walk_start(info);
           record_clear[c]                       = 1'b1;
         end
-        if ((ctrl_q[c].state == CtxBusy) || (issue && issue_grant[c])) begin
+        if ((ctrl_q[c].state inside {CtxBusy, CtxAtomicBusy}) || (issue && issue_grant[c]) ||
+            handed[c]) begin
           ctrl_d[c].restart = 1'b1;
         end
       end else if (apply && (ctrl_q[c].state == CtxDone) && !ctrl_q[c].drop &&
@@ -677,15 +776,16 @@ module gdt_walk_scheduler
         data_d[c].epoch = epoch_d;
       end
 
-      // PTE read handed to the AXI master
+      // PTE read or AtomicCompare handed to the AXI master
       if (issue && issue_grant[c]) ctrl_d[c].state = CtxBusy;
+      if (handed[c]) ctrl_d[c].state = CtxAtomicBusy;
 
       // abandon
       if (abandon[c]) begin
         ctrl_d[c].abandoned = 1'b1;
         ctrl_d[c].drop      = 1'b1;
         data_d[c].epoch     = epoch_d;
-        if (ctrl_q[c].state inside {CtxIssue, CtxLookup}) ctrl_d[c].state = CtxDone;
+        if (ctrl_q[c].state inside {CtxIssue, CtxLookup, CtxAtomic}) ctrl_d[c].state = CtxDone;
       end
 
       // step outcome
@@ -693,12 +793,11 @@ module gdt_walk_scheduler
         if (ctrl_q[c].abandoned || abandon[c]) begin
           ctrl_d[c].state = (drop_left || abandon[c]) ? CtxDone : CtxFree;
         end else if (ctrl_q[c].restart || in_scope[c]) begin
-          {ctrl_d[c].look_vs, ctrl_d[c].look_g} = start_looks(info);
-          ctrl_d[c].state                       = CtxLookup;
-          ctrl_d[c].restart                     = 1'b0;
-          ctrl_d[c].vs_cached                   = 1'b0;
-          data_d[c].walk                        = walk_start(info);
-          record_clear[c]                       = 1'b1;
+          from_root = 1'b1;
+        end else if (done_atomic_i) begin
+          ctrl_d[c].state = CtxAtomic;
+          data_d[c].walk  = done_state_i;
+          atomic_take[c]  = 1'b1;
         end else if (done_end_i) begin
           ctrl_d[c].state  = CtxDone;
           data_d[c].result = done_result_i;
@@ -712,12 +811,40 @@ module gdt_walk_scheduler
         end
       end
 
+      // AtomicCompare answered. The walk starts again from the root whether
+      // the compare matched or not, and an error ends it.
+      if (atomic_answer[c]) begin
+        if (ctrl_q[c].abandoned || abandon[c]) begin
+          ctrl_d[c].state = (drop_left || abandon[c]) ? CtxDone : CtxFree;
+        end else if (atomic_error) begin
+          ctrl_d[c].state        = CtxDone;
+          ctrl_d[c].restart      = 1'b0;
+          data_d[c].result       = '0;
+          data_d[c].result.fault = 1'b1;
+          data_d[c].result.cause = CauseLoadAccess;
+          data_d[c].epoch        = epoch_d;
+        end else begin
+          from_root = 1'b1;
+        end
+      end
+
+      // walk from the root
+      if (from_root) begin
+        {ctrl_d[c].look_vs, ctrl_d[c].look_g} = start_looks(info);
+        ctrl_d[c].state                       = CtxLookup;
+        ctrl_d[c].restart                     = 1'b0;
+        ctrl_d[c].vs_cached                   = 1'b0;
+        data_d[c].walk                        = walk_start(info);
+        record_clear[c]                       = 1'b1;
+      end
+
       // Allocation. The data of a free context means nothing, so the next
       // free one loads the granted request in every cycle, and only the
       // control part waits for the merge compare.
       if (ctx_free[c] && (free_ctx == ctx_id_t'(c))) begin
         data_d[c].key    = alloc_key;
         data_d[c].modes  = alloc_modes;
+        data_d[c].access = alloc_access;
         data_d[c].walk   = alloc_walk;
         data_d[c].result = alloc_result;
         data_d[c].epoch  = epoch_d;
@@ -744,7 +871,7 @@ module gdt_walk_scheduler
     data_q <= data_d;
   end
 
-  // Retire pointer held for A/D updates
+  // other units' controls, and the retire pointer, which the miss handlers judge
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i, retire_ptr_i};
 
@@ -755,13 +882,23 @@ module gdt_walk_scheduler
   a_done_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_valid_i |-> ctrl_q[ctx_idx_t'(done_ctx_i)].state == CtxBusy);
+  a_atomic_answer_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    at_rsp_valid_i |-> ctrl_q[ctx_idx_t'(at_rsp_ctx_i)].state == CtxAtomicBusy);
+  a_read_or_atomic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(rd_rsp_valid_i && at_rsp_valid_i && (rd_rsp_ctx_i == at_rsp_ctx_i)));
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc |-> ctrl_q[ctx_idx_t'(free_ctx)].state == CtxFree);
 
   // reads since the walk started or restarted
-  localparam int unsigned ReadCountWidth = $clog2(NestedReadLimit + 2);
+  // A commit walk that translates a VS leaf's table page for a store makes
+  // four G-stage reads more and reads the leaf again.
+  localparam int unsigned CommitReadLimit = NestedReadLimit + 5;
+  localparam int unsigned ReadCountWidth = $clog2(CommitReadLimit + 2);
   localparam logic [ReadCountWidth-1:0] ReadLimit = ReadCountWidth'(NestedReadLimit);
+  localparam logic [ReadCountWidth-1:0] CommitLimit = ReadCountWidth'(CommitReadLimit);
 
   logic [ReadCountWidth-1:0] reads_q[NumCtx];
 
@@ -771,7 +908,7 @@ module gdt_walk_scheduler
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         if (record_clear[c]) reads_q[c] <= '0;
-        else if (issue && issue_grant[c] && (reads_q[c] <= ReadLimit)) begin
+        else if (issue && issue_grant[c] && (reads_q[c] <= CommitLimit)) begin
           reads_q[c] <= reads_q[c] + 1'b1;
         end
       end
@@ -780,7 +917,18 @@ module gdt_walk_scheduler
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_check
     a_read_limit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) reads_q[c] <= ReadLimit);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_valid_q[c] |-> reads_q[c] <= (data_q[c].access.commit ? CommitLimit : ReadLimit));
+    a_atomic_commit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handed[c] |-> data_q[c].access.commit && data_q[c].access.ad);
+    a_commit_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_valid_q[c] && data_q[c].access.commit |-> $onehot(ctrl_q[c].targets));
+    a_atomic_from_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ctrl_q[c].state != CtxAtomic) && !(done_valid_i && done_atomic_i && (done_ctx_i == ctx_id_t'(c)))
+      |=> ctrl_q[c].state != CtxAtomic);
     a_record_guest :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_valid_q[c] && record_used[c] |-> data_q[c].key.ctx.virt && ctx_nested[c]);
@@ -792,7 +940,8 @@ module gdt_walk_scheduler
     // allows a read or a fetch, and a single-stage leaf has none
     a_guest_leaf :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].result.fault |->
+      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].result.fault &&
+      !data_q[c].result.update |->
       data_q[c].result.perm.a &&
       (data_q[c].key.ctx.virt ? (data_q[c].result.gperm.r || data_q[c].result.gperm.x)
                               : (data_q[c].result.gperm == '0) && !data_q[c].result.vs_bare));

@@ -5,7 +5,9 @@
 // address or the final guest physical address, as the state says. We leave
 // the per-access permission checks to the miss handler, because merged
 // waiters differ in access type and privilege, and keep here only what holds
-// for every access of the walk.
+// for every access of the walk. A leaf that needs A or D under hardware A/D
+// update either ends the walk with an update outcome, or, for a commit walk
+// whose requester the leaf allows, asks for an AtomicCompare of that PTE.
 module gdt_walker
   import gdt_pkg::*;
 (
@@ -37,7 +39,11 @@ module gdt_walker
     output logic [LevelWidth-1:0] done_gleaf_level_o,
     // walk-cache entry read by this step, tags left to the scheduler
     output logic                  done_fill_valid_o,
-    output wc_entry_t             done_fill_o
+    output wc_entry_t             done_fill_o,
+    // AtomicCompare of the PTE just read, at the address in done_state_o
+    output logic                  done_atomic_o,
+    output logic [XLEN-1:0]       done_pte_o,
+    output logic [XLEN-1:0]       done_pte_new_o
 );
 
   // PTE fields
@@ -83,15 +89,50 @@ module gdt_walker
   assign is_leaf      = pte_r || pte_x;
   assign misaligned   = (pte_ppn & level_low_ppn(level)) != '0;
 
-  // A clear A or D is a fault because hardware A/D update is not built yet.
-  // Reads of VS-stage tables are loads at the G-stage and never need D.
-  assign needs_d = info.needs_d && (!state.g_stage || state.g_final);
-  assign g_leaf_bad = !pte_u || (!state.g_final && !(pte_r || (info.g_mxr && pte_x)));
-  assign bad_leaf = misaligned || !pte_a || (needs_d && !pte_d) ||
-                    (state.g_stage && g_leaf_bad);
+  // Reads of VS-stage tables are loads at the G-stage and never need D. The
+  // G-stage leaf of a VS leaf's table page, translated for its update, is a
+  // store and needs U and W.
+  logic g_leaf_ad;
+  logic leaf_flaw;
+  logic ad_missing;
+
+  assign needs_d    = state.g_write || (info.needs_d && (!state.g_stage || state.g_final));
+  assign g_leaf_bad = !pte_u || (state.g_write ? !pte_w :
+                                 (!state.g_final && !(pte_r || (info.g_mxr && pte_x))));
+  assign leaf_flaw  = misaligned || (state.g_stage && g_leaf_bad);
+  assign ad_missing = !pte_a || (needs_d && !pte_d);
+  assign g_leaf_ad  = state.g_stage && !state.g_final && !state.g_write;
+  assign bad_leaf   = leaf_flaw || (ad_missing && !info.ad);
   assign bad_pointer = pte_d || pte_a || pte_u || (level == '0);
   assign page_fault  = !pte_v || (pte_w && !pte_r) || (pte_reserved != '0) ||
                        (is_leaf ? bad_leaf : bad_pointer);
+
+  // update point
+  logic       update_point;
+  ad_kind_e   ad_kind;
+  tlb_entry_t judged;
+  logic       requester_needs;
+
+  assign update_point = is_leaf && ad_missing && info.ad;
+
+  always_comb begin
+    if (g_leaf_ad) ad_kind = AdTable;
+    else if (state.g_stage && state.g_final) ad_kind = AdGLeaf;
+    else ad_kind = AdVsLeaf;
+  end
+
+  always_comb begin
+    judged         = '0;
+    judged.virt    = info.virt;
+    judged.perm    = state.g_stage ? state.vs_perm :
+                     '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: 1'b1, d: pte_d};
+    judged.gperm   = '{r: pte_r, w: pte_w, x: pte_x};
+    judged.vs_bare = state.g_stage && (info.mode == SatpBare);
+  end
+
+  assign requester_needs = info.commit &&
+      (ad_verdict(ad_kind, judged, info.access, info.priv, info.sum, info.mxr, info.g_mxr) ==
+       AdNeeded);
 
   // addresses
   logic [LevelWidth-1:0] vs_next_level;
@@ -126,6 +167,8 @@ module gdt_walker
   logic        gleaf;
   logic        fill_valid;
   wc_entry_t   fill;
+  logic        atomic;
+  logic        vs_first;
 
   // A fault in the G-stage translation of the final page comes after the
   // VS-stage leaf, so it carries that leaf: the miss handler answers a page
@@ -137,8 +180,11 @@ module gdt_walker
     gleaf      = 1'b0;
     fill_valid = 1'b0;
     fill       = '0;
+    atomic     = 1'b0;
+    vs_first   = 1'b0;
+    next_state.write_ok = 1'b0;
     result.cause = CauseLoadPage;
-    if (state.g_stage && state.g_final) begin
+    if (state.g_stage && (state.g_final || state.g_write)) begin
       result.perm    = state.vs_perm;
       result.perm.a  = 1'b1;
       result.vs_bare = info.mode == SatpBare;
@@ -165,9 +211,50 @@ module gdt_walker
       fill.page          = state.gpa[GpaWidth-1:PageOffWidth] & wc_level_mask(state.g_level);
       fill.virt          = 1'b1;
       fill.ppn           = pte_ppn;
+    end else if (update_point && requester_needs) begin
+      // A VS leaf of a nested walk is written only after its table page has
+      // been translated for a store, so the walk goes through the G-stage
+      // once more and then reads the leaf again.
+      vs_first = !state.g_stage && g_translated && !state.write_ok;
+      atomic   = !vs_first;
+      gleaf    = state.g_stage && !state.g_write;
+      if (vs_first) begin
+        next_state.g_stage = 1'b1;
+        next_state.g_final = 1'b0;
+        next_state.g_write = 1'b1;
+        next_state.g_level = 2'd3;
+        next_state.addr    = g_root_addr(info.g_root_ppn, state.gpa);
+        next_state.vs_perm = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: pte_a, d: pte_d};
+      end
+    end else if (update_point) begin
+      step_end       = 1'b1;
+      gleaf          = state.g_stage && !state.g_write;
+      result.update  = 1'b1;
+      result.ad_kind = ad_kind;
+      result.cause   = CauseNone;
+      if (state.g_stage && state.g_final) begin
+        result.level   = entry_level(combined_level);
+        result.ppn     = page_ppn & ~level_low_ppn(entry_level(combined_level));
+        result.perm.d  = state.vs_perm.d && pte_d;
+        result.gperm   = '{r: pte_r, w: pte_w, x: pte_x};
+        result.g       = state.any_global;
+        result.gpa     = state.gpa;
+      end else if (!state.g_stage) begin
+        result.level   = entry_level(state.vs_level);
+        result.ppn     = page_ppn & ~level_low_ppn(entry_level(state.vs_level));
+        result.perm    = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: 1'b1, d: pte_d};
+        result.gperm   = info.virt ? '1 : '0;
+        result.g       = state.any_global || pte_g;
+        result.gpa     = info.virt ? final_gpa : '0;
+      end
     end else if (state.g_stage) begin
-      gleaf = 1'b1;
-      if (state.g_final) begin
+      gleaf = !state.g_write;
+      if (state.g_write) begin
+        next_state.g_stage  = 1'b0;
+        next_state.g_write  = 1'b0;
+        next_state.write_ok = 1'b1;
+        next_state.addr     = {page_ppn, state.gpa[PageOffWidth-1:0]};
+      end else if (state.g_final) begin
         step_end       = 1'b1;
         result.cause   = CauseNone;
         result.level   = entry_level(combined_level);
@@ -262,6 +349,9 @@ module gdt_walker
       done_gleaf_level_o <= state.g_level;
       done_fill_valid_o  <= fill_valid;
       done_fill_o        <= fill;
+      done_atomic_o      <= atomic;
+      done_pte_o         <= step_pte_i;
+      done_pte_new_o     <= pte_updated(step_pte_i, needs_d);
     end
   end
 
@@ -274,7 +364,7 @@ module gdt_walker
     (done_result_o.ppn & level_low_ppn(done_result_o.level)) == '0);
   a_leaf_accessed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_o && done_end_o && !done_result_o.fault |->
+    done_valid_o && done_end_o && !done_result_o.fault && !done_result_o.update |->
     done_result_o.perm.a && (done_result_o.vs_bare || done_result_o.perm.r || done_result_o.perm.x));
   // a G leaf is readable or executable, so gperm is never empty for a guest
   a_gperm_leaf :
@@ -298,6 +388,20 @@ module gdt_walker
   a_fill_not_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_valid_o && done_fill_valid_o |-> !done_end_o);
+  a_update_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_end_o && done_result_o.update |->
+    !done_result_o.fault && (done_result_o.cause == CauseNone));
+  a_atomic_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid_i && atomic |-> info.ad && info.commit && is_leaf && ad_missing);
+  a_atomic_not_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_atomic_o |-> !done_end_o && !done_fill_valid_o);
+  a_write_nested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid_i && (state.g_write || state.write_ok) |->
+    info.ad && info.commit && g_translated && (info.mode != SatpBare));
   a_gpa_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_valid_i && state.g_stage |-> !gpa_too_wide(state.gpa));

@@ -55,6 +55,19 @@ module tb_walk;
   ctx_id_t                                          rd_rsp_ctx;
   logic      [AxiDataWidth-1:0]                     rd_rsp_data;
   logic                                             rd_rsp_error;
+  logic                                             at_req_valid;
+  logic                                             at_req_ready;
+  ctx_id_t                                          at_req_ctx;
+  pa_t                                              at_req_addr;
+  logic      [        XLEN-1:0]                     at_req_compare;
+  logic      [        XLEN-1:0]                     at_req_swap;
+  logic                                             at_rsp_valid;
+  ctx_id_t                                          at_rsp_ctx;
+  logic                                             at_rsp_error;
+  logic      [        XLEN-1:0]                     at_rsp_data;
+  logic                                             done_atomic;
+  logic      [        XLEN-1:0]                     done_pte;
+  logic      [        XLEN-1:0]                     done_pte_new;
 
   logic                                             step_valid;
   ctx_id_t                                          step_ctx;
@@ -77,6 +90,8 @@ module tb_walk;
   wc_fill_t  [    NumCores-1:0]                     wc_fill;
 
   logic                                             aw_valid;
+  logic                                             aw_ready;
+  logic                                             w_ready;
   axi_aw_t                                          aw;
   logic                                             w_valid;
   axi_w_t                                           w;
@@ -123,6 +138,16 @@ module tb_walk;
       .rd_rsp_ctx_i    (rd_rsp_ctx),
       .rd_rsp_data_i   (rd_rsp_data),
       .rd_rsp_error_i  (rd_rsp_error),
+      .at_req_valid_o  (at_req_valid),
+      .at_req_ready_i  (at_req_ready),
+      .at_req_ctx_o    (at_req_ctx),
+      .at_req_addr_o   (at_req_addr),
+      .at_req_compare_o(at_req_compare),
+      .at_req_swap_o   (at_req_swap),
+      .at_rsp_valid_i  (at_rsp_valid),
+      .at_rsp_ctx_i    (at_rsp_ctx),
+      .at_rsp_error_i  (at_rsp_error),
+      .at_rsp_data_i   (at_rsp_data),
       .step_valid_o    (step_valid),
       .step_ctx_o      (step_ctx),
       .step_pte_o      (step_pte),
@@ -138,7 +163,10 @@ module tb_walk;
       .done_gleaf_page_i (done_gleaf_page),
       .done_gleaf_level_i(done_gleaf_level),
       .done_fill_valid_i (done_fill_valid),
-      .done_fill_i       (done_fill)
+      .done_fill_i       (done_fill),
+      .done_atomic_i     (done_atomic),
+      .done_pte_i        (done_pte),
+      .done_pte_new_i    (done_pte_new)
   );
 
   gdt_walker u_walker (
@@ -159,7 +187,10 @@ module tb_walk;
       .done_gleaf_page_o (done_gleaf_page),
       .done_gleaf_level_o(done_gleaf_level),
       .done_fill_valid_o (done_fill_valid),
-      .done_fill_o       (done_fill)
+      .done_fill_o       (done_fill),
+      .done_atomic_o     (done_atomic),
+      .done_pte_o        (done_pte),
+      .done_pte_new_o    (done_pte_new)
   );
 
   gdt_axi_master #(
@@ -176,11 +207,21 @@ module tb_walk;
       .rd_rsp_ctx_o       (rd_rsp_ctx),
       .rd_rsp_data_o      (rd_rsp_data),
       .rd_rsp_error_o     (rd_rsp_error),
+      .at_req_valid_i     (at_req_valid),
+      .at_req_ready_o     (at_req_ready),
+      .at_req_ctx_i       (at_req_ctx),
+      .at_req_addr_i      (at_req_addr),
+      .at_req_compare_i   (at_req_compare),
+      .at_req_swap_i      (at_req_swap),
+      .at_rsp_valid_o     (at_rsp_valid),
+      .at_rsp_ctx_o       (at_rsp_ctx),
+      .at_rsp_error_o     (at_rsp_error),
+      .at_rsp_data_o      (at_rsp_data),
       .axi_aw_valid_o     (aw_valid),
-      .axi_aw_ready_i     (1'b1),
+      .axi_aw_ready_i     (aw_ready),
       .axi_aw_o           (aw),
       .axi_w_valid_o      (w_valid),
-      .axi_w_ready_i      (1'b1),
+      .axi_w_ready_i      (w_ready),
       .axi_w_o            (w),
       .axi_b_valid_i      (b_valid),
       .axi_b_ready_o      (b_ready),
@@ -217,6 +258,11 @@ module tb_walk;
   bit    fills_on;  // promote the walk-cache entries of every result
   int    fill_drop;  // percent of results whose owner is squashed before promotion
   int    fill_delay;  // cycles from a result to its promotion, at most
+  bit    ad_on;  // CTRL.AD_HARDWARE
+  int    clean_rate;  // percent of leaves made with A (and D) clear
+  int    commit_rate;  // percent of update outcomes whose requester reaches the head
+  int    atomic_error_rate;  // percent of AtomicCompares answered with an error
+  int    atomic_clash_rate;  // percent of AtomicCompares that another agent's write beats
   // checked results by space, outcome and the level of the fault
   int    seen[NumSpaces][NumOutcomes][4];
 
@@ -251,6 +297,8 @@ module tb_walk;
     tlb_entry_t entry;
     int         reads;
     int         fault_level;  // VS level, or G level for a guest-page fault
+    bit         update;
+    ad_kind_e   ad_kind;
     // G-stage PTEs read, for fences by guest physical address
     int         traced;
     longint     trace_slot [MaxTrace*4];
@@ -268,6 +316,7 @@ module tb_walk;
     longint hpa;
     int     level;
     logic [63:0] pte;
+    bit     update;
   } g_ref_t;
 
   logic     [63:0] mem           [longint];
@@ -323,6 +372,7 @@ module tb_walk;
     pte[4]     = 1'b1;
     pte[6]     = 1'b1;
     pte[7]     = $urandom_range(0, 3) != 0;
+    if (clean_rate != 0 && $urandom_range(0, 99) < clean_rate) pte[7:6] = $urandom_range(0, 2);
     // An execute-only page is readable by the walk under mstatus.MXR only,
     // so pages of VS-stage tables are execute-only only in that space.
     if ($urandom_range(0, 11) == 0 && (spaces[space].g_mxr || !table_page)) pte[3:1] = 3'b100;
@@ -429,6 +479,7 @@ module tb_walk;
       rwx[0],
       1'b1
     };
+    if (clean_rate != 0 && $urandom_range(0, 99) < clean_rate) pte[7:6] = $urandom_range(0, 2);
     if (allow_faults && $urandom_range(0, 7) == 0) begin
       case ($urandom_range(
           0, guest ? 7 : 6
@@ -636,9 +687,11 @@ module tb_walk;
       end
       bad = !pte[0] || (pte[2] && !pte[1]) || pte[63:54] != 0;
       if (!bad && (pte[1] || pte[3])) begin
-        if (ppn % level_pages(l) != 0 || !pte[6] || !pte[4]) bad = 1;
+        if (ppn % level_pages(l) != 0 || !pte[4]) bad = 1;
         if (implicit && !(pte[1] || (spaces[space].g_mxr && pte[3]))) bad = 1;
-        if (!implicit && needs_d && !pte[7]) bad = 1;
+        // a clear A or D is an update point under hardware A/D update
+        g.update = !pte[6] || (!implicit && needs_d && !pte[7]);
+        if (g.update && !ad_on) bad = 1;
         if (!bad) begin
           res.gleaf_page[res.gleaves]  = gpa >> 12;
           res.gleaf_level[res.gleaves] = l;
@@ -669,8 +722,11 @@ module tb_walk;
     return res;
   endfunction
 
+  // A commit walk's requester is a load or, when the walk needs D, a store,
+  // in S-mode with SUM set, so the leaf must allow R or W. Every update it is
+  // allowed has been made by the time its result is checked.
   function automatic ref_t reference(int space, vpn_t vpn, bit needs_d, int core,
-                                     bit before_change);
+                                     bit before_change, bit commit = 0);
     ref_t          res;
     g_ref_t        g;
     longint        table_ppn;
@@ -715,6 +771,14 @@ module tb_walk;
       res.entry.perm    = '1;
       res.entry.vs_bare = 1;
       g = g_translate(space, longint'(vpn) * 4096, 0, needs_d, before_change, res);
+      if (!g.fault && g.update) begin
+        res.update         = 1;
+        res.ad_kind        = AdGLeaf;
+        res.entry.perm.d   = g.pte[7];
+        res.entry.gperm    = '{r: g.pte[1], w: g.pte[2], x: g.pte[3]};
+        res.gpa            = longint'(vpn) * 4096;
+        return res;
+      end
       if (g.fault) begin
         res.fault       = 1;
         res.cause       = g.cause;
@@ -742,6 +806,11 @@ module tb_walk;
           return res;
         end
         g = g_translate(space, pte_gpa, 1, 0, before_change, res);
+        if (!g.fault && g.update) begin
+          res.update  = 1;
+          res.ad_kind = AdTable;
+          return res;
+        end
         if (g.fault) begin
           res.fault       = 1;
           res.cause       = g.cause;
@@ -764,8 +833,20 @@ module tb_walk;
       path_global |= pte[5];
       if (pte[1] || pte[3]) begin
         if (ppn % level_pages(level) != 0) break;
-        if (!pte[6] || (needs_d && !pte[7])) break;
+        if (!ad_on && (!pte[6] || (needs_d && !pte[7]))) break;
         gpa_page        = ppn + longint'(vpn) % level_pages(level);
+        if (!pte[6] || (needs_d && !pte[7])) begin
+          res.entry.perm   = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: 1, d: pte[7]};
+          res.gpa          = spaces[space].virt ? gpa_page * 4096 : 0;
+          // the table page of an allowed leaf must be writable at the G-stage
+          if (commit && nested && (needs_d ? pte[2] : pte[1]) && !g.pte[2]) begin
+            res = guest_fault(res, pte_gpa, 1, g.level);
+            return res;
+          end
+          res.update  = 1;
+          res.ad_kind = AdVsLeaf;
+          return res;
+        end
         entry_lvl       = (level > 2) ? 2 : level;
         res.entry.perm  = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
         res.entry.g     = path_global;
@@ -777,6 +858,13 @@ module tb_walk;
             return res;
           end
           g = g_translate(space, gpa_page * 4096, 0, needs_d, before_change, res);
+          if (!g.fault && g.update) begin
+            res.update       = 1;
+            res.ad_kind      = AdGLeaf;
+            res.entry.perm.d = pte[7] && g.pte[7];
+            res.entry.gperm  = '{r: g.pte[1], w: g.pte[2], x: g.pte[3]};
+            return res;
+          end
           if (g.fault) begin
             res.fault       = 1;
             res.cause       = g.cause;
@@ -843,7 +931,15 @@ module tb_walk;
   endtask
 
   function automatic bit same_result(walk_rsp_t rsp, ref_t exp, bit check_core);
-    if (rsp.fault != exp.fault) return 0;
+    if (rsp.fault != exp.fault || rsp.update != exp.update) return 0;
+    // an update outcome carries the leaves found so far
+    if (exp.update) begin
+      if (rsp.ad_kind != exp.ad_kind || rsp.cause != CauseNone) return 0;
+      if (exp.ad_kind == AdTable) return 1;
+      if (rsp.entry.perm != exp.entry.perm || rsp.entry.vs_bare != exp.entry.vs_bare) return 0;
+      if (exp.ad_kind == AdVsLeaf) return 1;
+      return rsp.entry.gperm == exp.entry.gperm && rsp.gpa == pa_t'(exp.gpa);
+    end
     if (rsp.gpa != pa_t'(exp.gpa) || rsp.implicit != exp.implicit) return 0;
     // a fault of the final translation reports the VS-stage leaf
     if (exp.fault) begin
@@ -872,6 +968,7 @@ module tb_walk;
     bit       needs_d;
     rob_idx_t age;
     longint   start;
+    bit       commit;  // at the head: its walk may update A and D
   } entry_t;
 
   entry_t ent                       [NumCores] [Entries];
@@ -880,6 +977,13 @@ module tb_walk;
   longint accept_cycle              [NumCores] [Entries];
   longint cycle;
   int     walks_done;
+  int     update_results;
+  int     commit_walks;
+  int     commit_results;
+  int     atomics;
+  int     atomic_errors;
+  int     atomic_clashes;
+  int     ad_kinds[3];
   int     walks_checked_after_fence;
   int     merged_results;
   int     cross_core_results;
@@ -912,7 +1016,8 @@ module tb_walk;
         vpn: vpn,
         needs_d: needs_d,
         age: age,
-        start: cycle
+        start: cycle,
+        commit: 0
     };
     presenting[k] = m;
   endfunction
@@ -972,7 +1077,12 @@ module tb_walk;
     req.g_root_ppn = spaces[e.space].g_root;
     req.g_mxr      = spaces[e.space].g_mxr;
     req.age        = e.age;
-    req.nonspec    = e.nonspec;
+    req.nonspec    = e.nonspec || e.commit;
+    req.commit     = e.commit;
+    req.access     = e.needs_d ? AccStore : AccLoad;
+    req.priv       = PrivS;
+    req.sum        = 1'b1;
+    req.mxr        = 1'b0;
     return req;
   endfunction
 
@@ -1119,6 +1229,26 @@ module tb_walk;
   } read_t;
 
   read_t  reads               [     $];
+
+  // AtomicCompare: AW and W beats are matched in order, and the answer is
+  // one R beat (in reads) and one B, in either order
+  typedef struct {
+    logic [AxiIdWidth-1:0] id;
+    longint                due;
+    bit                    error;
+  } b_rsp_t;
+
+  axi_aw_t      aw_log [$];
+  logic [63:0]  w_log  [$];
+  b_rsp_t       b_rsps [$];
+  bit           atomic_r_left[NumIds];
+  bit           atomic_b_left[NumIds];
+  bit           atomic_error_at[longint];  // an error answer for the PTE address
+  logic [63:0]  atomic_clash_at[longint];  // another agent writes the PTE first
+  int           atomic_errors_open;
+  int           w_beat;
+  bit           b_is_bad;
+  longint       atomic_log_addr[$];
   bit     id_out              [NumIds];
   int     ar_count;
   int     ar_spec;
@@ -1141,6 +1271,13 @@ module tb_walk;
     end
     reads.delete();
     foreach (id_out[i]) id_out[i] = 0;
+    foreach (atomic_r_left[i]) atomic_r_left[i] = 0;
+    foreach (atomic_b_left[i]) atomic_b_left[i] = 0;
+    aw_log.delete();
+    w_log.delete();
+    b_rsps.delete();
+    w_beat = 0;
+    atomic_errors_open = 0;
     flits.delete();
     group_waiting = 0;
     tb_epoch      = '0;
@@ -1200,9 +1337,20 @@ module tb_walk;
               ent[k][m].accepted = 0;
               if (ent[k][m].live) requeue[k].push_back(m);
               else ent[k][m].busy = 0;
+            end else if (walk_rsp.fault && walk_rsp.cause == CauseLoadAccess && ent[k][m].commit &&
+                         atomic_errors_open > 0) begin
+              // an AtomicCompare of a commit walk was answered with an error
+              atomic_errors_open--;
+              fault_results++;
+              walks_done++;
+              commit_results++;
+              ent[k][m].busy = 0;
+              ent[k][m].accepted = 0;
             end else begin
-              now_ref = reference(ent[k][m].space, ent[k][m].vpn, ent[k][m].needs_d, k, 0);
-              old_ref = reference(ent[k][m].space, ent[k][m].vpn, ent[k][m].needs_d, k, 1);
+              now_ref = reference(ent[k][m].space, ent[k][m].vpn, ent[k][m].needs_d, k, 0,
+                                  ent[k][m].commit);
+              old_ref = reference(ent[k][m].space, ent[k][m].vpn, ent[k][m].needs_d, k, 1,
+                                  ent[k][m].commit);
               if (!same_result(
                       walk_rsp, now_ref, !spaces[ent[k][m].space].shared
                   ) && !(change_open && same_result(
@@ -1214,13 +1362,29 @@ module tb_walk;
                     walk_rsp.entry.level, walk_rsp.entry.perm, walk_rsp.entry.g, now_ref.fault,
                     now_ref.cause, now_ref.entry.ppn, now_ref.entry.level, now_ref.entry.perm,
                     now_ref.entry.g);
+                $display("  update %0d kind %0d, expected update %0d kind %0d, commit %0d needs_d %0d space %0d",
+                         walk_rsp.update, walk_rsp.ad_kind, now_ref.update, now_ref.ad_kind,
+                         ent[k][m].commit, ent[k][m].needs_d, ent[k][m].space);
               end
               if (groups > 0 && !change_open) walks_checked_after_fence++;
-              seen[ent[k][m].space][outcome_of(walk_rsp)][now_ref.fault_level]++;
+              if (!walk_rsp.update) seen[ent[k][m].space][outcome_of(walk_rsp)][now_ref.fault_level]++;
               if (walk_rsp.fault) fault_results++;
+              if (walk_rsp.update) begin
+                update_results++;
+                ad_kinds[walk_rsp.ad_kind]++;
+              end
+              if (ent[k][m].commit) commit_results++;
               walks_done++;
-              ent[k][m].busy = 0;
               ent[k][m].accepted = 0;
+              // a parked waiter that reaches its head asks for a commit walk
+              if (walk_rsp.update && !ent[k][m].commit && ent[k][m].live &&
+                  $urandom_range(0, 99) < commit_rate) begin
+                ent[k][m].commit = 1;
+                commit_walks++;
+                requeue[k].push_back(m);
+              end else begin
+                ent[k][m].busy = 0;
+              end
             end
           end
         end
@@ -1266,22 +1430,102 @@ module tb_walk;
         ar_log_cycle.push_back(cycle);
         ar_log_user.push_back(ar.user[0]);
       end
-      if ((r_valid && r_ready && r_is_bad) || (b_valid && b_ready)) stray_cycles++;
+      // AtomicCompare requests
+      if (aw_valid && aw_ready) begin
+        if (id_out[aw.id]) $error("AtomicCompare ID %0d reused while outstanding", aw.id);
+        if (aw.atop != AxiAtopCompare || aw.len != 1 || aw.size != 3 || aw.lock || aw.qos != 0 ||
+            aw.user != 0 || aw.cache != 4'b1111 || aw.prot != 3'b001 || aw.addr[2:0] != 0 ||
+            aw.burst != (aw.addr[3] ? AxiBurstWrap : AxiBurstIncr)) begin
+          $error("AtomicCompare AW %p is not in the specified form", aw);
+        end
+        for (int i = 0; i < NumIds; i++) begin
+          if (atomic_r_left[i] || atomic_b_left[i]) $error("a second AtomicCompare outstanding");
+        end
+        id_out[aw.id] = 1;
+        aw_log.push_back(aw);
+      end
+      if (w_valid && w_ready) begin
+        if (w.strb != '1 || w.last != (w_beat == 1) || w.user != 0) begin
+          $error("AtomicCompare W beat %0d: strobes %b last %0d", w_beat, w.strb, w.last);
+        end
+        w_log.push_back(w.data);
+        w_beat = (w_beat + 1) % 2;
+      end
+      if (aw_log.size() != 0 && w_log.size() >= 2) begin
+        axi_aw_t     req;
+        longint      addr;
+        logic [63:0] compare;
+        logic [63:0] swap;
+        logic [63:0] old;
+        read_t       rd;
+        b_rsp_t      rsp;
+        bit          error;
+        req     = aw_log.pop_front();
+        compare = w_log.pop_front();
+        swap    = w_log.pop_front();
+        addr    = longint'(req.addr);
+        if ((swap & ~64'hc0) != (compare & ~64'hc0) || !swap[6] || swap == compare) begin
+          $error("AtomicCompare at %h swaps %h for %h, not A or D set", addr, compare, swap);
+        end
+        // Another agent writes a software bit of the PTE first, so the compare
+        // fails and the walk must read the PTE again.
+        if ($urandom_range(0, 99) < atomic_clash_rate) atomic_clash_at[addr] = read_word(addr, 0) ^ 64'h100;
+        if ($urandom_range(0, 99) < atomic_error_rate) atomic_error_at[addr] = 1;
+        if (atomic_clash_at.exists(addr)) begin
+          mem[addr] = atomic_clash_at[addr];
+          atomic_clash_at.delete(addr);
+          atomic_clashes++;
+        end
+        old   = read_word(addr, 0);
+        error = atomic_error_at.exists(addr);
+        if (!error && old == compare) mem[addr] = swap;
+        atomic_log_addr.push_back(addr);
+        atomics++;
+        if (error) begin
+          atomic_error_at.delete(addr);
+          atomic_errors++;
+          atomic_errors_open++;
+          error_beats++;
+        end
+        rd.id    = req.id;
+        rd.addr  = addr;
+        rd.due   = cycle + $urandom_range(lat_min, lat_max);
+        rd.error = error && $urandom_range(0, 1);
+        rd.data  = old;
+        reads.push_back(rd);
+        rsp.id    = req.id;
+        rsp.due   = cycle + $urandom_range(lat_min, lat_max);
+        rsp.error = error && !rd.error;
+        b_rsps.push_back(rsp);
+        atomic_r_left[req.id] = 1;
+        atomic_b_left[req.id] = 1;
+      end
+
+      if ((r_valid && r_ready && r_is_bad) || (b_valid && b_ready && b_is_bad)) stray_cycles++;
       if (r_valid && r_ready) begin
         if (r_is_bad) begin
           bad_beats++;
         end else begin
           for (int i = 0; i < reads.size(); i++) begin
             if (reads[i].id == r.id) begin
-              if (reads[i].error) error_beats++;
+              if (reads[i].error && !atomic_r_left[r.id]) error_beats++;
               reads.delete(i);
               break;
             end
           end
-          id_out[r.id] = 0;
+          if (atomic_r_left[r.id]) begin
+            atomic_r_left[r.id] = 0;
+            if (!atomic_b_left[r.id]) id_out[r.id] = 0;
+          end else begin
+            id_out[r.id] = 0;
+          end
         end
       end
-      if (b_valid && b_ready) bad_beats++;
+      if (b_valid && b_ready && b_is_bad) bad_beats++;
+      if (b_valid && b_ready && !b_is_bad) begin
+        atomic_b_left[b.id] = 0;
+        if (!atomic_r_left[b.id]) id_out[b.id] = 0;
+      end
       if (err_response) err_response_seen++;
       if (err_unexpected_id) err_unexpected_seen++;
 
@@ -1455,8 +1699,36 @@ module tb_walk;
         end
       end
     end
-    b_valid   <= rst_n && ($urandom_range(0, 9999) < bad_beat_rate / 2);
-    b         <= '{id: AxiIdWidth'($urandom()), resp: 2'b00, user: '0};
+    // B answers of AtomicCompares, else now and then a B nobody asked for.
+    // Without A/D update the draws stay those of the rows written before it.
+    if (!ad_on) begin
+      b_valid  <= rst_n && ($urandom_range(0, 9999) < bad_beat_rate / 2);
+      b_is_bad <= 1'b1;
+      b        <= '{id: AxiIdWidth'($urandom()), resp: 2'b00, user: '0};
+    end else if (!rst_n) begin
+      b_valid  <= 1'b0;
+      b_is_bad <= 1'b0;
+    end else if (!b_valid || b_ready) begin
+      b_valid  <= 1'b0;
+      b_is_bad <= 1'b0;
+      if (b_rsps.size() != 0 && b_rsps[0].due <= cycle) begin
+        b_rsp_t rsp;
+        rsp = b_rsps.pop_front();
+        b_valid <= 1'b1;
+        b <= '{id: rsp.id, resp: rsp.error ? 2'b10 : 2'b00, user: '0};
+      end else if ($urandom_range(0, 9999) < bad_beat_rate / 2) begin
+        int id;
+        id = -1;
+        for (int i = 0; i < NumIds; i++) if (!id_out[i] && !u_axi.id_busy_q[i]) id = i;
+        if (id >= 0) begin
+          b_valid  <= 1'b1;
+          b_is_bad <= 1'b1;
+          b <= '{id: AxiIdWidth'(id), resp: 2'b00, user: '0};
+        end
+      end
+    end
+    aw_ready <= !ad_on || $urandom_range(0, 99) >= ar_stall;
+    w_ready  <= !ad_on || $urandom_range(0, 99) >= ar_stall;
 
     // flits, one per cycle with gaps
     inv_valid <= 1'b0;
@@ -1479,7 +1751,8 @@ module tb_walk;
       if (presenting[k] >= 0 || requeue[k].size() != 0) return 0;
       for (int m = 0; m < Entries; m++) if (ent[k][m].busy) return 0;
     end
-    return reads.size() == 0 && flits.size() == 0 && !group_waiting && !r_valid;
+    return reads.size() == 0 && flits.size() == 0 && !group_waiting && !r_valid &&
+           b_rsps.size() == 0 && aw_log.size() == 0;
   endfunction
 
   // Contexts and read IDs are all free again
@@ -2098,6 +2371,12 @@ module tb_walk;
     if (!$value$plusargs("FILL_DROP=%d", fill_drop)) fill_drop = 10;
     if (!$value$plusargs("FILL_DELAY=%d", fill_delay)) fill_delay = 40;
     if ($test$plusargs("SHARED_IDS")) ctrl.shared_ids = 1'b1;
+    ad_on = $test$plusargs("AD");
+    ctrl.ad_hardware = ad_on;
+    if (!$value$plusargs("CLEAN=%d", clean_rate)) clean_rate = 0;
+    if (!$value$plusargs("COMMIT=%d", commit_rate)) commit_rate = 0;
+    if (!$value$plusargs("AT_ERROR=%d", atomic_error_rate)) atomic_error_rate = 0;
+    if (!$value$plusargs("AT_CLASH=%d", atomic_clash_rate)) atomic_clash_rate = 0;
     auto_requests = 0;
     auto_fences   = 0;
     retire_ptr    = '0;
@@ -2125,6 +2404,9 @@ module tb_walk;
     r_is_bad       = 1'b0;
     b_valid        = 1'b0;
     b              = '0;
+    b_is_bad       = 1'b0;
+    aw_ready       = 1'b0;
+    w_ready        = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(negedge clk);
@@ -2180,6 +2462,18 @@ module tb_walk;
         "%s: %0d walks checked (%0d faults), %0d merged, %0d across cores, %0d dropped, %0d stale, %0d squashes, %0d groups, %0d reads (%0d speculative), %0d error beats, %0d stray beats",
         test_name, walks_done, fault_results, merged_results, cross_core_results, dropped_results,
         stale_results, kills, groups, ar_count, ar_spec, error_beats, bad_beats);
+    if (ad_on) begin
+      $display("A/D update: %0d update outcomes (%0d table, %0d VS leaf, %0d G leaf), %0d commit walks, %0d commit results, %0d AtomicCompares, %0d errors, %0d compare clashes",
+               update_results, ad_kinds[AdTable], ad_kinds[AdVsLeaf], ad_kinds[AdGLeaf],
+               commit_walks, commit_results, atomics, atomic_errors, atomic_clashes);
+      if (atomic_error_rate != 0 && atomic_errors == 0) $error("no AtomicCompare error was answered");
+      if (atomic_clash_rate != 0 && atomic_clashes == 0) $error("no AtomicCompare found another value");
+      if (commit_rate != 0 && (atomics == 0 || ad_kinds[AdVsLeaf] == 0 || ad_kinds[AdGLeaf] == 0))
+        $error("the A/D update outcomes were not all reached");
+    end else if (update_results != 0 || atomics != 0) begin
+      $error("A/D update is off, yet %0d update outcomes and %0d AtomicCompares", update_results,
+             atomics);
+    end
     $display("TEST PASSED");
     $finish;
   end

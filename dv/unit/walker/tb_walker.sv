@@ -20,6 +20,7 @@ module tb_walker;
     KindNoUser,
     KindNoRead,
     KindWide,
+    KindNoWrite,
     NumKinds
   } pte_kind_e;
 
@@ -30,6 +31,7 @@ module tb_walker;
     StageVsNested,
     StageGTable,
     StageGFinal,
+    StageGWrite,   // G-stage leaf of a VS leaf's table page, for its update
     NumStages
   } stage_e;
 
@@ -43,6 +45,11 @@ module tb_walker;
     int          gleaf_level;
     bit          fill;        // walk-cache entry read by the step
     wc_entry_t   fill_entry;
+    bit          atomic;
+    logic [63:0] pte_old;
+    logic [63:0] pte_new;
+    string       want;        // outcome a directed step was written for
+    bit          ad_on;
     stage_e      stage;
     pte_kind_e   kind;
     int          level;
@@ -69,6 +76,9 @@ module tb_walker;
   logic [LevelWidth-1:0] done_gleaf_level;
   logic                  done_fill_valid;
   wc_entry_t             done_fill;
+  logic                  done_atomic;
+  logic     [XLEN-1:0]   done_pte;
+  logic     [XLEN-1:0]   done_pte_new;
 
   gdt_walker dut (
       .clk_i             (clk),
@@ -88,7 +98,10 @@ module tb_walker;
       .done_gleaf_page_o (done_gleaf_page),
       .done_gleaf_level_o(done_gleaf_level),
       .done_fill_valid_o (done_fill_valid),
-      .done_fill_o       (done_fill)
+      .done_fill_o       (done_fill),
+      .done_atomic_o     (done_atomic),
+      .done_pte_o        (done_pte),
+      .done_pte_new_o    (done_pte_new)
   );
 
   initial clk = 1'b0;
@@ -106,6 +119,26 @@ module tb_walker;
     return (g_root >> 2 << 2) * 4096 + ((gpa >> 39) & 2047) * 8;
   endfunction
 
+  // A requester that the leaves allow waits for the update (the checks
+  // that come before it in the privileged specification)
+  function automatic bit requester_allowed(ad_kind_e kind, perm_t p, gperm_t gp, bit vs_bare,
+                                           walk_info_t info);
+    bit fetch;
+    bit write;
+    bit exec;
+    fetch = info.access == AccFetch;
+    write = info.access inside {AccStore, AccAmo, AccHsv};
+    exec  = fetch || info.access == AccHlvx;
+    if (kind == AdTable) return 1;
+    if (!vs_bare) begin
+      if (info.priv == PrivU ? !p.u : (p.u && (!info.sum || fetch))) return 0;
+      if (exec ? !p.x : write ? !p.w : !(p.r || (info.mxr && p.x))) return 0;
+    end
+    if (kind == AdGLeaf && (exec ? !gp.x : write ? !gp.w : !(gp.r || (info.g_mxr && gp.x))))
+      return 0;
+    return 1;
+  endfunction
+
   function automatic expect_t reference(ctx_id_t ctx, logic [63:0] pte, bit bus_error,
                                         walk_state_t st, walk_info_t info);
     expect_t         e;
@@ -120,11 +153,16 @@ module tb_walker;
     longint unsigned page;
     longint unsigned table_addr;
     int              entry_lvl;
+    bit              need_d;
+    bit              ad_missing;
+    ad_kind_e        ad_kind;
+    perm_t           leaf_perm;
 
     e            = '{stage_e: StageSingle, pte_kind_e: KindPointer, cause_e: CauseNone,
                      level_e: Level4K, default: '0};
     e.ctx        = ctx;
     e.next       = st;
+    e.next.write_ok = 0;
     e.result     = '0;
     e.result.cause = CauseNone;
     ppn          = pte[53:10];
@@ -135,8 +173,9 @@ module tb_walker;
     va_page      = info.vpn;
     gpa_page     = st.gpa >> 12;
 
-    // a fault in the final translation reports the VS-stage leaf
-    if (g_stage && st.g_final) begin
+    // a fault in the final translation, or in that of a VS leaf's table
+    // page for its update, reports the VS-stage leaf
+    if (g_stage && (st.g_final || st.g_write)) begin
       e.result.perm    = st.vs_perm;
       e.result.perm.a  = 1;
       e.result.vs_bare = info.mode == SatpBare;
@@ -149,13 +188,18 @@ module tb_walker;
     end
 
     bad = !pte[0] || (pte[2] && !pte[1]) || pte[63:54] != 0;
+    ad_missing = 0;
+    need_d = 0;
     if (leaf) begin
       if (ppn % pages_of(level) != 0) bad = 1;
-      if (!pte[6]) bad = 1;
-      if (info.needs_d && !pte[7] && (!g_stage || st.g_final)) bad = 1;
-      // every G-stage access is a user access, and table reads are loads
+      need_d     = st.g_write || (info.needs_d && (!g_stage || st.g_final));
+      ad_missing = !pte[6] || (need_d && !pte[7]);
+      if (ad_missing && !info.ad) bad = 1;
+      // every G-stage access is a user access, table reads are loads and the
+      // write to a VS leaf is a store
       if (g_stage && !pte[4]) bad = 1;
-      if (g_stage && !st.g_final && !(pte[1] || (info.g_mxr && pte[3]))) bad = 1;
+      if (g_stage && st.g_write && !pte[2]) bad = 1;
+      if (g_stage && !st.g_final && !st.g_write && !(pte[1] || (info.g_mxr && pte[3]))) bad = 1;
     end else begin
       if (level == 0 || pte[7] || pte[6] || pte[4]) bad = 1;
     end
@@ -166,6 +210,59 @@ module tb_walker;
       if (g_stage) begin
         e.result.implicit = !st.g_final;
         e.result.gpa      = st.gpa;
+      end
+      return e;
+    end
+
+    // a leaf that needs A or D under hardware update
+    leaf_perm = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
+    if (leaf && ad_missing) begin
+      ad_kind = (g_stage && !st.g_final && !st.g_write) ? AdTable :
+                (g_stage && st.g_final) ? AdGLeaf : AdVsLeaf;
+      if (g_stage && !st.g_write) begin
+        e.gleaf       = 1;
+        e.gleaf_page  = vpn_t'(gpa_page);
+        e.gleaf_level = level;
+      end
+      if (info.commit && requester_allowed(ad_kind, g_stage ? st.vs_perm : leaf_perm,
+                                           '{r: pte[1], w: pte[2], x: pte[3]},
+                                           g_stage && info.mode == SatpBare, info)) begin
+        if (!g_stage && two_stage && !st.write_ok) begin
+          e.next.g_stage = 1;
+          e.next.g_final = 0;
+          e.next.g_write = 1;
+          e.next.g_level = 3;
+          e.next.addr    = sv48x4_root_slot(info.g_root_ppn, st.gpa);
+          e.next.vs_perm = leaf_perm;
+          return e;
+        end
+        e.atomic  = 1;
+        e.pte_old = pte;
+        e.pte_new = pte | 64'h40 | (need_d ? 64'h80 : 64'h0);
+        return e;
+      end
+      e.walk_end       = 1;
+      e.result.update  = 1;
+      e.result.ad_kind = ad_kind;
+      page             = ppn + (g_stage ? gpa_page : va_page) % pages_of(level);
+      if (g_stage && st.g_final) begin
+        entry_lvl        = (st.vs_level < level) ? st.vs_level : level;
+        if (entry_lvl > 2) entry_lvl = 2;
+        e.result.level   = level_e'(entry_lvl);
+        e.result.ppn     = page >> (9 * entry_lvl) << (9 * entry_lvl);
+        e.result.perm.d  = st.vs_perm.d && pte[7];
+        e.result.gperm   = '{r: pte[1], w: pte[2], x: pte[3]};
+        e.result.g       = st.any_global;
+        e.result.gpa     = st.gpa;
+      end else if (!g_stage) begin
+        entry_lvl        = (level > 2) ? 2 : level;
+        e.result.level   = level_e'(entry_lvl);
+        e.result.ppn     = page >> (9 * entry_lvl) << (9 * entry_lvl);
+        e.result.perm    = leaf_perm;
+        e.result.perm.a  = 1;
+        e.result.gperm   = info.virt ? 3'b111 : 3'b000;
+        e.result.g       = st.any_global || pte[5];
+        e.result.gpa     = info.virt ? page * 4096 : 0;
       end
       return e;
     end
@@ -183,10 +280,18 @@ module tb_walker;
         e.next.addr    = ppn * 4096 + ((gpa_page >> (9 * (level - 1))) & 511) * 8;
         return e;
       end
+      page          = ppn + gpa_page % pages_of(level);
+      // the table page allows the write: read the VS leaf again
+      if (st.g_write) begin
+        e.next.g_stage  = 0;
+        e.next.g_write  = 0;
+        e.next.write_ok = 1;
+        e.next.addr     = page * 4096 + st.gpa % 4096;
+        return e;
+      end
       e.gleaf       = 1;
       e.gleaf_page  = vpn_t'(gpa_page);
       e.gleaf_level = level;
-      page          = ppn + gpa_page % pages_of(level);
       if (!st.g_final) begin
         // a table page goes to the GPA cache
         e.fill               = 1;
@@ -300,13 +405,14 @@ module tb_walker;
     bit          narrow;
     bit          g_stage;
     narrow   = (stage == StageVsNested);
-    g_stage  = stage inside {StageGTable, StageGFinal};
+    g_stage  = stage inside {StageGTable, StageGFinal, StageGWrite};
     pte      = '0;
     pte[0]   = 1'b1;
     pte[5]   = $urandom_range(0, 1);
     pte[9:8] = $urandom_range(0, 3);
     do rwx = $urandom_range(1, 7); while (rwx[1] && !rwx[0]);
     if (stage == StageGTable) rwx[0] = 1'b1;
+    if (stage == StageGWrite) rwx[1:0] = 2'b11;
     case (kind)
       KindPointer, KindPointerAdu, KindPointerLast: begin
         pte[53:10] = random_ppn(narrow);
@@ -338,6 +444,7 @@ module tb_walker;
       KindNoDirty:    pte[7] = 1'b0;
       KindNoUser:     pte[4] = 1'b0;
       KindNoRead:     pte[3:1] = 3'b100;
+      KindNoWrite:    pte[2] = 1'b0;
       KindWide: begin
         pte[53:48] = $urandom_range(1, 63);
         if (level > 0 && $urandom_range(0, 1)) pte[7:1] = '0;
@@ -354,12 +461,13 @@ module tb_walker;
   int      fault_seen [NumStages][NumKinds][4];
   int      leaf_count [NumStages][4];
   int      mode_count [2];
+  int      ad_seen    [string];
   int      checked;
   int      cycle;
 
   function automatic bit kind_fits(pte_kind_e kind, stage_e stage, int level);
     bit g_stage;
-    g_stage = stage inside {StageGTable, StageGFinal};
+    g_stage = stage inside {StageGTable, StageGFinal, StageGWrite};
     case (kind)
       KindPointer, KindPointerAdu, KindMisaligned: return level > 0;
       KindPointerLast: return level == 0;
@@ -367,12 +475,15 @@ module tb_walker;
       KindNoUser:      return g_stage;
       KindNoRead:      return stage == StageGTable;
       KindWide:        return stage == StageVsNested;
+      KindNoWrite:     return stage == StageGWrite;
       default:         return 1;
     endcase
   endfunction
 
-  // The kinds that end a walk in a fault
-  function automatic bit kind_faults(pte_kind_e kind);
+  // The kinds that end a walk in a fault. Under hardware A/D update a clear
+  // A or D is an update point instead.
+  function automatic bit kind_faults(pte_kind_e kind, bit ad);
+    if (ad && kind inside {KindNoAccessed, KindNoDirty}) return 0;
     return !(kind inside {KindPointer, KindLeaf});
   endfunction
 
@@ -380,8 +491,15 @@ module tb_walker;
   pte_kind_e pending_kind;
   int        pending_level;
   bit        pending_sv39;
+  string     pending_want;
 
-  task automatic drive_one();
+  // A random step, or with the arguments given a directed one. want names
+  // the outcome a directed step is written for, as the reference must see it.
+  task automatic drive_one(int force_stage = -1, int force_kind = -1, int force_level = -1,
+                           int force_ad = -1, int force_commit = -1, int force_access = -1,
+                           int force_priv = -1, int force_sum = -1, int force_write_ok = -1,
+                           bit vs_open = 0, logic [63:0] pte_set = '0,
+                           logic [63:0] pte_clear = '0, string want = "");
     pte_kind_e   kind;
     stage_e      stage;
     int          level;
@@ -391,14 +509,30 @@ module tb_walker;
     bit          sv39;
     logic [63:0] pte;
 
-    stage = stage_e'($urandom_range(0, NumStages - 1));
+    access_e     access;
+    bit          ad;
+    bit          commit;
+
+    stage = (force_stage >= 0) ? stage_e'(force_stage) : stage_e'($urandom_range(0, NumStages - 1));
     do begin
-      kind  = pte_kind_e'($urandom_range(0, NumKinds - 1));
-      level = $urandom_range(0, 3);
+      kind  = (force_kind >= 0) ? pte_kind_e'(force_kind) : pte_kind_e'($urandom_range(0, NumKinds - 1));
+      level = (force_level >= 0) ? force_level : $urandom_range(0, 3);
     end while (!kind_fits(kind, stage, level));
     sv39 = $urandom_range(0, 1);
     if (stage inside {StageSingle, StageVsBareG, StageVsNested} && sv39 && level == 3) sv39 = 0;
+    if (stage == StageGWrite) sv39 = 0;
     needs_d = (kind == KindNoDirty) ? 1'b1 : 1'($urandom_range(0, 1));
+
+    // the requester of a commit walk, whose need for D is the walk's
+    ad     = (force_ad >= 0) ? 1'(force_ad) : $urandom_range(0, 2) == 0;
+    ad     = ad || stage == StageGWrite;
+    commit = (force_commit >= 0) ? 1'(force_commit) : ad && $urandom_range(0, 1);
+    commit = ad && (commit || stage == StageGWrite);
+    access = (force_access >= 0) ? access_e'(force_access) : access_e'($urandom_range(0, 6));
+    if (commit && kind == KindNoDirty && force_access < 0) begin
+      access = access_e'($urandom_range(0, 2) == 0 ? AccStore : $urandom_range(0, 1) ? AccAmo : AccHsv);
+    end
+    if (commit && stage != StageGWrite) needs_d = access inside {AccStore, AccAmo, AccHsv};
 
     info            = '0;
     info.vpn        = vpn_t'({$urandom(), $urandom()});
@@ -410,6 +544,12 @@ module tb_walker;
     info.g_root_ppn = random_ppn(0);
     info.g_mxr      = (kind == KindNoRead) ? 1'b0 : 1'($urandom_range(0, 1));
     if (stage == StageGFinal && $urandom_range(0, 3) == 0) info.mode = SatpBare;
+    info.ad         = ad;
+    info.commit     = commit;
+    info.access     = access;
+    info.priv       = (force_priv >= 0) ? priv_e'(force_priv) : ($urandom_range(0, 1) ? PrivS : PrivU);
+    info.sum        = (force_sum >= 0) ? 1'(force_sum) : 1'($urandom_range(0, 1));
+    info.mxr        = $urandom_range(0, 1);
 
     st            = '0;
     st.any_global = $urandom_range(0, 1);
@@ -417,10 +557,12 @@ module tb_walker;
     do st.vs_perm = perm_t'($urandom());
     while (!(st.vs_perm.r || st.vs_perm.x) || (st.vs_perm.w && !st.vs_perm.r));
     st.vs_perm.a  = 1'b1;
+    if (vs_open) st.vs_perm = '1;
     st.addr       = pa_t'({$urandom(), $urandom()});
-    if (stage inside {StageGTable, StageGFinal}) begin
+    if (stage inside {StageGTable, StageGFinal, StageGWrite}) begin
       st.g_stage  = 1'b1;
       st.g_final  = stage == StageGFinal;
+      st.g_write  = stage == StageGWrite;
       st.g_level  = level;
       st.vs_level = $urandom_range(0, sv39 ? 2 : 3);
       st.gpa      = pa_t'({$urandom(), $urandom()}) & ((64'd1 << 50) - 1);
@@ -432,9 +574,13 @@ module tb_walker;
       end
     end else begin
       st.vs_level = level;
+      // the VS PTE's guest physical address, for a nested leaf's update
+      st.gpa      = pa_t'({$urandom(), $urandom()}) & ((64'd1 << 50) - 8);
+      st.write_ok = stage == StageVsNested && commit &&
+                    ((force_write_ok >= 0) ? 1'(force_write_ok) : $urandom_range(0, 2) == 0);
     end
 
-    pte = make_pte(kind, level, needs_d, stage);
+    pte = make_pte(kind, level, needs_d || stage == StageGWrite, stage);
     // an execute-only page holds VS-stage tables under mstatus.MXR
     if (stage == StageGTable && info.g_mxr && (pte[1] || pte[3]) && kind != KindWriteOnly &&
         $urandom_range(0, 1)) begin
@@ -442,14 +588,17 @@ module tb_walker;
     end
     step_valid <= 1'b1;
     step_ctx   <= ctx_id_t'($urandom());
-    step_pte   <= pte;
     step_error <= (kind == KindBusError);
     step_state <= st;
+    pte = (pte | pte_set) & ~pte_clear;
+    step_pte   <= pte;
     step_info  <= info;
+    pending_want  <= want;
     pending_stage <= stage;
     pending_kind  <= kind;
     pending_level <= level;
     pending_sv39  <= sv39;
+    if (want != "") @(posedge clk);
   endtask
 
   always @(posedge clk) begin
@@ -460,9 +609,26 @@ module tb_walker;
       e.kind  = pending_kind;
       e.level = pending_level;
       e.sv39  = pending_sv39;
+      e.want  = pending_want;
+      e.ad_on = step_info.ad;
       expected.push_back(e);
+      ad_seen[outcome_name(e, step_state)]++;
+      if (e.want != "" && e.want != outcome_name(e, step_state)) begin
+        $error("directed %s %s level %0d: the reference sees %s, the step was written for %s",
+               e.stage.name(), e.kind.name(), e.level, outcome_name(e, step_state), e.want);
+      end
     end
   end
+
+  function automatic string outcome_name(expect_t e, walk_state_t st);
+    if (e.atomic) return "atomic";
+    if (e.walk_end && e.result.fault) return "fault";
+    if (e.walk_end && e.result.update) return e.result.ad_kind.name();
+    if (e.walk_end) return "leaf";
+    if (e.next.g_write && !st.g_write) return "write_start";
+    if (e.next.write_ok) return "write_ok";
+    return "next";
+  endfunction
 
   function automatic bit same_end(walk_end_t got, walk_end_t exp);
     if (got.fault != exp.fault || got.cause != exp.cause) return 0;
@@ -489,6 +655,11 @@ module tb_walker;
         end else if (!e.walk_end && done_state != e.next) begin
           $error("%s %s level %0d: next state %p, expected %p", e.stage.name(), e.kind.name(),
                  e.level, done_state, e.next);
+        end else if (done_atomic != e.atomic || (e.atomic && (done_pte != e.pte_old ||
+                     done_pte_new != e.pte_new))) begin
+          $error("%s %s level %0d: atomic %0d %h to %h, expected %0d %h to %h", e.stage.name(),
+                 e.kind.name(), e.level, done_atomic, done_pte, done_pte_new, e.atomic, e.pte_old,
+                 e.pte_new);
         end else if (done_fill_valid != e.fill || (e.fill && done_fill != e.fill_entry)) begin
           $error("%s %s level %0d: walk-cache entry %0d %p, expected %0d %p", e.stage.name(),
                  e.kind.name(), e.level, done_fill_valid, done_fill, e.fill, e.fill_entry);
@@ -498,7 +669,7 @@ module tb_walker;
                  e.stage.name(), e.kind.name(), e.level, done_gleaf_valid, done_gleaf_page,
                  done_gleaf_level, e.gleaf, e.gleaf_page, e.gleaf_level);
         end else begin
-          if (kind_faults(e.kind) != (e.walk_end && e.result.fault)) begin
+          if (kind_faults(e.kind, e.ad_on) != (e.walk_end && e.result.fault)) begin
             $error("%s %s level %0d: the bench drew a fault kind that did not fault",
                    e.stage.name(), e.kind.name(), e.level);
           end
@@ -511,14 +682,82 @@ module tb_walker;
     end
   end
 
+  localparam string OutcomeNames[9] = '{"atomic", "fault", "AdTable", "AdVsLeaf", "AdGLeaf", "leaf",
+                                        "write_start", "write_ok", "next"};
+
+  // One step per update point of hardware A/D update, each checked against
+  // the reference and against the outcome it was written for
+  localparam logic [63:0] BitR = 64'h2;
+  localparam logic [63:0] BitW = 64'h4;
+  localparam logic [63:0] BitX = 64'h8;
+  localparam logic [63:0] BitU = 64'h10;
+
+  task automatic directed_ad();
+    // single stage: A clear, D clear for a store, refused, not a commit walk, A/D update off
+    drive_one(StageSingle, KindNoAccessed, 0, 1, 1, AccLoad, PrivS, 1, -1, 0, BitR, 0, "atomic");
+    drive_one(StageSingle, KindNoDirty, 1, 1, 1, AccStore, PrivU, -1, -1, 0, BitR | BitW | BitU, 0,
+              "atomic");
+    drive_one(StageSingle, KindNoAccessed, 0, 1, 1, AccStore, PrivS, 0, -1, 0, BitR | BitW | BitU, 0,
+              "AdVsLeaf");
+    drive_one(StageSingle, KindNoAccessed, 2, 1, 0, AccLoad, -1, -1, -1, 0, 0, 0, "AdVsLeaf");
+    drive_one(StageSingle, KindNoDirty, 0, 1, 0, AccStore, -1, -1, -1, 0, 0, 0, "AdVsLeaf");
+    drive_one(StageSingle, KindNoAccessed, 0, 0, 0, AccLoad, -1, -1, -1, 0, 0, 0, "fault");
+    drive_one(StageSingle, KindNoDirty, 1, 0, 0, AccStore, -1, -1, -1, 0, 0, 0, "fault");
+    // G-stage leaf of a VS-stage table page: A only, for every requester
+    drive_one(StageGTable, KindNoAccessed, 0, 1, 1, AccFetch, PrivS, 0, -1, 0, 0, 0, "atomic");
+    drive_one(StageGTable, KindNoAccessed, 1, 1, 0, AccLoad, -1, -1, -1, 0, 0, 0, "AdTable");
+    drive_one(StageGTable, KindNoAccessed, 0, 0, 0, AccLoad, -1, -1, -1, 0, 0, 0, "fault");
+    // G-stage leaf of the final GPA: allowed, refused at the G-stage, D for a store
+    drive_one(StageGFinal, KindNoAccessed, 0, 1, 1, AccLoad, PrivU, -1, -1, 1, BitR, 0, "atomic");
+    drive_one(StageGFinal, KindNoAccessed, 0, 1, 1, AccStore, PrivU, -1, -1, 1, 0, BitW, "AdGLeaf");
+    drive_one(StageGFinal, KindNoDirty, 1, 1, 1, AccAmo, PrivU, -1, -1, 1, BitR | BitW, 0, "atomic");
+    drive_one(StageGFinal, KindNoAccessed, 2, 1, 0, AccLoad, -1, -1, -1, 0, 0, 0, "AdGLeaf");
+    // VS leaf of a nested walk: its table page is translated for a store first
+    drive_one(StageVsNested, KindNoAccessed, 0, 1, 1, AccLoad, PrivS, 1, 0, 0, BitR, 0,
+              "write_start");
+    drive_one(StageVsNested, KindNoDirty, 1, 1, 1, AccHsv, PrivU, -1, 0, 0, BitR | BitW | BitU, 0,
+              "write_start");
+    drive_one(StageVsNested, KindNoDirty, 1, 1, 1, AccStore, PrivU, -1, 1, 0, BitR | BitW | BitU, 0,
+              "atomic");
+    drive_one(StageVsNested, KindNoAccessed, 0, 1, 1, AccFetch, PrivS, 1, 0, 0, BitX | BitU, 0,
+              "AdVsLeaf");
+    drive_one(StageVsNested, KindLeaf, 0, 1, 1, AccLoad, PrivU, -1, 1, 0, BitR | BitU, 0, "next");
+    // the G-stage leaf of that table page: W clear, A or D clear, all set
+    drive_one(StageGWrite, KindNoWrite, 0, 1, 1, AccStore, PrivU, -1, -1, 1, 0, 0, "fault");
+    drive_one(StageGWrite, KindNoUser, 1, 1, 1, AccLoad, PrivU, -1, -1, 1, 0, 0, "fault");
+    drive_one(StageGWrite, KindNoDirty, 0, 1, 1, AccLoad, PrivU, -1, -1, 1, 0, 0, "atomic");
+    drive_one(StageGWrite, KindNoAccessed, 2, 1, 1, AccStore, PrivU, -1, -1, 1, 0, 0, "atomic");
+    drive_one(StageGWrite, KindLeaf, 1, 1, 1, AccStore, PrivU, -1, -1, 1, 0, 0, "write_ok");
+    drive_one(StageGWrite, KindPointer, 2, 1, 1, AccStore, PrivU, -1, -1, 1, 0, 0, "next");
+    // hgatp Bare: the VS PTE address is host physical, so no G-stage write check
+    drive_one(StageVsBareG, KindNoAccessed, 0, 1, 1, AccLoad, PrivU, -1, -1, 0, BitR | BitU, 0,
+              "atomic");
+    drive_one(StageVsBareG, KindNoDirty, 1, 1, 0, AccStore, -1, -1, -1, 0, 0, 0, "AdVsLeaf");
+    step_valid <= 1'b0;
+  endtask
+
   initial begin
-    int steps;
+    int    steps;
+    string test_name;
     if (!$value$plusargs("STEPS=%d", steps)) steps = 40000;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     rst_n      = 1'b0;
     step_valid = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    if (test_name == "ad") begin
+      for (int i = 0; i < 4; i++) begin
+        directed_ad();
+        @(posedge clk);
+      end
+      repeat (4) @(posedge clk);
+      if (expected.size() != 0) $error("%0d steps never came back", expected.size());
+      $display("checked %0d directed steps", checked);
+      if (checked != 4 * 27) $error("%0d directed steps checked, expected %0d", checked, 4 * 27);
+      $display("TEST PASSED");
+      $finish;
+    end
     for (int i = 0; i < steps; i++) begin
       if ($urandom_range(0, 3) == 0) step_valid <= 1'b0;
       else drive_one();
@@ -532,7 +771,8 @@ module tb_walker;
     for (int s = 0; s < NumStages; s++) begin
       for (int k = 0; k < NumKinds; k++) begin
         for (int l = 0; l < 4; l++) begin
-          if (kind_faults(pte_kind_e'(k)) && kind_fits(pte_kind_e'(k), stage_e'(s), l) &&
+          if (kind_faults(pte_kind_e'(k), s == StageGWrite) &&
+              kind_fits(pte_kind_e'(k), stage_e'(s), l) &&
               fault_seen[s][k][l] == 0) begin
             $error("%s never faulted on %s at level %0d", stage_e'(s), pte_kind_e'(k), l);
           end
@@ -540,12 +780,16 @@ module tb_walker;
       end
     end
     for (int s = 0; s < NumStages; s++) begin
-      if (s == StageVsNested || s == StageGTable) continue;
+      if (s == StageVsNested || s == StageGTable || s == StageGWrite) continue;
       for (int l = 0; l < 4; l++) begin
         if (leaf_count[s][l] == 0) $error("%s: no good leaf at level %0d", stage_e'(s), l);
       end
     end
     if (mode_count[0] == 0 || mode_count[1] == 0) $error("Sv39 or Sv48 never stepped");
+    foreach (ad_seen[name]) $display("outcome %s: %0d steps", name, ad_seen[name]);
+    foreach (OutcomeNames[i]) begin
+      if (!ad_seen.exists(OutcomeNames[i])) $error("no step had the outcome %s", OutcomeNames[i]);
+    end
     $display("checked %0d steps, single-stage leaves by level %0d %0d %0d %0d, nested %0d %0d %0d %0d",
              checked, leaf_count[StageSingle][0], leaf_count[StageSingle][1],
              leaf_count[StageSingle][2], leaf_count[StageSingle][3], leaf_count[StageGFinal][0],
