@@ -672,6 +672,7 @@ module gdt_fabric_port
     end else begin
       for (int unsigned e = 0; e < TableEntries; e++) begin
         peer_state_e [NumClusters-1:0] state_n;
+        logic                          waiting;
         state_n = entry_state_q[e];
         for (int unsigned p = 0; p < NumClusters; p++) begin
           // a notice means the peer lost what it held, so it gets the request again
@@ -683,12 +684,20 @@ module gdt_fabric_port
               (rx_flit_q.tag == TagWidth'(e))) begin
             state_n[p] = PeerDone;
           end
-          if (send_header && request_entry_pick[e] && request_peer_pick[p]) begin
-            state_n[p] = PeerSent;
-          end
           if (!present[p]) state_n[p] = PeerDone;
         end
         if (!entry_valid_q[e]) state_n = '0;
+
+        // A header only moves a present peer from due to sent, so the entry
+        // is kept or freed before it, and the transmit pick stays off the
+        // valid bits.
+        waiting = state_n != '0;
+        for (int unsigned p = 0; p < NumClusters; p++) begin
+          if (send_header && request_entry_pick[e] && request_peer_pick[p]) begin
+            state_n[p] = PeerSent;
+          end
+        end
+
         if (alloc && (alloc_idx == entry_idx_t'(e))) begin
           for (int unsigned p = 0; p < NumClusters; p++) begin
             state_n[p] = present[p] ? PeerToSend : PeerDone;
@@ -696,7 +705,7 @@ module gdt_fabric_port
         end
         entry_state_q[e] <= state_n;
         entry_valid_q[e] <= (alloc && (alloc_idx == entry_idx_t'(e))) ||
-                            (entry_valid_q[e] && (state_n != '0));
+                            (entry_valid_q[e] && waiting);
       end
     end
   end
@@ -748,6 +757,9 @@ module gdt_fabric_port
     ring_count_q <= ring_count_t'(RemoteDepth) && ring_applied_q <= ring_count_q);
   a_rx_refuse_address : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rx_valid_i && !rx_ready_o |-> rx_pin_flit.kind == FabAddress);
+  a_header_due : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    send_header |-> entry_valid_q[request_entry] && present[request_peer] &&
+                    entry_state_q[request_entry][request_peer] == PeerToSend);
   a_ring_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ring_push |-> !ring_full);
   a_owed_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
