@@ -19,6 +19,8 @@ class tb_instr;
   bit          overlapped;       // another fence was in flight when it started
   bit          answered;
   longint      answer_cycle;
+  bit          retired;
+  longint      retire_cycle;
   core_rsp_t   rsp;
   path_e       path;
   string       label;
@@ -53,6 +55,9 @@ class tb_core;
   int          probe_fence_pct = 0;  // present younger requests behind a pending fence
   longint      last_answer;
   int          start_rob = -1;      // -1: random after every reset
+  // accepted memory accesses that reached the retire pointer, kept across
+  // resets because an A/D update they made stays in memory
+  tb_instr     head_log [$];
 
   // random traffic knobs
   bit          random_on;
@@ -107,6 +112,10 @@ class tb_core;
     squash_all_request = 0;
     prev_refused   = 0;
     last_answer    = cycle;
+  endfunction
+
+  function void clear_head_log();
+    head_log.delete();
   endfunction
 
   function int in_flight();
@@ -349,6 +358,10 @@ class tb_core;
       rob_q[0].head_cycle = cycle + 1;
       if (rob_q[0].kind == KindFence) rob_q[0].overlapped = env.fence_in_flight(this);
     end
+    // accepted in this cycle's sample at the latest, so the log sees it
+    if (rob_q.size() > 0 && rob_q[0].kind == KindMem && rob_q[0].accepted &&
+        (head_log.size() == 0 || head_log[$] != rob_q[0]))
+      head_log.push_back(rob_q[0]);
     if (random_on) random_step();
     do_squash();
     choose_present();
@@ -384,6 +397,8 @@ class tb_core;
       end
       void'(rob_q.pop_front());
       by_rob.delete(head.rob);
+      head.retired      = 1;
+      head.retire_cycle = cycle + 1;
       retire_ptr++;
       retired_count++;
       n++;

@@ -26,6 +26,11 @@ class tb_env;
   tb_instr       recent_walks [NumCores][$];
   bit            trace;
 
+  // CTRL.AD_HARDWARE as written, with the cycle of every change
+  bit            ad_hardware;
+  longint        ad_change_cycles [$];
+  int unsigned   ad_answers;      // translations that needed an update in memory
+
   // what the answers reached, by (VS size, G size) and by cause
   int unsigned   combo_seen [string];
   int unsigned   cause_seen [cause_e];
@@ -52,6 +57,8 @@ class tb_env;
   function void note_reset();
     reset_cycle   = cycle;
     reset_version = mem.version;
+    if (ad_hardware) ad_change_cycles.push_back(cycle);
+    ad_hardware   = 0;
     fences.delete();
     foreach (svinval_waiting[c]) svinval_waiting[c].delete();
     foreach (recent_walks[c]) recent_walks[c].delete();
@@ -86,6 +93,141 @@ class tb_env;
     end
     if (in.req.access inside {AccSfenceWInval, AccSfenceInvalIr}) return;
     fences.push_back(f);
+  endfunction
+
+  function void note_ad(bit on);
+    if (on != ad_hardware) ad_change_cycles.push_back(cycle);
+    ad_hardware = on;
+  endfunction
+
+  // A/D modes a request may follow: bit 0 off, bit 1 on. CTRL.AD_HARDWARE
+  // is sampled when the miss entry is made, a few cycles after acceptance.
+  function bit [1:0] ad_modes(tb_instr in);
+    bit [1:0] modes = ad_hardware ? 2'b10 : 2'b01;
+    longint   last  = in.answered ? in.answer_cycle : cycle;
+    foreach (ad_change_cycles[i])
+      if (ad_change_cycles[i] + 4 >= in.accept_cycle && ad_change_cycles[i] <= last) modes = 2'b11;
+    return modes;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // AtomicCompare checks
+  // -------------------------------------------------------------------------
+  // Requests that may own an AtomicCompare: those at the retire pointer, and
+  // those squashed at the head after the AtomicCompare was handed over
+  function void head_requesters(ref tb_instr found [$], ref int found_core [$]);
+    foreach (cores[c]) begin
+      tb_core cm = cores[c];
+      if (cm.rob_q.size() > 0) begin
+        tb_instr head = cm.rob_q[0];
+        if (head.kind == KindMem && head.accepted && !head.answered && head.rob == cm.retire_ptr) begin
+          found.push_back(head);
+          found_core.push_back(c);
+        end
+      end
+      foreach (cm.squashed[rob]) begin
+        tb_instr in = cm.squashed[rob];
+        if (in.kind == KindMem && in.accepted && !in.answered && in.head_cycle >= 0 &&
+            in.head_cycle <= cm.squashed_at[rob] && cm.squashed_at[rob] + 200 >= cycle) begin
+          found.push_back(in);
+          found_core.push_back(c);
+        end
+      end
+    end
+  endfunction
+
+  // Version at which a PTE last held a value, or the newest one when it
+  // never did
+  function int unsigned version_of(paddr_t addr, bit [63:0] value);
+    if (!mem.history.exists(addr)) return mem.version;
+    for (int i = mem.history[addr].size() - 1; i >= 0; i--)
+      if (mem.history[addr][i].value == value) return mem.history[addr][i].version;
+    return mem.version;
+  endfunction
+
+  function void check_atomic(ref tb_atomic_t entry);
+    bit [63:0] set_bits = entry.swap ^ entry.compare;
+    bit        sets_d   = entry.swap[7] && !entry.compare[7];
+    longint    since    = reset_cycle;
+    tb_instr   found [$];
+    int        found_core [$];
+    bit        owned = 0;
+    string     tried = "";
+
+    // only A, or A and D, on a valid leaf
+    if (!entry.compare[0] || !(entry.compare[1] || entry.compare[3]))
+      fail($sformatf("AtomicCompare at %h on a PTE %h that is not a valid leaf", entry.addr,
+                     entry.compare));
+    if (set_bits == 0 || (set_bits & ~64'h0c0) != 0 || !entry.swap[6])
+      fail($sformatf("AtomicCompare at %h: compare %h swap %h does not set only A, or A and D",
+                     entry.addr, entry.compare, entry.swap));
+
+    // the compare value was read from memory since the oldest request in flight
+    head_requesters(found, found_core);
+    begin
+      longint oldest = cycle;
+      foreach (cores[c])
+        foreach (cores[c].rob_q[i])
+          if (cores[c].rob_q[i].accepted && cores[c].rob_q[i].accept_cycle < oldest)
+            oldest = cores[c].rob_q[i].accept_cycle;
+      foreach (found[i]) if (found[i].accept_cycle < oldest) oldest = found[i].accept_cycle;
+      if (oldest > since) since = oldest;
+    end
+    if (!axi.returned(entry.addr, entry.compare, since))
+      fail($sformatf("AtomicCompare at %h: compare value %h was not read from that address since cycle %0d",
+                     entry.addr, entry.compare, since));
+
+    // exact: a request at its retire pointer needs this update
+    foreach (found[i]) begin
+      int unsigned versions [2];
+      if (!ad_modes(found[i])[1]) continue;
+      versions[0] = version_of(entry.addr, entry.compare);
+      versions[1] = mem.version;
+      foreach (versions[v]) begin
+        ref_result_t res = ref_translate(mem, found[i].req, found[i].csr, versions[v], 1);
+        for (int u = 0; u < res.nupd && u < RefMaxUpdates; u++)
+          if (res.upd_addrs[u] == entry.addr && (res.upd_d[u] || !sets_d)) owned = 1;
+        if (owned) break;
+        if (tried.len() < 200)
+          tried = {tried, $sformatf(" [core %0d ROB %0d %s va %h: %0d updates]", found_core[i],
+                                    found[i].rob, found[i].req.access.name(), found[i].req.va,
+                                    res.nupd)};
+      end
+      if (owned) begin
+        entry.core = found_core[i];
+        entry.rob  = found[i].rob;
+        break;
+      end
+    end
+    if (!owned)
+      fail($sformatf("AtomicCompare at %h (compare %h swap %h) is needed by no request at its retire pointer with A/D on:%s",
+                     entry.addr, entry.compare, entry.swap, tried));
+  endfunction
+
+  // An AtomicCompare with an error response, made since the request was
+  // accepted for a PTE that the request needed updated
+  function bit atomic_error_explains(tb_instr in);
+    foreach (axi.atomic_log[i]) begin
+      tb_atomic_t  entry = axi.atomic_log[i];
+      ref_result_t res;
+      if (!entry.error || entry.cycle < in.accept_cycle) continue;
+      res = ref_translate(mem, in.req, in.csr, version_of(entry.addr, entry.compare), 1);
+      for (int u = 0; u < res.nupd && u < RefMaxUpdates; u++)
+        if (res.upd_addrs[u] == entry.addr) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void ad_report();
+    $display("  AtomicCompare: sent %0d, written %0d, compare failed %0d, error %0d; translations that needed an update %0d; stray B %0d",
+             axi.atomics, axi.atomic_ok, axi.atomic_fail, axi.atomic_errors, ad_answers,
+             axi.spurious_b_sent);
+  endfunction
+
+  // Every AtomicCompare answered by the end, unless a reset took it
+  function void ad_check_end();
+    if (axi.aw_taken || axi.w_beats.size() > 0)
+      fail($sformatf("an AtomicCompare at %h is still outstanding at the end", axi.aw_req.addr));
   endfunction
 
   // Oldest page-level_table version a translation may come from
@@ -287,6 +429,7 @@ class tb_env;
     string       expected = "";
     int          latency = cycle - in.accept_cycle;
     bit          disturbed;
+    bit [1:0]    modes = ad_modes(in);
     answers_checked++;
     disturbed = core.last_squash >= in.accept_cycle - WalkSlack;
 
@@ -312,27 +455,47 @@ class tb_env;
       end
       while (next < candidates.size()) begin
         int unsigned v = candidates[next++];
-        res = ref_translate(mem, in.req, in.csr, v);
-        for (int a = 0; a < res.naddr && a < RefMaxReads; a++) begin
-          paddr_t addr = res.addrs[a];
-          if (seen_addr.exists(addr) || !mem.history.exists(addr)) continue;
-          seen_addr[addr] = 1;
-          for (int h = 0; h < mem.history[addr].size(); h++) begin
-            int unsigned hv = mem.history[addr][h].version;
-            if (hv > reset_version && !queued.exists(hv)) begin
-              candidates.push_back(hv);
-              queued[hv] = 1;
+        for (int m = 0; m < 2; m++) begin
+          bit unwritten;
+          if (!modes[m]) continue;
+          res = ref_translate(mem, in.req, in.csr, v, m);
+          for (int a = 0; a < res.naddr && a < RefMaxReads; a++) begin
+            paddr_t addr = res.addrs[a];
+            if (seen_addr.exists(addr) || !mem.history.exists(addr)) continue;
+            seen_addr[addr] = 1;
+            for (int h = 0; h < mem.history[addr].size(); h++) begin
+              int unsigned hv = mem.history[addr][h].version;
+              if (hv > reset_version && !queued.exists(hv)) begin
+                candidates.push_back(hv);
+                queued[hv] = 1;
+              end
             end
           end
+          if (v < floor_version(in, res)) continue;
+          // with A/D on, a translation is legal only from contents in which
+          // its leaves already carry the bits it needs
+          unwritten = m == 1 && res.cause == CauseNone && res.nupd > 0;
+          if (!unwritten && outcome_matches(res, in.rsp)) begin
+            if (!legal) matched = res;
+            legal = 1;
+            if (walk_explains(in, res, disturbed)) walked = 1;
+          end
+          if (expected.len() < 240)
+            expected = {expected, $sformatf(" [v%0d%s %s]", v, m ? " ad" : "",
+                                            unwritten ? "translation before its A/D update" :
+                                            outcome_name(res))};
         end
-        if (v < floor_version(in, res)) continue;
-        if (outcome_matches(res, in.rsp)) begin
-          if (!legal) matched = res;
-          legal = 1;
-          if (walk_explains(in, res, disturbed)) walked = 1;
-        end
-        if (expected.len() < 240) expected = {expected, $sformatf(" [v%0d %s]", v, outcome_name(res))};
       end
+    end
+    if (!legal && modes[1] && in.rsp.cause == ref_access_fault(in.req.access) &&
+        atomic_error_explains(in)) begin
+      legal   = 1;
+      walked  = 1;
+      matched = res;
+    end
+    if (legal && modes[1] && in.rsp.cause == CauseNone) begin
+      ref_result_t at_accept = ref_translate(mem, in.req, in.csr, in.accept_version, 1);
+      if (at_accept.nupd > 0) ad_answers++;
     end
     if (!legal)
       fail($sformatf("core %0d: ROB %0d %s %s va %h priv %s V %0d answered %s pa %h gpa %h implicit %0d after %0d cycles; legal:%s",
@@ -511,5 +674,6 @@ class tb_env;
              axi.reads, axi.reads_spec, axi.max_outstanding, answers_checked);
     $display("  walk answers at a latency of 8 + 2k: %0d; walk answers merged after the last read: %0d",
              walk_or_l2, merged_late);
+    if (axi.atomics > 0 || ad_change_cycles.size() > 0 || ad_hardware) ad_report();
   endfunction
 endclass

@@ -251,6 +251,7 @@ endclass
 // ---------------------------------------------------------------------------
 localparam int unsigned RefMaxReads = 24;
 localparam int unsigned RefMaxGpas  = 5;
+localparam int unsigned RefMaxUpdates = 8;
 
 typedef struct {
   cause_e    cause;
@@ -269,6 +270,10 @@ typedef struct {
   paddr_t    gpas [RefMaxGpas];
   int        gpa_levels [RefMaxGpas];
   int        ngpa;
+  // PTEs that need A (and D when upd_d) before this outcome, in walk order
+  paddr_t    upd_addrs [RefMaxUpdates];
+  bit        upd_d [RefMaxUpdates];
+  int        nupd;
 } ref_result_t;
 
 function automatic cause_e ref_page_fault(access_e access);
@@ -315,6 +320,14 @@ function automatic int ref_pte_kind(bit [63:0] pte, int level);
   return 1;
 endfunction
 
+function automatic void ref_note_update(inout ref_result_t res, input paddr_t addr, input bit set_d);
+  if (res.nupd < RefMaxUpdates) begin
+    res.upd_addrs[res.nupd] = addr;
+    res.upd_d[res.nupd]     = set_d;
+  end
+  res.nupd++;
+endfunction
+
 function automatic void ref_read(tb_memory mem, paddr_t addr, int unsigned ver,
                                  inout ref_result_t res, output bit [63:0] pte,
                                  output bit error);
@@ -328,7 +341,7 @@ endfunction
 // table page. Returns 0 on a fault, with the cause, gpa and implicit set.
 function automatic bit ref_g_stage(tb_memory mem, core_req_t req, csr_t csr, int unsigned ver,
                                    paddr_t gpa, bit implicit, inout ref_result_t res,
-                                   output paddr_t hpa, output int g_level);
+                                   output paddr_t hpa, output int g_level, input bit ad = 0);
   paddr_t level_table = paddr_t'({csr.hgatp_ppn[43:2], 2'b00, 12'b0});
   hpa     = '0;
   g_level = -1;
@@ -354,11 +367,12 @@ function automatic bit ref_g_stage(tb_memory mem, core_req_t req, csr_t csr, int
       level_table = paddr_t'({pte[53:10], 12'b0});
       continue;
     end
-    ok = kind == 1 && pte[4] && pte[6];
+    ok = kind == 1 && pte[4];
     if (ok && implicit) ok = pte[1] || (csr.mstatus_mxr && pte[3]);
-    if (ok && !implicit) begin
-      ok = ref_type_ok(pte[1], pte[2], pte[3], req.access, csr.mstatus_mxr);
-      if (ref_is_write(req.access) && !pte[7]) ok = 0;
+    if (ok && !implicit) ok = ref_type_ok(pte[1], pte[2], pte[3], req.access, csr.mstatus_mxr);
+    if (ok && (!pte[6] || (!implicit && ref_is_write(req.access) && !pte[7]))) begin
+      if (ad) ref_note_update(res, addr, !implicit && ref_is_write(req.access));
+      else ok = 0;
     end
     if (!ok) begin
       res.cause    = ref_guest_fault(req.access);
@@ -386,10 +400,37 @@ function automatic bit ref_g_stage(tb_memory mem, core_req_t req, csr_t csr, int
   return 0;
 endfunction
 
+// Before a VS leaf is updated, its table page is translated at the G-stage
+// for a store. Its reads are not listed, because the walk that answers
+// reads the same PTEs again. Returns 0 on the guest-page fault.
+function automatic bit ref_g_write(tb_memory mem, core_req_t req, csr_t csr, int unsigned ver,
+                                   paddr_t pte_gpa, inout ref_result_t res);
+  paddr_t level_table = paddr_t'({csr.hgatp_ppn[43:2], 2'b00, 12'b0});
+  for (int i = 3; i >= 0; i--) begin
+    paddr_t    addr = tb_memory::g_slot(level_table, pte_gpa, i);
+    bit [63:0] pte  = mem.read_at(addr, ver);
+    int        kind = ref_pte_kind(pte, i);
+    if (kind == 0) begin
+      level_table = paddr_t'({pte[53:10], 12'b0});
+      continue;
+    end
+    if (kind == 1 && pte[4] && pte[2]) begin
+      if (!pte[6] || !pte[7]) ref_note_update(res, addr, 1);
+      return 1;
+    end
+    break;
+  end
+  res.cause    = ref_guest_fault(req.access);
+  res.gpa      = 64'(pte_gpa);
+  res.implicit = 1;
+  return 0;
+endfunction
+
 // Address translation as the privileged specification gives it, with the
-// page tables of version ver
+// page tables of version ver. With ad set, CTRL.AD_HARDWARE is on: a clear A
+// or D that the access needs is listed for update instead of faulting.
 function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr_t csr,
-                                              int unsigned ver);
+                                              int unsigned ver, bit ad = 0);
   ref_result_t res;
   bit [3:0]    mode;
   bit          g_on;
@@ -398,7 +439,10 @@ function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr
   int          top;
   paddr_t      table_addr;
   paddr_t      gpa;
+  paddr_t      pte_gpa;
   bit          vs_denied = 0;
+  bit          need_ad;
+  int          nupd_vs;
   res.cause       = CauseNone;
   res.pa          = '0;
   res.gpa         = '0;
@@ -411,6 +455,7 @@ function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr
   res.g_level     = -1;
   res.naddr       = 0;
   res.ngpa        = 0;
+  res.nupd        = 0;
 
   // decided at the port
   mode = res.virt ? csr.vsatp_mode : csr.satp_mode;
@@ -445,7 +490,7 @@ function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr
   if (mode == SatpBare) begin
     paddr_t hpa;
     int     g_level;
-    if (!ref_g_stage(mem, req, csr, ver, paddr_t'(req.va), 0, res, hpa, g_level)) return res;
+    if (!ref_g_stage(mem, req, csr, ver, paddr_t'(req.va), 0, res, hpa, g_level, ad)) return res;
     res.pa      = hpa;
     res.g_level = g_level;
     res.level   = g_level > 2 ? 2 : g_level;
@@ -466,7 +511,8 @@ function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr
     if (g_on) begin
       paddr_t hpa;
       int     g_level;
-      if (!ref_g_stage(mem, req, csr, ver, addr, 1, res, hpa, g_level)) return res;
+      pte_gpa = addr;
+      if (!ref_g_stage(mem, req, csr, ver, addr, 1, res, hpa, g_level, ad)) return res;
       addr = hpa;
     end
     ref_read(mem, addr, ver, res, pte, error);
@@ -488,7 +534,8 @@ function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr
     // leaf of the single stage or VS-stage
     res.vs_level = res.virt ? i : -1;
     res.level    = i;
-    if (!pte[6] || (ref_is_write(req.access) && !pte[7])) begin
+    need_ad      = !pte[6] || (ref_is_write(req.access) && !pte[7]);
+    if (need_ad && !ad) begin
       res.cause = ref_page_fault(req.access);
       return res;
     end
@@ -496,6 +543,15 @@ function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr
     if (req.priv == PrivU && !pte[4]) ok = 0;
     if (req.priv == PrivS && pte[4] && (req.access == AccFetch || !sum)) ok = 0;
     vs_denied = !ok;
+    // a refused leaf that needs an update ends the walk there, unwritten
+    if (need_ad && !ok) begin
+      res.cause = ref_page_fault(req.access);
+      return res;
+    end
+    if (need_ad) begin
+      if (g_on && !ref_g_write(mem, req, csr, ver, pte_gpa, res)) return res;
+      ref_note_update(res, addr, ref_is_write(req.access));
+    end
     begin
       bit [43:0] ppn      = pte[53:10];
       bit [43:0] low_mask = (44'd1 << (9 * i)) - 1;
@@ -515,8 +571,11 @@ function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr
   if (g_on) begin
     paddr_t hpa;
     int     g_level;
-    bit     g_ok = ref_g_stage(mem, req, csr, ver, gpa, 0, res, hpa, g_level);
+    bit     g_ok;
+    nupd_vs = res.nupd;
+    g_ok    = ref_g_stage(mem, req, csr, ver, gpa, 0, res, hpa, g_level, ad);
     if (vs_denied) begin
+      res.nupd     = nupd_vs;
       res.cause    = ref_page_fault(req.access);
       res.gpa      = '0;
       res.implicit = 0;
@@ -538,8 +597,8 @@ endfunction
 
 // Single-stage name kept for older callers
 function automatic ref_result_t ref_walk(tb_memory mem, core_req_t req, csr_t csr,
-                                         int unsigned ver);
-  return ref_translate(mem, req, csr, ver);
+                                         int unsigned ver, bit ad = 0);
+  return ref_translate(mem, req, csr, ver, ad);
 endfunction
 
 // Size names of a result, for coverage reports

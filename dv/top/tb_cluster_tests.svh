@@ -728,6 +728,7 @@
           void'(cm.alloc_mem(ni_rwx[0], AccLoad));
         end
       end
+      "ad_park", "ad_dr05", "ad_head_squash": ad_ni_program(scenario);
       default: $fatal(1, "unknown squash scenario %s", scenario);
     endcase
   endtask
@@ -1017,6 +1018,8 @@
   endtask
 
 `include "tb_cluster_tests_review.svh"
+`include "tb_cluster_tests_ad.svh"
+`include "tb_cluster_tests_atomic.svh"
 
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
@@ -1058,6 +1061,20 @@
       "withdraw":           test_withdraw();
       "sweep_bound":        test_sweep_bound();
       "epoch_window":       test_epoch_window();
+      "dr04_ad_1core":      test_dr04_ad(1);
+      "dr04_ad_4core":      test_dr04_ad(4);
+      "ad_random_1core":    test_ad_random(1, 8000);
+      "ad_random_4core":    test_ad_random(4, 8000);
+      "ad_off_faults":      test_ad_off_faults();
+      "ad_hlv":             test_ad_hlv();
+      "squash_ad_park":     test_squash_ad("ad_park");
+      "squash_ad_dr05":     test_squash_ad("ad_dr05");
+      "squash_ad_head":     test_squash_ad("ad_head_squash");
+      "ad_single":          test_ad_single();
+      "ad_compare_fail":    test_ad_compare_fail();
+      "ad_error":           test_ad_error();
+      "ad_reset_mid":       test_ad_reset_mid();
+      "ad_nested":          test_ad_nested();
       default:              $fatal(1, "unknown test %s", name);
     endcase
   endtask

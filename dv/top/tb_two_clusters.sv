@@ -503,6 +503,62 @@ module tb_two_clusters;
                                            remote_records));
   endtask
 
+  // Both clusters need A (or D) of one clean PTE at once, so the later
+  // AtomicCompare finds the other's write and fails
+  task automatic test_dual_ad_race();
+    int unsigned failures;
+    int unsigned sent;
+    build_shared_tables(8, 0);
+    fork
+      reset_one(0);
+      reset_one(1);
+    join
+    tick(4);
+    for (int k = 0; k < Clusters; k++) begin
+      apb_write(k, 12'h008, 32'h2);
+      envs[k].note_ad(1);
+      envs[k].axi.atomic_latency_min = 30;
+      envs[k].axi.atomic_latency_max = 90;
+    end
+    for (int round = 0; round < 18; round++) begin
+      vaddr_t    va = 64'h0000_3500_0000_0000 + 64'(round) * 64'h3000;
+      paddr_t    pa = paddr_t'({$urandom_range(32'h00ff_ffff, 32'h0010_0000), 12'h000});
+      paddr_t    addr;
+      bit [63:0] old;
+      bit [63:0] want;
+      tb_instr   ins [Clusters];
+      longint    start;
+      envs[0].mem.map(envs[0].roots[0], va, pa, 0, PteV | PteR | PteW);
+      addr = envs[0].mem.pte_addr(envs[0].roots[0], va, 0);
+      old  = envs[0].mem.read_now(addr);
+      want = old | 64'(PteA);
+      for (int k = 0; k < Clusters; k++) begin
+        bit store = round % 3 == 1 || (round % 3 == 2 && k == 1);
+        ins[k] = envs[k].cores[0].alloc_mem(va + 64'(k * 8), store ? AccStore : AccLoad);
+        if (store) want |= 64'(PteD);
+      end
+      start = cycle;
+      while (!ins[0].answered || !ins[1].answered) begin
+        if (cycle - start > 20000) $fatal(1, "round %0d: accesses not answered", round);
+        tick();
+      end
+      for (int k = 0; k < Clusters; k++)
+        require(ins[k].rsp.cause == CauseNone,
+                $sformatf("round %0d cluster %0d: answered %s", round, ClusterIds[k],
+                          ins[k].rsp.cause.name()));
+      require(envs[0].mem.read_now(addr) == want,
+              $sformatf("round %0d: PTE %h, expected %h", round, envs[0].mem.read_now(addr), want));
+      drain(30000, 10);
+    end
+    for (int k = 0; k < Clusters; k++) begin
+      envs[k].ad_check_end();
+      failures += envs[k].axi.atomic_fail;
+      sent     += envs[k].axi.atomics;
+    end
+    $display("  AtomicCompares sent %0d, compare failures %0d", sent, failures);
+    require(failures > 0, "no AtomicCompare of one cluster met the other's write");
+  endtask
+
   function automatic void require(bit condition, string what);
     if (!condition) fail($sformatf("%s: %s", test_name, what));
   endfunction
@@ -554,6 +610,7 @@ module tb_two_clusters;
       "dual_random":      test_dual_random(6000, 0);
       "dual_random_peer": test_dual_random(6000, 0);
       "dual_reset":       test_dual_random(6000, 1);
+      "dual_ad_race":     test_dual_ad_race();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -257,6 +257,16 @@ module gdt_cluster
   ctx_id_t                 rd_rsp_ctx;
   logic [AxiDataWidth-1:0] rd_rsp_data;
   logic                    rd_rsp_error;
+  logic                    at_req_valid;
+  logic                    at_req_ready;
+  ctx_id_t                 at_req_ctx;
+  pa_t                     at_req_addr;
+  logic [XLEN-1:0]         at_req_compare;
+  logic [XLEN-1:0]         at_req_swap;
+  logic                    at_rsp_valid;
+  ctx_id_t                 at_rsp_ctx;
+  logic                    at_rsp_error;
+  logic [XLEN-1:0]         at_rsp_data;
   logic                    step_valid;
   ctx_id_t                 step_ctx;
   logic [XLEN-1:0]         step_pte;
@@ -273,6 +283,9 @@ module gdt_cluster
   logic [LevelWidth-1:0]   done_gleaf_level;
   logic                    done_fill_valid;
   wc_entry_t               done_fill;
+  logic                    done_atomic;
+  logic [XLEN-1:0]         done_pte;
+  logic [XLEN-1:0]         done_pte_new;
 
   gdt_walk_scheduler #(
     .Cfg(Cfg)
@@ -305,6 +318,16 @@ module gdt_cluster
     .rd_rsp_ctx_i    (rd_rsp_ctx),
     .rd_rsp_data_i   (rd_rsp_data),
     .rd_rsp_error_i  (rd_rsp_error),
+    .at_req_valid_o  (at_req_valid),
+    .at_req_ready_i  (at_req_ready),
+    .at_req_ctx_o    (at_req_ctx),
+    .at_req_addr_o   (at_req_addr),
+    .at_req_compare_o(at_req_compare),
+    .at_req_swap_o   (at_req_swap),
+    .at_rsp_valid_i  (at_rsp_valid),
+    .at_rsp_ctx_i    (at_rsp_ctx),
+    .at_rsp_error_i  (at_rsp_error),
+    .at_rsp_data_i   (at_rsp_data),
     .step_valid_o    (step_valid),
     .step_ctx_o      (step_ctx),
     .step_pte_o      (step_pte),
@@ -320,7 +343,10 @@ module gdt_cluster
     .done_gleaf_page_i (done_gleaf_page),
     .done_gleaf_level_i(done_gleaf_level),
     .done_fill_valid_i (done_fill_valid),
-    .done_fill_i       (done_fill)
+    .done_fill_i       (done_fill),
+    .done_atomic_i     (done_atomic),
+    .done_pte_i        (done_pte),
+    .done_pte_new_i    (done_pte_new)
   );
 
   gdt_walker u_walker (
@@ -341,7 +367,10 @@ module gdt_cluster
     .done_gleaf_page_o (done_gleaf_page),
     .done_gleaf_level_o(done_gleaf_level),
     .done_fill_valid_o (done_fill_valid),
-    .done_fill_o       (done_fill)
+    .done_fill_o       (done_fill),
+    .done_atomic_o     (done_atomic),
+    .done_pte_o        (done_pte),
+    .done_pte_new_o    (done_pte_new)
   );
 
   gdt_axi_master #(
@@ -358,6 +387,16 @@ module gdt_cluster
     .rd_rsp_ctx_o       (rd_rsp_ctx),
     .rd_rsp_data_o      (rd_rsp_data),
     .rd_rsp_error_o     (rd_rsp_error),
+    .at_req_valid_i     (at_req_valid),
+    .at_req_ready_o     (at_req_ready),
+    .at_req_ctx_i       (at_req_ctx),
+    .at_req_addr_i      (at_req_addr),
+    .at_req_compare_i   (at_req_compare),
+    .at_req_swap_i      (at_req_swap),
+    .at_rsp_valid_o     (at_rsp_valid),
+    .at_rsp_ctx_o       (at_rsp_ctx),
+    .at_rsp_error_o     (at_rsp_error),
+    .at_rsp_data_o      (at_rsp_data),
     .axi_aw_valid_o     (axi_aw_valid_o),
     .axi_aw_ready_i     (axi_aw_ready_i),
     .axi_aw_o           (axi_aw_o),
@@ -477,15 +516,33 @@ module gdt_cluster
 
   logic ar_fire;
   logic r_fire;
+  logic r_read;
+  logic r_atomic;
   logic r_expected;
   logic [NumAxiIds-1:0] reads_q;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic b_expected;
+  logic atomic_q;
+  logic [AxiIdWidth-1:0] atomic_id_q;
+  logic atomic_r_q;
+  logic atomic_b_q;
+  logic w_swap_beat_q;
+  logic signed [2:0] w_bursts_owed_q;
   logic [NumCores-1:0] accept;
   logic [NumCores-1:0][RobCount-1:0] asked_q;
   logic [ApbAddrWidth+ApbDataWidth+ApbDataWidth/8+3:0] apb_request;
 
   assign ar_fire     = axi_ar_valid_o && axi_ar_ready_i;
   assign r_fire      = axi_r_valid_i && axi_r_ready_o;
-  assign r_expected  = reads_q[axi_r_i.id];
+  assign r_read      = reads_q[axi_r_i.id];
+  assign r_atomic    = atomic_q && !atomic_r_q && axi_r_i.id == atomic_id_q;
+  assign r_expected  = r_read || r_atomic;
+  assign aw_fire     = axi_aw_valid_o && axi_aw_ready_i;
+  assign w_fire      = axi_w_valid_o && axi_w_ready_i;
+  assign b_fire      = axi_b_valid_i && axi_b_ready_o;
+  assign b_expected  = atomic_q && !atomic_b_q && axi_b_i.id == atomic_id_q;
   assign accept      = core_req_valid_i & core_req_ready_o;
   assign apb_request = {apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i, apb_pprot_i};
 
@@ -494,8 +551,42 @@ module gdt_cluster
     if (!rst_n) begin
       reads_q <= '0;
     end else begin
-      if (r_fire && r_expected) reads_q[axi_r_i.id] <= 1'b0;
+      if (r_fire && r_read) reads_q[axi_r_i.id] <= 1'b0;
       if (ar_fire) reads_q[axi_ar_o.id] <= 1'b1;
+    end
+  end
+
+  // AtomicCompare outstanding, from AW until both R and B are in
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      atomic_q    <= 1'b0;
+      atomic_id_q <= '0;
+      atomic_r_q  <= 1'b0;
+      atomic_b_q  <= 1'b0;
+    end else if (aw_fire) begin
+      atomic_q    <= 1'b1;
+      atomic_id_q <= axi_aw_o.id;
+      atomic_r_q  <= 1'b0;
+      atomic_b_q  <= 1'b0;
+    end else begin
+      if (r_fire && r_atomic) atomic_r_q <= 1'b1;
+      if (b_fire && b_expected) atomic_b_q <= 1'b1;
+      if ((atomic_r_q || (r_fire && r_atomic)) && (atomic_b_q || (b_fire && b_expected))) begin
+        atomic_q <= 1'b0;
+      end
+    end
+  end
+
+  // W bursts owed: AW handshakes less last W beats, so -1 while the data
+  // runs ahead of its address
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      w_swap_beat_q   <= 1'b0;
+      w_bursts_owed_q <= '0;
+    end else begin
+      if (w_fire) w_swap_beat_q <= !axi_w_o.last;
+      w_bursts_owed_q <= w_bursts_owed_q + 3'(signed'({1'b0, aw_fire})) -
+                         3'(signed'({1'b0, w_fire && axi_w_o.last}));
     end
   end
 
@@ -541,12 +632,33 @@ module gdt_cluster
   // readies rise at the very edge at which the synchronizer releases it.
   a_r_ready : assert property (@(posedge clk_i) rst_n |-> axi_r_ready_o);
   a_b_ready : assert property (@(posedge clk_i) rst_n |-> axi_b_ready_o);
-  a_one_read_per_id : assert property (@(posedge clk_i) disable iff (!rst_n)
-    ar_fire |-> !reads_q[axi_ar_o.id]);
-  // An R beat with no read outstanding is dropped and sets the sticky bit
-  // of ERR_STATUS two cycles later.
+  a_read_id_free : assert property (@(posedge clk_i) disable iff (!rst_n)
+    ar_fire |-> !reads_q[axi_ar_o.id] && !(atomic_q && atomic_id_q == axi_ar_o.id) &&
+                !(axi_aw_valid_o && axi_aw_o.id == axi_ar_o.id));
+  a_atomic_compare : assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_aw_valid_o |-> axi_aw_o.atop == 6'b110001 && axi_aw_o.len == 8'd1 &&
+                       axi_aw_o.size == 3'd3 && axi_aw_o.addr[2:0] == '0 &&
+                       axi_aw_o.burst == (axi_aw_o.addr[3] ? 2'b10 : 2'b01) &&
+                       axi_aw_o.cache == 4'b1111 && axi_aw_o.prot == 3'b001 &&
+                       !axi_aw_o.lock && axi_aw_o.qos == '0 && axi_aw_o.user == '0);
+  a_atomic_alone : assert property (@(posedge clk_i) disable iff (!rst_n)
+    aw_fire |-> !atomic_q && !reads_q[axi_aw_o.id]);
+  a_w_beat : assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_w_valid_o |-> axi_w_o.strb == '1 && axi_w_o.user == '0 &&
+                      axi_w_o.last == w_swap_beat_q);
+  a_w_owed : assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_w_valid_o |-> w_bursts_owed_q + 3'(signed'({1'b0, axi_aw_valid_o})) == 3'sd1);
+  a_w_bursts_matched : assert property (@(posedge clk_i) disable iff (!rst_n)
+    w_bursts_owed_q inside {-3'sd1, 3'sd0, 3'sd1});
+  // A beat with nothing outstanding on its ID is dropped and sets the sticky
+  // bit of ERR_STATUS two cycles later, and so does an error response.
   a_r_unexpected_flagged : assert property (@(posedge clk_i) disable iff (!rst_n)
     r_fire && !r_expected |=> err_axi_unexpected_id ##1 u_regs.err_q[0]);
+  a_b_unexpected_flagged : assert property (@(posedge clk_i) disable iff (!rst_n)
+    b_fire && !b_expected |=> err_axi_unexpected_id ##1 u_regs.err_q[0]);
+  a_error_flagged : assert property (@(posedge clk_i) disable iff (!rst_n)
+    (r_fire && r_expected && axi_r_i.resp[1]) || (b_fire && b_expected && axi_b_i.resp[1]) |=>
+      err_axi_response ##1 u_regs.err_q[1]);
 
   // fabric
   a_fabric_tx_held : assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -39,6 +39,12 @@ module tb_miss_handler
   bit    reserve_mode    = 0;   // the head request arrives after every entry is busy
   bit    guest_mode      = 0;   // every page is a guest page of two-stage translation
   bit    hold_mode       = 0;   // dense L2 hits around one walk at a time
+  // hardware A/D update: share of clean walks that end at a PTE needing an
+  // update, and what a commit walk does after its own update
+  int    p_ad            = 0;
+  int    p_ad_again      = 20;
+  int    p_commit_error  = 5;
+  bit    ad_mode         = 0;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -300,6 +306,13 @@ module tb_miss_handler
     bit        answered;
     int        expect_cycle;   // fixed L2-hit answer cycle, -1 when none
     int        squash_cycle;
+    // What update outcomes of its key made of it. Two entries can hold one
+    // key, so a request can be judged by an outcome of the other entry.
+    int        ad_park;        // first outcome that needed the update, -1 when none
+    bit        ad_unsure;      // needed it, but may belong to an entry answered before
+    bit        ad_refused;
+    cause_e    ad_cause;
+    logic [XLEN-1:0] ad_gpa;
   } request_t;
 
   request_t requests [$];
@@ -367,6 +380,8 @@ module tb_miss_handler
     int         due;
     miss_id_t   miss;
     int         id;        // request chosen by the reference scheduler
+    vpn_t       vpn;
+    asid_t      asid;
     bit         hit;
     tlb_entry_t entry;
     epoch_t     epoch;
@@ -402,7 +417,16 @@ module tb_miss_handler
     bit       abandoned;
     page_t    page;
     bit       page_found;
+    int       page_index;
     epoch_t   epoch;
+    int       created;
+    bit       flagged;
+    bit       commit;
+    int       waiter;      // commit walk: the request at the retire pointer
+    access_e  access;
+    priv_e    priv;
+    bit       sum;
+    bit       mxr;
   } walk_job_t;
 
   walk_job_t walk_jobs [$];
@@ -414,6 +438,99 @@ module tb_miss_handler
 
   function automatic string key_name(vpn_t vpn, asid_t asid, bit needs_d);
     return $sformatf("%h_%h_%0d", vpn, asid, needs_d);
+  endfunction
+
+  function automatic string request_key(request_t r);
+    return key_name(r.req.va[49:12], page_at(r.page, 0).asid, ref_is_write(r.req.access));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // A/D update model
+  // ---------------------------------------------------------------------------
+  typedef enum {
+    WalkTranslation,
+    WalkPageFault,
+    WalkTableGuestFault,
+    WalkFinalGuestFault,
+    WalkAccessFault,
+    WalkUpdate
+  } walk_outcome_e;
+
+  // An update outcome carries this PPN so that a translation made from it
+  // shows up at the answer and shadow-insert checks.
+  localparam ppn_t UpdateMarker = ppn_t'(44'h0ad000);
+
+  // A key with an entry here ends every plain walk at a PTE needing an
+  // update of that kind, until a commit walk makes the update. Pages with A
+  // or D clear need the VS-leaf update without an entry.
+  ad_kind_e ad_pending [string];
+  int       last_answer_source [string];  // last result of the key that answers waiters
+  int       last_release [string];        // last commit walk result of the key
+  int       last_inv_cycle;
+  int       commit_waiter;
+  int       cov_ad_update;
+  int       cov_ad_kind [3];
+  int       cov_ad_parked;
+  int       cov_ad_unsure;
+  int       cov_ad_refused;
+  int       cov_ad_refused_guest;
+  int       cov_ad_commit_req;
+  int       cov_ad_commit_answered;
+  int       cov_ad_parked_squashed;
+  int       cov_ad_commit_abandoned;
+  int       cov_ad_commit_translation;
+  int       cov_ad_commit_fault;
+  int       cov_ad_commit_update;
+  int       cov_ad_commit_dropped;
+  int       cov_ad_memory_update;
+
+  function automatic bit ref_perm_allowed(perm_t perm, access_e access, priv_e priv, bit sum,
+                                          bit mxr);
+    if (priv == PrivU && !perm.u) return 1'b0;
+    if (priv == PrivS && perm.u && (access == AccFetch || !sum)) return 1'b0;
+    if (access == AccFetch || access == AccHlvx) return perm.x;
+    if (ref_is_write(access)) return perm.w;
+    return perm.r || (mxr && perm.x);
+  endfunction
+
+  // A table PTE is needed by every waiter. A VS leaf is needed by a waiter
+  // it allows, and a final G-stage leaf by a waiter both stages allow.
+  function automatic ad_verdict_e ref_ad_verdict(ad_kind_e kind, tlb_entry_t entry,
+                                                 access_e access, priv_e priv, bit sum, bit mxr,
+                                                 bit gmxr);
+    if (kind == AdTable) return AdNeeded;
+    if (!entry.vs_bare && !ref_perm_allowed(entry.perm, access, priv, sum, mxr)) begin
+      return AdPageFault;
+    end
+    if (kind == AdGLeaf && !ref_g_allowed(entry.gperm, access, gmxr)) return AdGuestFault;
+    return AdNeeded;
+  endfunction
+
+  // Only a nested walk has G-stage leaves to update.
+  function automatic ad_kind_e random_ad_kind(bit guest);
+    if (!guest) return AdVsLeaf;
+    return ad_kind_e'($urandom_range(0, 2));
+  endfunction
+
+  function automatic bit ad_clear(page_t pg, bit needs_d);
+    return !pg.perm.a || (needs_d && !pg.perm.d);
+  endfunction
+
+  // What a walk finds in one version of the page, checks first
+  function automatic walk_outcome_e page_outcome(page_t pg, bit found, bit needs_d);
+    if (found && pg.guest && !pg.g_valid && pg.g_implicit) return WalkTableGuestFault;
+    if (!found || !pg.valid) return WalkPageFault;
+    if (ad_clear(pg, needs_d)) return ad_mode ? WalkUpdate : WalkPageFault;
+    if (pg.guest && !pg.g_valid) return WalkFinalGuestFault;
+    return WalkTranslation;
+  endfunction
+
+  function automatic tlb_entry_t update_entry(page_t pg);
+    tlb_entry_t entry;
+    entry        = page_entry(pg);
+    entry.perm.a = 1'b1;
+    entry.ppn    = entry.ppn ^ UpdateMarker;
+    return entry;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -429,6 +546,8 @@ module tb_miss_handler
     bit       exp_implicit;
     logic [XLEN-1:0] va;
     string    key;
+    bit       access_exempt;
+    bit       refused_answer;
     if (fence_ack_expect == cycle && !(refill_valid && refill.fence_ack)) begin
       if (!(squash_valid && ref_squashed(fence_ack_rob_q, squash_idx, retire_ptr))) begin
         $error("cycle %0d: fence acknowledgment missing", cycle);
@@ -484,8 +603,30 @@ module tb_miss_handler
       exp_pa = {pg.ppn, va[11:0]};
     end
     key = key_name(va[49:12], pg.asid, ref_is_write(r.req.access));
-    if (refill.cause == ref_access_fault(r.req.access) && access_error_cycle.exists(key) &&
-        access_error_cycle[key] >= r.accept && access_error_cycle[key] < cycle) begin
+    access_exempt = refill.cause == ref_access_fault(r.req.access) &&
+                    access_error_cycle.exists(key) && access_error_cycle[key] >= r.accept &&
+                    access_error_cycle[key] < cycle;
+    // The fault of a refusing verdict is checked against the page below as
+    // well. A waiter that needed the update is answered otherwise only after
+    // a commit walk result of its key or a scope.
+    refused_answer = r.ad_refused && refill.cause == r.ad_cause && refill.gpa == r.ad_gpa &&
+                     !refill.implicit;
+    if (refused_answer) begin
+      cov_ad_refused++;
+      if (r.ad_cause inside {CauseFetchGuestPage, CauseLoadGuestPage, CauseStoreGuestPage}) begin
+        cov_ad_refused_guest++;
+      end
+    end else if (r.ad_park >= 0 && !access_exempt) begin
+      if ((last_release.exists(key) && last_release[key] > r.ad_park) ||
+          last_inv_cycle >= r.ad_park) begin
+        cov_ad_commit_answered++;
+      end else begin
+        $error("cycle %0d: request %0d rob %0d answered cause %0d while parked since cycle %0d, with no commit walk result since",
+               cycle, id, r.req.rob, refill.cause, r.ad_park);
+        errors++;
+      end
+    end
+    if (access_exempt) begin
       // an access fault from the walk this request waited on
     end else if (refill.cause != exp_cause || (exp_cause == CauseNone && refill.pa != exp_pa) ||
                  refill.gpa != exp_gpa || refill.implicit != exp_implicit) begin
@@ -519,6 +660,7 @@ module tb_miss_handler
     logic     owner_valid [2];
     int       pg_index;
     page_t    pg;
+    tlb_entry_t expected;
     if (!shadow_ins_valid) return;
     pg_index = find_page(shadow_ins.entry.vpn, shadow_ins.entry.asid, cycle - 1);
     if (pg_index < 0) begin
@@ -527,7 +669,13 @@ module tb_miss_handler
       return;
     end
     pg = page_at(pg_index, cycle - 1);
-    if (shadow_ins.entry != page_entry(pg)) begin
+    expected = page_entry(pg);
+    // a translation read before a commit walk set D is still good
+    if (ad_mode && !shadow_ins.entry.perm.d) expected.perm.d = 1'b0;
+    if (shadow_ins.entry.ppn == (pg.ppn ^ UpdateMarker)) begin
+      $error("cycle %0d: an update outcome reached the shadow insert", cycle);
+      errors++;
+    end else if (shadow_ins.entry != expected) begin
       $error("cycle %0d: shadow insert carries a stale or wrong translation", cycle);
       errors++;
     end
@@ -545,6 +693,33 @@ module tb_miss_handler
                cycle, owner[l], l);
         errors++;
       end
+    end
+  endtask
+
+  // A commit walk is asked for the parked waiter at the retire pointer and
+  // carries its access, privilege, SUM and MXR.
+  task automatic check_commit_request(int id);
+    request_t r;
+    commit_waiter = id;
+    cov_ad_commit_req++;
+    if (id < 0) return;
+    r = requests[id];
+    if (walk_req.age != '0 || !walk_req.nonspec || r.req.rob != retire_prev) begin
+      $error("cycle %0d: commit walk for rob %0d, which is not at the retire pointer %0d",
+             cycle, r.req.rob, retire_prev);
+      errors++;
+    end
+    if (r.ad_park < 0 && !r.ad_unsure) begin
+      $error("cycle %0d: commit walk for rob %0d, which no update outcome parked (refused %0d)",
+             cycle, r.req.rob, r.ad_refused);
+      errors++;
+    end
+    if (walk_req.access != r.req.access || walk_req.priv != r.req.priv ||
+        walk_req.sum != r.sum || walk_req.mxr != r.mxr) begin
+      $error("cycle %0d: commit walk carries access %s priv %0d sum %0d mxr %0d, rob %0d has %s %0d %0d %0d",
+             cycle, walk_req.access.name(), walk_req.priv, walk_req.sum, walk_req.mxr,
+             r.req.rob, r.req.access.name(), r.req.priv, r.sum, r.mxr);
+      errors++;
     end
   endtask
 
@@ -575,9 +750,10 @@ module tb_miss_handler
         $error("cycle %0d: walk request carries the wrong core or root", cycle);
         errors++;
       end
-      // no waiter here ever parks, so every walk is a plain one
-      if (walk_req.commit || walk_req.access != AccFetch || walk_req.priv != PrivU ||
-          walk_req.sum || walk_req.mxr) begin
+      if (walk_req.commit) begin
+        check_commit_request(id);
+      end else if (walk_req.access != AccFetch || walk_req.priv != PrivU || walk_req.sum ||
+                   walk_req.mxr) begin
         $error("cycle %0d: plain walk request carries commit fields", cycle);
         errors++;
       end
@@ -619,6 +795,67 @@ module tb_miss_handler
     end
     if (dut.u_answer.pending_take) cov_pending_answer++;
     if (walk_rsp_valid && $countones(walk_rsp.targets[CoreId]) > 1) cov_walk_multi++;
+  endtask
+
+  // the walk result of this cycle, for the A/D bookkeeping
+  bit            delivered_valid;
+  walk_job_t     delivered_job;
+  walk_outcome_e delivered_outcome;
+  bit            delivered_live;
+
+  // A live update outcome judges every waiter of its key that arrived before
+  // it. A waiter that another result of its key may have answered is left
+  // out, because it need not belong to the entry that parks.
+  task automatic note_walk_result();
+    string      key;
+    tlb_entry_t entry;
+    bit         update;
+    key    = key_name(delivered_job.vpn, delivered_job.asid, delivered_job.needs_d);
+    update = delivered_live && delivered_outcome == WalkUpdate && walk_rsp.epoch == epoch &&
+             !inv_apply;
+    if (delivered_job.commit) begin
+      if (!delivered_live) cov_ad_commit_dropped++;
+      else if (delivered_outcome == WalkUpdate) cov_ad_commit_update++;
+      else if (delivered_outcome == WalkTranslation) cov_ad_commit_translation++;
+      else cov_ad_commit_fault++;
+      last_release[key] = cycle;
+    end
+    if (!update) begin
+      if (delivered_live) last_answer_source[key] = cycle;
+      return;
+    end
+    cov_ad_update++;
+    cov_ad_kind[int'(walk_rsp.ad_kind)]++;
+    entry = walk_rsp.entry;
+    foreach (requests[i]) begin
+      request_t    r;
+      ad_verdict_e verdict;
+      r = requests[i];
+      if (r.squashed || r.answered || r.arrive >= cycle) continue;
+      if (request_key(r) != key) continue;
+      verdict = ref_ad_verdict(walk_rsp.ad_kind, entry, r.req.access, r.req.priv, r.sum, r.mxr,
+                               r.gmxr);
+      if (r.ad_park < 0 && !r.ad_unsure && !r.ad_refused && last_answer_source.exists(key) &&
+          last_answer_source[key] >= r.accept) begin
+        if (verdict == AdNeeded) begin
+          requests[i].ad_unsure = 1'b1;
+          cov_ad_unsure++;
+        end
+        continue;
+      end
+      if (verdict == AdNeeded) begin
+        if (r.ad_park < 0 && !r.ad_unsure) begin
+          requests[i].ad_park = cycle;
+          cov_ad_parked++;
+        end
+      end else begin
+        requests[i].ad_refused = 1'b1;
+        requests[i].ad_cause = (verdict == AdPageFault) ? ref_page_fault(r.req.access) :
+                                                          ref_guest_fault(r.req.access);
+        requests[i].ad_gpa   = (verdict == AdGuestFault) ?
+                               (XLEN'(walk_rsp.gpa) | XLEN'(r.req.va[11:0])) : '0;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -699,11 +936,19 @@ module tb_miss_handler
     end
 
     // walk answer
-    walk_rsp_valid = 1'b0;
-    walk_rsp       = '0;
+    walk_rsp_valid  = 1'b0;
+    walk_rsp        = '0;
+    delivered_valid = 1'b0;
     for (int i = 0; i < walk_jobs.size(); i++) begin
-      walk_job_t wj;
-      bit hold_back;
+      walk_job_t     wj;
+      bit            hold_back;
+      bit            live;
+      bit            found;
+      int            q;
+      string         key;
+      page_t         pg;
+      walk_outcome_e outcome;
+      ad_kind_e      kind;
       wj = walk_jobs[i];
       hold_back = reserve_mode && head_withheld && !wj.abandoned;
       if (wj.due > cycle || hold_back) continue;
@@ -712,41 +957,108 @@ module tb_miss_handler
       walk_rsp.targets[CoreId ^ 1] = MaxMissEntries'($urandom());
       walk_rsp.epoch = ($urandom_range(0, 99) < p_stale_walk) ? wj.epoch - 1'b1 : wj.epoch;
       walk_rsp.dropped = wj.abandoned || ($urandom_range(0, 99) < p_drop);
-      if (wj.page_found && wj.page.guest && !wj.page.g_valid && wj.page.g_implicit) begin
-        walk_rsp.fault    = 1'b1;
-        walk_rsp.cause    = CauseLoadGuestPage;
-        walk_rsp.implicit = 1'b1;
-        walk_rsp.gpa      = wj.page.pte_gpa;
-      end else if (!wj.page_found || !wj.page.valid || !wj.page.perm.a ||
-          (wj.needs_d && !wj.page.perm.d)) begin
-        walk_rsp.fault = 1'b1;
-        walk_rsp.cause = CauseLoadPage;
-      end else if (wj.page.guest && !wj.page.g_valid) begin
-        // the final GPA faults, and the result carries the VS leaf
-        walk_rsp.fault      = 1'b1;
-        walk_rsp.cause      = CauseLoadGuestPage;
-        walk_rsp.gpa        = page_gpa(wj.page, wj.vpn);
-        walk_rsp.entry      = page_entry(wj.page);
-        walk_rsp.entry.perm.a = 1'b1;
-      end else if ($urandom_range(0, 99) < p_axi_error) begin
-        walk_rsp.fault = 1'b1;
-        walk_rsp.cause = CauseLoadAccess;
-        if (!walk_rsp.dropped) access_error_cycle[key_name(wj.vpn, wj.asid, wj.needs_d)] = cycle;
-      end else begin
-        walk_rsp.entry = page_entry(wj.page);
-        if (wj.page.guest) walk_rsp.gpa = page_gpa(wj.page, wj.vpn);
+      live  = !walk_rsp.dropped && walk_rsp.epoch == wj.epoch;
+      key   = key_name(wj.vpn, wj.asid, wj.needs_d);
+      pg    = wj.page;
+      found = wj.page_found;
+      q     = wj.page_index;
+      // a commit walk starts again from the root after each update, so its
+      // last reads see the page as it is now
+      if (wj.commit) begin
+        q     = find_page(wj.vpn, wj.asid, cycle);
+        found = q >= 0;
+        if (found) pg = page_at(q, cycle);
       end
+      outcome = page_outcome(pg, found, wj.needs_d);
+      kind    = AdVsLeaf;
+      if (ad_mode && live) begin
+        if (outcome == WalkTranslation && ad_pending.exists(key)) begin
+          outcome = WalkUpdate;
+          kind    = ad_pending[key];
+        end else if (outcome == WalkTranslation && !wj.commit && $urandom_range(0, 99) < p_ad) begin
+          kind            = random_ad_kind(pg.guest);
+          ad_pending[key] = kind;
+          outcome         = WalkUpdate;
+        end
+        // the commit walk makes the update itself when its waiter needs it
+        if (outcome == WalkUpdate && wj.commit &&
+            ref_ad_verdict(kind, update_entry(pg), wj.access, wj.priv, wj.sum, wj.mxr,
+                           (wj.waiter >= 0) ? requests[wj.waiter].gmxr : 1'b0) == AdNeeded) begin
+          if ($urandom_range(0, 99) < p_commit_error) begin
+            outcome = WalkAccessFault;
+          end else begin
+            if (ad_clear(pg, wj.needs_d)) begin
+              pg.perm.a = 1'b1;
+              if (wj.needs_d) pg.perm.d = 1'b1;
+              page_hist[q].push_back(pg);
+              page_start[q].push_back(cycle);
+              cov_ad_memory_update++;
+            end
+            ad_pending.delete(key);
+            if ($urandom_range(0, 99) < p_ad_again) begin
+              kind            = random_ad_kind(pg.guest);
+              ad_pending[key] = kind;
+            end else begin
+              outcome = page_outcome(pg, found, wj.needs_d);
+            end
+          end
+        end
+      end
+      if (outcome == WalkTranslation && $urandom_range(0, 99) < p_axi_error) begin
+        outcome = WalkAccessFault;
+      end
+      case (outcome)
+        WalkTableGuestFault: begin
+          walk_rsp.fault    = 1'b1;
+          walk_rsp.cause    = CauseLoadGuestPage;
+          walk_rsp.implicit = 1'b1;
+          walk_rsp.gpa      = pg.pte_gpa;
+        end
+        WalkPageFault: begin
+          walk_rsp.fault = 1'b1;
+          walk_rsp.cause = CauseLoadPage;
+        end
+        WalkFinalGuestFault: begin
+          // the final GPA faults, and the result carries the VS leaf
+          walk_rsp.fault        = 1'b1;
+          walk_rsp.cause        = CauseLoadGuestPage;
+          walk_rsp.gpa          = page_gpa(pg, wj.vpn);
+          walk_rsp.entry        = page_entry(pg);
+          walk_rsp.entry.perm.a = 1'b1;
+        end
+        WalkAccessFault: begin
+          walk_rsp.fault = 1'b1;
+          walk_rsp.cause = CauseLoadAccess;
+          if (!walk_rsp.dropped) access_error_cycle[key] = cycle;
+        end
+        WalkUpdate: begin
+          walk_rsp.update  = 1'b1;
+          walk_rsp.ad_kind = kind;
+          walk_rsp.entry   = update_entry(pg);
+          if (pg.guest) walk_rsp.gpa = page_gpa(pg, wj.vpn);
+        end
+        default: begin
+          walk_rsp.entry = page_entry(pg);
+          if (pg.guest) walk_rsp.gpa = page_gpa(pg, wj.vpn);
+        end
+      endcase
       if (walk_rsp.dropped || walk_rsp.epoch != wj.epoch) begin
         walk_rsp.fault     = 1'b0;
         walk_rsp.implicit  = 1'b0;
         walk_rsp.entry     = page_entry(wj.page);
         walk_rsp.entry.ppn = walk_rsp.entry.ppn ^ ppn_t'(44'h5a5000);
+        if (walk_rsp.dropped) walk_rsp.update = 1'b0;
       end
+      delivered_valid   = 1'b1;
+      delivered_job     = wj;
+      delivered_outcome = outcome;
+      delivered_live    = live;
       if (hold_mode && !walk_rsp.dropped && walk_rsp.epoch == wj.epoch) hold_ready = cycle;
       walk_jobs.delete(i);
       // the scheduler merges identical walks of this core into one result
       for (int j = walk_jobs.size() - 1; j >= 0; j--) begin
-        if (walk_jobs[j].vpn == wj.vpn && walk_jobs[j].asid == wj.asid &&
+        if (!wj.commit && !walk_jobs[j].commit &&
+            walk_jobs[j].vpn == wj.vpn && walk_jobs[j].asid == wj.asid &&
             walk_jobs[j].needs_d == wj.needs_d && !walk_jobs[j].abandoned &&
             walk_jobs[j].epoch == wj.epoch && $urandom_range(0, 99) < p_merge_result) begin
           walk_rsp.targets[CoreId][walk_jobs[j].miss] = 1'b1;
@@ -869,6 +1181,7 @@ module tb_miss_handler
       new_tail = squash_idx + 1'b1;
       for (rob_idx_t x = retire_q; x != tail_q; x++) begin
         if (ref_squashed(x, squash_idx, retire_q) && rob_id[x] >= 0) begin
+          if (requests[rob_id[x]].ad_park >= 0) cov_ad_parked_squashed++;
           requests[rob_id[x]].squashed = 1'b1;
           requests[rob_id[x]].squash_cycle = cycle;
           squashed_count++;
@@ -879,18 +1192,20 @@ module tb_miss_handler
     end
 
     if ($test$plusargs("TRACE")) begin
-      $display("%0d: miss %0d rob %0d va %h | slc %0d/%0d e%0d vpn %h | rsp %0d e%0d hit %0d ep %0d d%0d | walk %0d/%0d e%0d | wrsp %0d t%b f%0d c%0d dr%0d ep %0d | refill %0d rob %0d c%0d | inv %0d k%0d vpn %h ep %0d | st %b",
+      $display("%0d: miss %0d rob %0d va %h | slc %0d/%0d e%0d vpn %h | rsp %0d e%0d hit %0d ep %0d d%0d | walk %0d/%0d e%0d | wrsp %0d t%b f%0d c%0d dr%0d ep %0d u%0d | commit %0d live %b | refill %0d rob %0d c%0d | inv %0d k%0d vpn %h ep %0d | st %b",
         cycle, miss_valid, miss_req.rob, miss_req.va[47:0], slc_req_valid, slc_req_ready,
         slc_req.miss, slc_req.vpn, slc_rsp_valid, slc_rsp.miss, slc_rsp.hit, slc_rsp.epoch,
         slc_rsp.entry.perm.d, walk_req_valid, walk_req_ready, walk_req.miss, walk_rsp_valid,
         walk_rsp.targets[CoreId], walk_rsp.fault, walk_rsp.cause, walk_rsp.dropped,
-        walk_rsp.epoch, refill_valid, refill.rob, refill.cause, inv_apply, inv_scope.kind,
-        inv_scope.vpn, epoch, {dut.ent_answer, dut.ent_walk, dut.ent_walk_req, dut.ent_slice, dut.ent_lookup});
+        walk_rsp.epoch, walk_rsp.update, walk_req.commit, miss_live, refill_valid, refill.rob,
+        refill.cause, inv_apply, inv_scope.kind, inv_scope.vpn, epoch, {dut.ent_answer, dut.ent_walk, dut.ent_walk_req, dut.ent_slice, dut.ent_lookup});
     end
     check_refill();
     check_shadow();
     check_walk_request();
     sample_coverage();
+    if (delivered_valid) note_walk_result();
+    if (inv_apply) last_inv_cycle = cycle;
 
     if (fence_pending) fence_wait++;
     else fence_wait = 0;
@@ -943,6 +1258,8 @@ module tb_miss_handler
       sj.due   = cycle + SliceLatency;
       sj.miss  = slc_req.miss;
       sj.id    = -1;
+      sj.vpn   = slc_req.vpn;
+      sj.asid  = slc_req.ctx.asid;
       sj.epoch = epoch_q;
       sj.hit   = 1'b0;
       sj.entry = '0;
@@ -951,6 +1268,11 @@ module tb_miss_handler
         pg = page_at(p, cycle);
         sj.hit   = pg.valid && pg.in_l2 && pg.perm.a && pg.g_valid;
         sj.entry = page_entry(pg);
+        // a PTE waiting for its update is in no TLB
+        if (ad_pending.exists(key_name(slc_req.vpn, slc_req.ctx.asid, 1'b0)) ||
+            ad_pending.exists(key_name(slc_req.vpn, slc_req.ctx.asid, 1'b1))) begin
+          sj.hit = 1'b0;
+        end
       end
       if ($urandom_range(0, 99) < p_stale_slice) begin
         sj.epoch     = epoch_q - 1'b1;
@@ -964,6 +1286,10 @@ module tb_miss_handler
     if (slc_rsp_valid) begin
       slice_job_t sj;
       sj = slice_jobs.pop_front();
+      if (sj.hit) begin
+        last_answer_source[key_name(sj.vpn, sj.asid, 1'b0)] = cycle;
+        last_answer_source[key_name(sj.vpn, sj.asid, 1'b1)] = cycle;
+      end
       if (latency_mode && sj.id >= 0) begin
         request_t r;
         r = requests[sj.id];
@@ -1017,10 +1343,45 @@ module tb_miss_handler
       p            = find_page(walk_req.vpn, walk_req.ctx.asid, cycle);
       wj.page_found = p >= 0;
       if (p >= 0) wj.page = page_at(p, cycle);
+      wj.page_index = p;
       wj.epoch     = epoch_q;
+      wj.created   = cycle;
+      wj.flagged   = 1'b0;
+      wj.commit    = walk_req.commit;
+      wj.waiter    = walk_req.commit ? commit_waiter : -1;
+      wj.access    = walk_req.access;
+      wj.priv      = walk_req.priv;
+      wj.sum       = walk_req.sum;
+      wj.mxr       = walk_req.mxr;
       walk_jobs.push_back(wj);
     end
     foreach (walk_jobs[i]) begin
+      int waiter;
+      // The walker abandons a commit walk whose entry has no live waiter,
+      // before its AtomicCompare. That waiter is always at the retire
+      // pointer, so only a squash of every waiter may take the entry down.
+      if (walk_jobs[i].commit) begin
+        waiter = walk_jobs[i].waiter;
+        if (walk_jobs[i].abandoned) continue;
+        if (waiter >= 0 && requests[waiter].squashed && requests[waiter].squash_cycle < cycle &&
+            miss_live[walk_jobs[i].miss] && !walk_jobs[i].flagged) begin
+          $error("cycle %0d: commit walk of entry %0d for rob %0d shown live after that waiter was squashed at cycle %0d",
+                 cycle, walk_jobs[i].miss, requests[waiter].req.rob, requests[waiter].squash_cycle);
+          errors++;
+          walk_jobs[i].flagged = 1'b1;
+        end
+        if (walk_jobs[i].created < cycle - 1 && !miss_live[walk_jobs[i].miss]) begin
+          if (waiter >= 0 && !requests[waiter].squashed) begin
+            $error("cycle %0d: commit walk of entry %0d not shown live while rob %0d waits",
+                   cycle, walk_jobs[i].miss, requests[waiter].req.rob);
+            errors++;
+          end
+          walk_jobs[i].abandoned = 1'b1;
+          walk_jobs[i].due       = cycle + $urandom_range(1, 3);
+          cov_ad_commit_abandoned++;
+        end
+        continue;
+      end
       if (!walk_jobs[i].abandoned && !miss_live[walk_jobs[i].miss] &&
           $urandom_range(0, 99) < p_abandon) begin
         walk_jobs[i].abandoned = 1'b1;
@@ -1067,6 +1428,11 @@ module tb_miss_handler
         r.answered = 1'b0;
         r.expect_cycle = -1;
         r.squash_cycle = -1;
+        r.ad_park      = -1;
+        r.ad_unsure    = 1'b0;
+        r.ad_refused   = 1'b0;
+        r.ad_cause     = CauseNone;
+        r.ad_gpa       = '0;
         if (use_head) begin
           if (room || !room_head) begin
             $error("cycle %0d: head request accepted without needing the reserve", cycle);
@@ -1160,6 +1526,13 @@ module tb_miss_handler
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+    // knobs that combine with any test
+    if ($value$plusargs("AD=%d", p_ad)) ad_mode = p_ad > 0;
+    void'($value$plusargs("SQUASH=%d", p_squash));
+    void'($value$plusargs("SQUASH_ALL=%d", p_squash_all));
+    void'($value$plusargs("CYCLES=%d", num_cycles));
+    void'($value$plusargs("WALK_READY=%d", p_walk_ready));
+    if ($test$plusargs("GUEST")) guest_mode = 1'b1;
 
     for (int i = 0; i < 256; i++) begin
       rob_id[i]   = -1;
@@ -1209,6 +1582,7 @@ module tb_miss_handler
     end
 
     ctrl = '0;
+    ctrl.ad_hardware = ad_mode;
     csr  = '0;
     csr.satp_mode = SatpSv48;
     csr.satp_ppn  = ppn_t'(44'h123);
@@ -1227,6 +1601,7 @@ module tb_miss_handler
     fence_ack_expect = -1; errors = 0; cycle = 0;
     conflicts_seen = 0; conflicts_expected = 0; conflict_repeats = 0;
     hold_watch = -1; hold_ready = -1; hold_checks = 0;
+    last_inv_cycle = -1; commit_waiter = -1; delivered_valid = 1'b0;
     head_withheld = reserve_mode;
     if (reserve_mode) tail_q = 1;   // ROB index 0 is the head, issued last
     repeat (3) @(negedge clk);
@@ -1319,6 +1694,28 @@ module tb_miss_handler
                        cov_guest_slice_walk == 0)) begin
       $error("guest-page faults or G-stage slice refusals were not exercised");
       errors++;
+    end
+    if (ad_mode) begin
+      $display("update outcomes %0d (table %0d, VS leaf %0d, G leaf %0d), PTE updates %0d",
+               cov_ad_update, cov_ad_kind[AdTable], cov_ad_kind[AdVsLeaf], cov_ad_kind[AdGLeaf],
+               cov_ad_memory_update);
+      $display("parked %0d (%0d more left unjudged), refused %0d (guest-page %0d), parked answered after a commit %0d, parked squashed %0d",
+               cov_ad_parked, cov_ad_unsure, cov_ad_refused, cov_ad_refused_guest,
+               cov_ad_commit_answered, cov_ad_parked_squashed);
+      $display("commit walks %0d: translation %0d, fault %0d, update %0d, dropped %0d, abandoned %0d",
+               cov_ad_commit_req, cov_ad_commit_translation, cov_ad_commit_fault,
+               cov_ad_commit_update, cov_ad_commit_dropped, cov_ad_commit_abandoned);
+      if (cov_ad_update == 0 || cov_ad_parked == 0 || cov_ad_refused == 0 ||
+          cov_ad_commit_answered == 0 || cov_ad_commit_translation == 0 ||
+          cov_ad_commit_update == 0 || cov_ad_parked_squashed == 0) begin
+        $error("update outcomes, parking, refusal or commit walks were not exercised");
+        errors++;
+      end
+      if (guest_mode && (cov_ad_kind[AdTable] == 0 || cov_ad_kind[AdGLeaf] == 0 ||
+                         cov_ad_refused_guest == 0)) begin
+        $error("G-stage update outcomes were not exercised");
+        errors++;
+      end
     end
     if (test_name == "squash_head" && cov_squash_all_inflight == 0) begin
       $error("no squash of the head with a miss in flight was exercised");
