@@ -6,5 +6,6 @@ rtl/walk/gdt_walk_alloc.sv
 rtl/walk/gdt_walk_cache_ports.sv
 rtl/walk/gdt_walk_results.sv
 rtl/walk/gdt_walk_atomic.sv
+rtl/walk/gdt_walk_contexts.sv
 rtl/walk/gdt_walk_scheduler.sv
 rtl/walk/gdt_walk_cache.sv

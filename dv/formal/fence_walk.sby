@@ -18,7 +18,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv
+read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv
 prep -top gdt_fence_walk_fv
 memory_map
 opt -fast
@@ -38,5 +38,6 @@ setundef -anyseq
 ../../rtl/walk/gdt_walk_results.sv
 ../../rtl/walk/gdt_walk_atomic.sv
 ../../rtl/walk/gdt_walk_cache.sv
+../../rtl/walk/gdt_walk_contexts.sv
 ../../rtl/walk/gdt_walk_scheduler.sv
 gdt_fence_walk_fv.sv

@@ -2,7 +2,8 @@
 // walk in parallel on one PTE step unit and one AXI read port, and it sends
 // each result to all of its targets at once, one result per cycle, with the
 // walk-cache entries the walk read. Requests are merged and given contexts
-// in gdt_walk_alloc, and gdt_walk_fence is the walker leaf of the
+// in gdt_walk_alloc, the contexts and their next state live in
+// gdt_walk_contexts, and gdt_walk_fence is the walker leaf of the
 // invalidation tree. A walk starts from the longest prefix in the VS cache,
 // and every G-stage translation it needs starts from the GPA or G cache,
 // both reached through gdt_walk_cache_ports. A commit walk that stops at a
@@ -84,176 +85,35 @@ module gdt_walk_scheduler
   typedef logic [MaxCores-1:0][MaxMissEntries-1:0] targets_t;
   typedef logic [CtxIdxWidth-1:0] ctx_idx_t;
 
-  // Lookup: waits for a walk-cache answer. Issue: waits for its next PTE
-  // read. Busy: read or step outstanding. Done: holds a result to send.
-  // Atomic: waits to hand over an AtomicCompare. AtomicBusy: one is
-  // outstanding.
-  typedef enum logic [2:0] {
-    CtxFree,
-    CtxIssue,
-    CtxBusy,
-    CtxDone,
-    CtxLookup,
-    CtxAtomic,
-    CtxAtomicBusy
-  } ctx_state_e;
-
-  typedef struct packed {
-    vpn_t     vpn;
-    tlb_ctx_t ctx;
-    logic     shared_ids;
-    logic     needs_d;
-    logic     g_mxr;
-  } walk_key_t;
-
-  typedef struct packed {
-    logic [3:0] mode;
-    ppn_t       root_ppn;
-    logic [3:0] g_mode;
-    ppn_t       g_root_ppn;
-  } walk_modes_t;
-
-  // the requester a commit walk may update A and D for
-  typedef struct packed {
-    logic    ad;
-    logic    commit;
-    access_e access;
-    priv_e   priv;
-    logic    sum;
-    logic    mxr;
-  } walk_access_t;
-
-  // control part of a context, reset
-  typedef struct packed {
-    ctx_state_e state;
-    logic       abandoned;  // out of the merge table, result discarded
-    logic       restart;    // a fence hit it while busy
-    logic       drop;       // dropped result still to send
-    logic       fenced;     // a fence hit its finished result
-    logic       look_vs;    // VS cache lookup still to make
-    logic       look_g;     // GPA and G cache lookup still to make
-    logic       vs_cached;  // a guest walk that started from a VS cache entry
-    targets_t   targets;
-  } ctx_ctrl_t;
-
-  // Data part of a context, valid while the state says so. Once done, walk
-  // keeps the state of the last step, so its VS level bounds the result.
-  typedef struct packed {
-    walk_key_t    key;
-    walk_modes_t  modes;
-    walk_access_t access;
-    walk_state_t  walk;
-    walk_end_t   result;
-    epoch_t      epoch;
-  } ctx_data_t;
-
-  // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  // shared_ids takes no part in the walk itself
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic walk_info_t info_of(walk_key_t key, walk_modes_t modes,
-                                         walk_access_t access);
-    walk_info_t info;
-    info.vpn        = key.vpn;
-    info.virt       = key.ctx.virt;
-    info.needs_d    = key.needs_d;
-    info.mode       = modes.mode;
-    info.root_ppn   = modes.root_ppn;
-    info.g_mode     = modes.g_mode;
-    info.g_root_ppn = modes.g_root_ppn;
-    info.g_mxr      = key.g_mxr;
-    info.ad         = access.ad;
-    info.commit     = access.commit;
-    info.access     = access.access;
-    info.priv       = access.priv;
-    info.sum        = access.sum;
-    info.mxr        = access.mxr;
-    return info;
-  endfunction
-
-  // Lookups a walk makes before its first read: the VS cache for its VPN,
-  // and the GPA and G caches for the first guest physical page it translates
-  function automatic logic [1:0] start_looks(walk_info_t info);
-    walk_state_t start;
-    start = walk_start(info);
-    return {info.mode != SatpBare, start.g_stage};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---------------------------------------------------------------------------
-  // State
-  // ---------------------------------------------------------------------------
-  ctx_ctrl_t              ctrl_q      [NumCtx];
-  ctx_ctrl_t              ctrl_d      [NumCtx];
-  ctx_data_t              data_q      [NumCtx];
-  ctx_data_t              data_d      [NumCtx];
-
-  // Context occupancy, a view of ctrl_q for the testbench's state compare
-  logic      [NumCtx-1:0] ctx_valid_q;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      ctx_valid_q[c] = ctrl_q[c].state != CtxFree;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Context views
   // ---------------------------------------------------------------------------
+  // ctx_valid_q is context occupancy, read by the testbench's state compare
+  logic        [NumCtx-1:0] ctx_valid_q;
   logic        [NumCtx-1:0] ctx_free;
   logic        [NumCtx-1:0] ctx_lookup;
+  logic        [NumCtx-1:0] ctx_issue;
+  logic        [NumCtx-1:0] ctx_atomic;
   logic        [NumCtx-1:0] ctx_pending;
   logic        [NumCtx-1:0] ctx_global;
   logic        [NumCtx-1:0] ctx_look_vs;
   logic        [NumCtx-1:0] ctx_look_g;
   logic        [NumCtx-1:0] in_table;
   logic        [NumCtx-1:0] vs_used;
+  logic        [NumCtx-1:0] ctx_send;
+  logic        [NumCtx-1:0] ctx_drop;
+  logic        [NumCtx-1:0] ctx_nested;
   targets_t    [NumCtx-1:0] ctx_targets;
   walk_req_t   [NumCtx-1:0] ctx_key;
   vpn_t        [NumCtx-1:0] ctx_vpn;
   tlb_ctx_t    [NumCtx-1:0] ctx_tags;
   walk_info_t  [NumCtx-1:0] ctx_info;
   walk_state_t [NumCtx-1:0] ctx_walk;
-  logic        [NumCtx-1:0] issue_grant;
-  logic                     issue;
-  logic        [NumCtx-1:0] vs_answer;
-  logic                     vs_found;
-
-  // A walk leaves the merge table in the cycle it is abandoned, so a request
-  // presented in that cycle takes a new context instead of joining it. A
-  // guest walk that took a VS cache entry is hit by every scope by guest
-  // physical address of its VMID, because the scope cleans every such entry.
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      ctx_free[c] = ctrl_q[c].state == CtxFree;
-      ctx_lookup[c] = ctrl_q[c].state == CtxLookup;
-      ctx_pending[c] = (ctrl_q[c].state inside {CtxBusy, CtxLookup}) || (issue && issue_grant[c]);
-      ctx_global[c] = (ctrl_q[c].state == CtxDone) && data_q[c].result.g;
-      ctx_look_vs[c] = ctrl_q[c].look_vs;
-      ctx_look_g[c] = ctrl_q[c].look_g;
-      in_table[c] = (ctrl_q[c].state inside {CtxLookup, CtxIssue, CtxBusy, CtxAtomic, CtxAtomicBusy}) &&
-                    !ctrl_q[c].abandoned;
-      vs_used[c] = ctrl_q[c].vs_cached || (vs_answer[c] && vs_found);
-      ctx_targets[c] = ctrl_q[c].targets;
-    end
-  end
+  walk_end_t   [NumCtx-1:0] ctx_result;
+  epoch_t      [NumCtx-1:0] ctx_epoch;
 
   always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      ctx_vpn[c]            = data_q[c].key.vpn;
-      ctx_tags[c]           = data_q[c].key.ctx;
-      ctx_info[c]           = info_of(data_q[c].key, data_q[c].modes, data_q[c].access);
-      ctx_walk[c]           = data_q[c].walk;
-
-      ctx_key[c]            = '0;
-      ctx_key[c].vpn        = data_q[c].key.vpn;
-      ctx_key[c].ctx        = data_q[c].key.ctx;
-      ctx_key[c].shared_ids = data_q[c].key.shared_ids;
-      ctx_key[c].needs_d    = data_q[c].key.needs_d;
-      ctx_key[c].g_mxr      = data_q[c].key.g_mxr;
-      ctx_key[c].commit     = data_q[c].access.commit;
-    end
+    for (int c = 0; c < NumCtx; c++) ctx_nested[c] = walk_g_translated(ctx_info[c]);
   end
 
   // ---------------------------------------------------------------------------
@@ -304,19 +164,11 @@ module gdt_walk_scheduler
   // ---------------------------------------------------------------------------
   // Merge and allocation
   // ---------------------------------------------------------------------------
-  logic        [  NumCtx-1:0]             abandon;
-  logic        [NumCores-1:0][NumCtx-1:0] merge;
-  logic                                   alloc;
-  ctx_id_t                                free_ctx;
-  logic        [NumCores-1:0]             alloc_grant;
-  walk_key_t                              alloc_key;
-  walk_modes_t                            alloc_modes;
-  walk_access_t                           alloc_access;
-  logic                                   alloc_ends;
-  logic        [         1:0]             alloc_looks;
-  walk_state_t                            alloc_walk;
-  walk_end_t                              alloc_result;
-  targets_t                               alloc_target;
+  logic    [  NumCtx-1:0]             abandon;
+  logic    [NumCores-1:0][NumCtx-1:0] merge;
+  logic                               alloc;
+  ctx_id_t                            free_ctx;
+  logic    [NumCores-1:0]             alloc_grant;
 
   gdt_walk_alloc #(
       .NumCores(NumCores),
@@ -339,54 +191,6 @@ module gdt_walk_scheduler
       .alloc_grant_o   (alloc_grant)
   );
 
-  // Start of a new walk. Every core's request is decoded ahead of the
-  // allocation, and the one-hot grant picks one, so the walk start logic
-  // stays off the path through the merge compare and the age order.
-  // Refused modes, a vsatp root beyond the guest physical width and the
-  // Bare-Bare guest end before any read.
-  always_comb begin
-    alloc_key    = '0;
-    alloc_modes  = '0;
-    alloc_access = '0;
-    alloc_ends   = 1'b0;
-    alloc_looks  = '0;
-    alloc_walk   = '0;
-    alloc_result = '0;
-    alloc_target = '0;
-    for (int k = 0; k < NumCores; k++) begin
-      walk_key_t   key;
-      walk_modes_t  modes;
-      walk_access_t access;
-      walk_info_t   info;
-      key.vpn          = walk_req_i[k].vpn;
-      key.ctx          = walk_req_i[k].ctx;
-      key.shared_ids   = walk_req_i[k].shared_ids;
-      key.needs_d      = walk_req_i[k].needs_d;
-      key.g_mxr        = walk_req_i[k].g_mxr;
-      modes.mode       = walk_req_i[k].mode;
-      modes.root_ppn   = walk_req_i[k].root_ppn;
-      modes.g_mode     = walk_req_i[k].g_mode;
-      modes.g_root_ppn = walk_req_i[k].g_root_ppn;
-      access.ad        = ctrl_i.ad_hardware;
-      access.commit    = walk_req_i[k].commit;
-      access.access    = walk_req_i[k].access;
-      access.priv      = walk_req_i[k].priv;
-      access.sum       = walk_req_i[k].sum;
-      access.mxr       = walk_req_i[k].mxr;
-      info             = info_of(key, modes, access);
-      if (alloc_grant[k]) begin
-        alloc_key    = walk_key_t'(alloc_key | key);
-        alloc_modes  = walk_modes_t'(alloc_modes | modes);
-        alloc_access = walk_access_t'(alloc_access | access);
-        alloc_ends   = alloc_ends | walk_start_ends(info);
-        alloc_looks  = alloc_looks | start_looks(info);
-        alloc_walk   = walk_state_t'(alloc_walk | walk_start(info));
-        alloc_result = walk_end_t'(alloc_result | walk_start_result(info));
-      end
-      if (alloc_grant[k]) alloc_target[walk_req_i[k].core][walk_req_i[k].miss] = 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Walk caches
   // ---------------------------------------------------------------------------
@@ -395,6 +199,8 @@ module gdt_walk_scheduler
   logic                     vs_rsp_q;
   logic                     g_rsp_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        [NumCtx-1:0] vs_answer;
+  logic                     vs_found;
   logic        [NumCtx-1:0] g_answer;
   logic        [NumCtx-1:0] direct;
   walk_state_t              vs_walk;
@@ -571,7 +377,9 @@ module gdt_walk_scheduler
   // ---------------------------------------------------------------------------
   targets_t              nonspec;
   logic     [NumCtx-1:0] issue_want;
+  logic     [NumCtx-1:0] issue_grant;
   ctx_idx_t              issue_idx;
+  logic                  issue;
 
   always_comb begin
     nonspec = '0;
@@ -582,7 +390,7 @@ module gdt_walk_scheduler
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      issue_want[c] = ((ctrl_q[c].state == CtxIssue) || direct[c]) && !abandon[c];
+      issue_want[c] = (ctx_issue[c] || direct[c]) && !abandon[c];
     end
   end
 
@@ -600,8 +408,8 @@ module gdt_walk_scheduler
   // A read is speculative unless a target's oldest waiter is not
   assign rd_req_valid_o = issue_want != '0;
   assign rd_req_ctx_o   = ctx_id_t'(issue_idx);
-  assign rd_req_addr_o  = data_q[issue_idx].walk.addr;
-  assign rd_req_spec_o  = (ctrl_q[issue_idx].targets & nonspec) == '0;
+  assign rd_req_addr_o  = ctx_walk[issue_idx].addr;
+  assign rd_req_spec_o  = (ctx_targets[issue_idx] & nonspec) == '0;
   assign issue          = rd_req_valid_o && rd_req_ready_i;
 
   // ---------------------------------------------------------------------------
@@ -614,7 +422,7 @@ module gdt_walk_scheduler
   assign step_pte_o   = rd_rsp_data_i;
   assign step_error_o = rd_rsp_error_i;
   assign step_idx     = ctx_idx_t'(rd_rsp_ctx_i);
-  assign step_state_o = data_q[step_idx].walk;
+  assign step_state_o = ctx_walk[step_idx];
   assign step_info_o  = ctx_info[step_idx];
 
   // ---------------------------------------------------------------------------
@@ -630,8 +438,8 @@ module gdt_walk_scheduler
   // An abandoned context never hands its AtomicCompare over
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      atomic_want[c] = (ctrl_q[c].state == CtxAtomic) && !abandon[c];
-      ctx_addr[c]    = data_q[c].walk.addr;
+      atomic_want[c] = ctx_atomic[c] && !abandon[c];
+      ctx_addr[c]    = ctx_walk[c].addr;
     end
   end
 
@@ -663,24 +471,12 @@ module gdt_walk_scheduler
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
-  logic      [NumCtx-1:0] fill_take;
-  logic      [NumCtx-1:0] gpa_answer;
-  logic      [NumCtx-1:0] ctx_send;
-  logic      [NumCtx-1:0] ctx_drop;
-  logic      [NumCtx-1:0] ctx_nested;
-  walk_end_t [NumCtx-1:0] ctx_result;
-  epoch_t    [NumCtx-1:0] ctx_epoch;
-  logic      [NumCtx-1:0] sent;
+  logic [NumCtx-1:0] fill_take;
+  logic [NumCtx-1:0] gpa_answer;
+  logic [NumCtx-1:0] sent;
 
   always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      gpa_answer[c] = g_answer[c] && gpa_found;
-      ctx_send[c]   = (ctrl_q[c].state == CtxDone) || ctrl_q[c].drop;
-      ctx_drop[c]   = ctrl_q[c].drop;
-      ctx_nested[c] = walk_g_translated(ctx_info[c]);
-      ctx_result[c] = data_q[c].result;
-      ctx_epoch[c]  = data_q[c].epoch;
-    end
+    for (int c = 0; c < NumCtx; c++) gpa_answer[c] = g_answer[c] && gpa_found;
   end
 
   gdt_walk_results #(
@@ -708,250 +504,82 @@ module gdt_walk_scheduler
   );
 
   // ---------------------------------------------------------------------------
-  // Context next state
+  // Contexts
   // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      logic       done;
-      logic       drop_left;
-      logic       from_root;
-      walk_info_t info;
-
-      ctrl_d[c]       = ctrl_q[c];
-      data_d[c]       = data_q[c];
-      info            = ctx_info[c];
-      record_clear[c] = 1'b0;
-      fill_take[c]    = 1'b0;
-      atomic_take[c]  = 1'b0;
-      from_root       = 1'b0;
-      done            = done_valid_i && (done_ctx_i == ctx_id_t'(c));
-      drop_left       = ctrl_q[c].drop && !sent[c];
-
-      // merges
-      for (int k = 0; k < NumCores; k++) begin
-        if (merge[k][c]) ctrl_d[c].targets[walk_req_i[k].core][walk_req_i[k].miss] = 1'b1;
-      end
-
-      // result sent
-      if (sent[c]) begin
-        ctrl_d[c].drop = 1'b0;
-        if (ctrl_q[c].state == CtxDone) ctrl_d[c].state = CtxFree;
-      end
-
-      // walk-cache answers
-      if (vs_answer[c]) begin
-        data_d[c].walk      = vs_walk;
-        ctrl_d[c].look_vs   = 1'b0;
-        ctrl_d[c].look_g    = vs_found ? walk_g_translated(info) : ctrl_q[c].look_g;
-        ctrl_d[c].vs_cached = ctrl_q[c].vs_cached || (vs_found && info.virt);
-        ctrl_d[c].state     = ctrl_d[c].look_g ? CtxLookup : CtxIssue;
-      end
-      if (g_answer[c]) begin
-        data_d[c].walk   = g_walk;
-        ctrl_d[c].look_g = 1'b0;
-        ctrl_d[c].state  = CtxIssue;
-      end
-
-      // Fences. A busy walk restarts when its outstanding step returns. A
-      // finished result that a scope covers keeps its epoch from then on, so
-      // the receiver drops it even after later scopes miss it. Other
-      // finished results move to the new epoch.
-      if (in_scope[c] && (ctrl_q[c].state == CtxDone)) ctrl_d[c].fenced = 1'b1;
-      // An AtomicCompare not yet handed over is dropped with the walk.
-      if (in_scope[c]) begin
-        if ((ctrl_q[c].state inside {CtxIssue, CtxLookup}) ||
-            ((ctrl_q[c].state == CtxAtomic) && !handed[c])) begin
-          {ctrl_d[c].look_vs, ctrl_d[c].look_g} = start_looks(info);
-          ctrl_d[c].state                       = CtxLookup;
-          ctrl_d[c].vs_cached                   = 1'b0;
-          data_d[c].walk                        = walk_start(info);
-          record_clear[c]                       = 1'b1;
-        end
-        if ((ctrl_q[c].state inside {CtxBusy, CtxAtomicBusy}) || (issue && issue_grant[c]) ||
-            handed[c]) begin
-          ctrl_d[c].restart = 1'b1;
-        end
-      end else if (apply && (ctrl_q[c].state == CtxDone) && !ctrl_q[c].drop &&
-                   !ctrl_q[c].fenced) begin
-        data_d[c].epoch = epoch_d;
-      end
-
-      // PTE read or AtomicCompare handed to the AXI master
-      if (issue && issue_grant[c]) ctrl_d[c].state = CtxBusy;
-      if (handed[c]) ctrl_d[c].state = CtxAtomicBusy;
-
-      // abandon
-      if (abandon[c]) begin
-        ctrl_d[c].abandoned = 1'b1;
-        ctrl_d[c].drop      = 1'b1;
-        data_d[c].epoch     = epoch_d;
-        if (ctrl_q[c].state inside {CtxIssue, CtxLookup, CtxAtomic}) ctrl_d[c].state = CtxDone;
-      end
-
-      // step outcome
-      if (done) begin
-        if (ctrl_q[c].abandoned || abandon[c]) begin
-          ctrl_d[c].state = (drop_left || abandon[c]) ? CtxDone : CtxFree;
-        end else if (ctrl_q[c].restart || in_scope[c]) begin
-          from_root = 1'b1;
-        end else if (done_atomic_i) begin
-          ctrl_d[c].state = CtxAtomic;
-          data_d[c].walk  = done_state_i;
-          atomic_take[c]  = 1'b1;
-        end else if (done_end_i) begin
-          ctrl_d[c].state  = CtxDone;
-          data_d[c].result = done_result_i;
-          data_d[c].epoch  = epoch_d;
-        end else begin
-          // a G-stage translation starts from the GPA and G caches
-          ctrl_d[c].look_g = done_state_i.g_stage && !data_q[c].walk.g_stage;
-          ctrl_d[c].state  = ctrl_d[c].look_g ? CtxLookup : CtxIssue;
-          data_d[c].walk   = done_state_i;
-          fill_take[c]     = done_fill_valid_i;
-        end
-      end
-
-      // AtomicCompare answered. The walk starts again from the root whether
-      // the compare matched or not, and an error ends it.
-      if (atomic_answer[c]) begin
-        if (ctrl_q[c].abandoned || abandon[c]) begin
-          ctrl_d[c].state = (drop_left || abandon[c]) ? CtxDone : CtxFree;
-        end else if (atomic_error) begin
-          ctrl_d[c].state        = CtxDone;
-          ctrl_d[c].restart      = 1'b0;
-          data_d[c].result       = '0;
-          data_d[c].result.fault = 1'b1;
-          data_d[c].result.cause = CauseLoadAccess;
-          data_d[c].epoch        = epoch_d;
-        end else begin
-          from_root = 1'b1;
-        end
-      end
-
-      // walk from the root
-      if (from_root) begin
-        {ctrl_d[c].look_vs, ctrl_d[c].look_g} = start_looks(info);
-        ctrl_d[c].state                       = CtxLookup;
-        ctrl_d[c].restart                     = 1'b0;
-        ctrl_d[c].vs_cached                   = 1'b0;
-        data_d[c].walk                        = walk_start(info);
-        record_clear[c]                       = 1'b1;
-      end
-
-      // Allocation. The data of a free context means nothing, so the next
-      // free one loads the granted request in every cycle, and only the
-      // control part waits for the merge compare.
-      if (ctx_free[c] && (free_ctx == ctx_id_t'(c))) begin
-        data_d[c].key    = alloc_key;
-        data_d[c].modes  = alloc_modes;
-        data_d[c].access = alloc_access;
-        data_d[c].walk   = alloc_walk;
-        data_d[c].result = alloc_result;
-        data_d[c].epoch  = epoch_d;
-      end
-      if (alloc && (free_ctx == ctx_id_t'(c))) begin
-        ctrl_d[c] = '0;
-        {ctrl_d[c].look_vs, ctrl_d[c].look_g} = alloc_looks;
-        ctrl_d[c].state = alloc_ends ? CtxDone : CtxLookup;
-        ctrl_d[c].targets = alloc_target;
-        record_clear[c] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < NumCtx; c++) ctrl_q[c] <= '0;
-    end else begin
-      ctrl_q <= ctrl_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    data_q <= data_d;
-  end
+  gdt_walk_contexts #(
+      .NumCores(NumCores),
+      .NumCtx  (NumCtx)
+  ) u_contexts (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ad_hardware_i    (ctrl_i.ad_hardware),
+      .walk_req_i       (walk_req_i),
+      .alloc_grant_i    (alloc_grant),
+      .alloc_i          (alloc),
+      .alloc_ctx_i      (free_ctx),
+      .merge_i          (merge),
+      .abandon_i        (abandon),
+      .vs_answer_i      (vs_answer),
+      .vs_found_i       (vs_found),
+      .vs_walk_i        (vs_walk),
+      .g_answer_i       (g_answer),
+      .g_walk_i         (g_walk),
+      .apply_i          (apply),
+      .epoch_i          (epoch_d),
+      .in_scope_i       (in_scope),
+      .issue_i          (issue),
+      .issue_grant_i    (issue_grant),
+      .step_valid_i     (rd_rsp_valid_i),
+      .step_ctx_i       (rd_rsp_ctx_i),
+      .done_valid_i     (done_valid_i),
+      .done_ctx_i       (done_ctx_i),
+      .done_end_i       (done_end_i),
+      .done_state_i     (done_state_i),
+      .done_result_i    (done_result_i),
+      .done_fill_valid_i(done_fill_valid_i),
+      .done_atomic_i    (done_atomic_i),
+      .handed_i         (handed),
+      .atomic_answer_i  (atomic_answer),
+      .atomic_error_i   (atomic_error),
+      .atomic_take_o    (atomic_take),
+      .sent_i           (sent),
+      .fill_take_o      (fill_take),
+      .record_clear_o   (record_clear),
+      .ctx_valid_o      (ctx_valid_q),
+      .ctx_free_o       (ctx_free),
+      .ctx_lookup_o     (ctx_lookup),
+      .ctx_issue_o      (ctx_issue),
+      .ctx_atomic_o     (ctx_atomic),
+      .ctx_pending_o    (ctx_pending),
+      .ctx_global_o     (ctx_global),
+      .ctx_look_vs_o    (ctx_look_vs),
+      .ctx_look_g_o     (ctx_look_g),
+      .ctx_in_table_o   (in_table),
+      .ctx_vs_used_o    (vs_used),
+      .ctx_send_o       (ctx_send),
+      .ctx_drop_o       (ctx_drop),
+      .ctx_targets_o    (ctx_targets),
+      .ctx_key_o        (ctx_key),
+      .ctx_vpn_o        (ctx_vpn),
+      .ctx_tags_o       (ctx_tags),
+      .ctx_info_o       (ctx_info),
+      .ctx_walk_o       (ctx_walk),
+      .ctx_result_o     (ctx_result),
+      .ctx_epoch_o      (ctx_epoch)
+  );
 
   // other units' controls, and the retire pointer, which the miss handlers judge
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i, retire_ptr_i};
 
 `ifndef SYNTHESIS
-  a_step_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_rsp_valid_i |-> ctrl_q[step_idx].state == CtxBusy);
-  a_done_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_i |-> ctrl_q[ctx_idx_t'(done_ctx_i)].state == CtxBusy);
-  a_atomic_answer_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    at_rsp_valid_i |-> ctrl_q[ctx_idx_t'(at_rsp_ctx_i)].state == CtxAtomicBusy);
   a_read_or_atomic :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(rd_rsp_valid_i && at_rsp_valid_i && (rd_rsp_ctx_i == at_rsp_ctx_i)));
-  a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc |-> ctrl_q[ctx_idx_t'(free_ctx)].state == CtxFree);
-
-  // reads since the walk started or restarted
-  // A commit walk that translates a VS leaf's table page for a store makes
-  // four G-stage reads more and reads the leaf again.
-  localparam int unsigned CommitReadLimit = NestedReadLimit + 5;
-  localparam int unsigned ReadCountWidth = $clog2(CommitReadLimit + 2);
-  localparam logic [ReadCountWidth-1:0] ReadLimit = ReadCountWidth'(NestedReadLimit);
-  localparam logic [ReadCountWidth-1:0] CommitLimit = ReadCountWidth'(CommitReadLimit);
-
-  logic [ReadCountWidth-1:0] reads_q[NumCtx];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < NumCtx; c++) reads_q[c] <= '0;
-    end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        if (record_clear[c]) reads_q[c] <= '0;
-        else if (issue && issue_grant[c] && (reads_q[c] <= CommitLimit)) begin
-          reads_q[c] <= reads_q[c] + 1'b1;
-        end
-      end
-    end
-  end
-
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_check
-    a_read_limit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctx_valid_q[c] |-> reads_q[c] <= (data_q[c].access.commit ? CommitLimit : ReadLimit));
-    a_atomic_commit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      handed[c] |-> data_q[c].access.commit && data_q[c].access.ad);
-    a_commit_alone :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctx_valid_q[c] && data_q[c].access.commit |-> $onehot(ctrl_q[c].targets));
-    a_atomic_from_step :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state != CtxAtomic) && !(done_valid_i && done_atomic_i && (done_ctx_i == ctx_id_t'(c)))
-      |=> ctrl_q[c].state != CtxAtomic);
     a_record_guest :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctx_valid_q[c] && record_used[c] |-> data_q[c].key.ctx.virt && ctx_nested[c]);
-    a_single_stage_walk :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state inside {CtxLookup, CtxIssue, CtxBusy}) && !data_q[c].key.ctx.virt |->
-      !data_q[c].walk.g_stage);
-    // a finished guest leaf passed the G-stage A and U checks, so its gperm
-    // allows a read or a fetch, and a single-stage leaf has none
-    a_guest_leaf :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].result.fault &&
-      !data_q[c].result.update |->
-      data_q[c].result.perm.a &&
-      (data_q[c].key.ctx.virt ? (data_q[c].result.gperm.r || data_q[c].result.gperm.x)
-                              : (data_q[c].result.gperm == '0) && !data_q[c].result.vs_bare));
-    a_looking :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctrl_q[c].state == CtxLookup |-> ctrl_q[c].look_vs || ctrl_q[c].look_g);
-    a_guest_gpa :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].key.ctx.virt |->
-      (data_q[c].result.gpa == '0) && !data_q[c].result.implicit);
+      ctx_valid_q[c] && record_used[c] |-> ctx_tags[c].virt && ctx_nested[c]);
   end
   a_quiet_in_reset :
   assert property (@(posedge clk_i)

@@ -263,6 +263,8 @@ module tb_walk;
   int    commit_rate;  // percent of update outcomes whose requester reaches the head
   int    atomic_error_rate;  // percent of AtomicCompares answered with an error
   int    atomic_clash_rate;  // percent of AtomicCompares that another agent's write beats
+  int    atomic_r_delay;  // cycles to the R beat of an AtomicCompare, 0 for the read latency
+  int    atomic_b_delay;  // cycles to its B, 0 for the read latency
   // checked results by space, outcome and the level of the fault
   int    seen[NumSpaces][NumOutcomes][4];
 
@@ -972,6 +974,7 @@ module tb_walk;
   } entry_t;
 
   entry_t ent                       [NumCores] [Entries];
+  walk_rsp_t last_rsp               [NumCores] [Entries];
   int     presenting                [NumCores];
   int     requeue                   [NumCores] [      $];
   longint accept_cycle              [NumCores] [Entries];
@@ -1249,6 +1252,10 @@ module tb_walk;
   int           w_beat;
   bit           b_is_bad;
   longint       atomic_log_addr[$];
+  logic [63:0]  atomic_log_compare[$];
+  logic [63:0]  atomic_log_swap[$];
+  logic [AxiIdWidth-1:0] atomic_log_id[$];
+  int           atomic_log_reads[$];  // PTE reads sent before it
   bit     id_out              [NumIds];
   int     ar_count;
   int     ar_spec;
@@ -1260,6 +1267,7 @@ module tb_walk;
   int     err_unexpected_seen;
   bit     r_is_bad;
   longint ar_log_cycle        [     $];
+  longint ar_log_addr         [     $];
   bit     ar_log_user         [     $];
 
   task automatic reset_models();
@@ -1327,6 +1335,7 @@ module tb_walk;
               $error("result for core %0d entry %0d, which waits for none", k, m);
               continue;
             end
+            last_rsp[k][m] = walk_rsp;
             if (walk_rsp.dropped) begin
               if (ent[k][m].live) $error("dropped result for live core %0d entry %0d", k, m);
               dropped_results++;
@@ -1429,6 +1438,7 @@ module tb_walk;
         else ar_nonspec++;
         ar_log_cycle.push_back(cycle);
         ar_log_user.push_back(ar.user[0]);
+        ar_log_addr.push_back(longint'(ar.addr));
       end
       // AtomicCompare requests
       if (aw_valid && aw_ready) begin
@@ -1480,6 +1490,10 @@ module tb_walk;
         error = atomic_error_at.exists(addr);
         if (!error && old == compare) mem[addr] = swap;
         atomic_log_addr.push_back(addr);
+        atomic_log_compare.push_back(compare);
+        atomic_log_swap.push_back(swap);
+        atomic_log_id.push_back(req.id);
+        atomic_log_reads.push_back(ar_log_addr.size());
         atomics++;
         if (error) begin
           atomic_error_at.delete(addr);
@@ -1490,11 +1504,13 @@ module tb_walk;
         rd.id    = req.id;
         rd.addr  = addr;
         rd.due   = cycle + $urandom_range(lat_min, lat_max);
+        if (atomic_r_delay != 0) rd.due = cycle + atomic_r_delay;
         rd.error = error && $urandom_range(0, 1);
         rd.data  = old;
         reads.push_back(rd);
         rsp.id    = req.id;
         rsp.due   = cycle + $urandom_range(lat_min, lat_max);
+        if (atomic_b_delay != 0) rsp.due = cycle + atomic_b_delay;
         rsp.error = error && !rd.error;
         b_rsps.push_back(rsp);
         atomic_r_left[req.id] = 1;
@@ -1757,8 +1773,7 @@ module tb_walk;
 
   // Contexts and read IDs are all free again
   function automatic bit dut_idle();
-    for (int c = 0; c < NumCtx; c++) if (u_sched.ctrl_q[c].state != 0) return 0;
-    return u_axi.id_busy_q == '0 && !ar_valid;
+    return u_sched.ctx_valid_q == '0 && u_axi.id_busy_q == '0 && !ar_valid;
   endfunction
 
   task automatic drain(int limit);
@@ -2352,6 +2367,462 @@ module tb_walk;
   endtask
 
   // ---------------------------------------------------------------------------
+  // A/D update, directed
+  // ---------------------------------------------------------------------------
+  localparam logic [63:0] PteA = 64'h40;
+  localparam logic [63:0] PteD = 64'h80;
+
+  typedef struct {
+    longint      addr;
+    logic [63:0] compare;
+    logic [63:0] swap;
+  } atomic_t;
+
+  bit used_slot[longint];
+
+  // A level-0 mapping of a space that no earlier case of the test touched
+  function automatic mapping_t pick_fresh(int space);
+    mapping_t m;
+    do m = pick_map(space, 0); while (used_slot.exists(m.slot));
+    used_slot[m.slot] = 1;
+    return m;
+  endfunction
+
+  // The AtomicCompare that the privileged specification asks for at a PTE:
+  // the PTE as it is now, and the same with A set, and D when asked
+  function automatic atomic_t expect_update(longint slot, bit set_d);
+    atomic_t at;
+    at.addr    = slot;
+    at.compare = read_word(slot, 0);
+    at.swap    = at.compare | PteA | (set_d ? PteD : 64'h0);
+    return at;
+  endfunction
+
+  // Host address of the G-stage leaf of a guest physical page. A superpage
+  // leaf on the way is split into leaves one level down, with the same
+  // translation, until the page has a 4 KiB leaf of its own.
+  function automatic longint g_leaf_own(int space, longint gpa_page);
+    longint        table_ppn;
+    longint        addr;
+    longint        split;
+    logic   [63:0] pte;
+    logic   [63:0] child;
+    table_ppn = spaces[space].g_root;
+    for (int l = 3; l >= 0; l--) begin
+      addr = g_slot_addr(table_ppn, gpa_page, l);
+      pte  = read_word(addr, 0);
+      if (!pte[0]) $fatal(1, "space %0d: guest page %h has no G-stage leaf", space, gpa_page);
+      if ((pte[1] || pte[3]) && l == 0) return addr;
+      if (pte[1] || pte[3]) begin
+        split = next_table++;
+        for (int i = 0; i < 512; i++) begin
+          child        = pte;
+          child[53:10] = pte[53:10] + longint'(i) * level_pages(l - 1);
+          mem[split*4096+i*8] = child;
+        end
+        pte = (split << 10) | PteV;
+        mem[addr] = pte;
+      end
+      table_ppn = pte[53:10];
+    end
+    return -1;
+  endfunction
+
+  // Guest physical address of the VS-stage PTE at a level
+  function automatic longint vs_pte_gpa(int space, vpn_t vpn, int level);
+    longint table_ppn;
+    longint hpa;
+    table_ppn = spaces[space].root;
+    for (int l = spaces[space].top; l > level; l--) begin
+      hpa       = table_hpa(space, table_ppn * 4096 + vpn_part(vpn, l) * 8, 0);
+      table_ppn = read_word(hpa, 0) >> 10 & 64'hfff_ffff_ffff;
+    end
+    return table_ppn * 4096 + vpn_part(vpn, level) * 8;
+  endfunction
+
+  // The AtomicCompares logged from index first on are exactly the expected
+  // ones, in order, and memory holds their swap values
+  function automatic void check_atomics(string what, int first, atomic_t expected[$]);
+    int seen_count;
+    seen_count = atomic_log_addr.size() - first;
+    if (seen_count != expected.size()) begin
+      $error("%s: %0d AtomicCompares, expected %0d", what, seen_count, expected.size());
+    end
+    for (int i = 0; i < expected.size() && i < seen_count; i++) begin
+      if (atomic_log_addr[first+i] != expected[i].addr ||
+          atomic_log_compare[first+i] != expected[i].compare ||
+          atomic_log_swap[first+i] != expected[i].swap) begin
+        $error("%s: AtomicCompare %0d at %h compares %h swaps %h, expected at %h %h for %h", what,
+               i, atomic_log_addr[first+i], atomic_log_compare[first+i], atomic_log_swap[first+i],
+               expected[i].addr, expected[i].compare, expected[i].swap);
+      end
+      if (read_word(expected[i].addr, 0) != expected[i].swap) begin
+        $error("%s: PTE at %h holds %h after the update, expected %h", what, expected[i].addr,
+               read_word(expected[i].addr, 0), expected[i].swap);
+      end
+    end
+  endfunction
+
+  // An access walks and takes an update outcome of the given kind, and then
+  // walks again as a commit walk once it is at the head of its core, as the
+  // miss handler does it. The result check compares both with the reference.
+  task automatic walk_commit(int k, int m, int space, vpn_t vpn, bit needs_d, ad_kind_e kind,
+                             output walk_rsp_t final_rsp);
+    int first;
+    first = atomic_log_addr.size();
+    @(negedge clk);
+    present(k, m, space, vpn, needs_d, 8'd9, 0);
+    wait_result(k, m, 5000);
+    if (!last_rsp[k][m].update || last_rsp[k][m].ad_kind != kind) begin
+      $error("space %0d vpn %h: first walk ended with update %0d kind %0d, expected kind %0d",
+             space, vpn, last_rsp[k][m].update, last_rsp[k][m].ad_kind, kind);
+    end
+    if (atomic_log_addr.size() != first) $error("a walk that is not a commit walk wrote a PTE");
+    @(negedge clk);
+    present(k, m, space, vpn, needs_d, 8'd0, 1);
+    ent[k][m].commit = 1;
+    wait_result(k, m, 20000);
+    final_rsp = last_rsp[k][m];
+  endtask
+
+  // Single-stage Sv48 and Sv39: A for a load, A and D for a store, and D
+  // alone for a store to a page with A set
+  task automatic test_ad_single();
+    lat_min = 20;
+    lat_max = 40;
+    for (int i = 0; i < 2; i++) begin
+      int space;
+      space = i ? 2 : 0;
+      for (int kind = 0; kind < 3; kind++) begin
+        mapping_t      m;
+        logic   [63:0] old;
+        walk_rsp_t     rsp;
+        atomic_t       expected[$];
+        bit            store;
+        int            first;
+        store = kind != 0;
+        m     = pick_fresh(space);
+        mem[m.slot][2:1] = 2'b11;
+        mem[m.slot][6]   = kind == 2;
+        mem[m.slot][7]   = (kind == 0) ? 1'($urandom_range(0, 1)) : 1'b0;
+        old   = mem[m.slot];
+        first = atomic_log_addr.size();
+        expected = '{expect_update(m.slot, store)};
+        walk_commit(0, kind, space, m.base, store, AdVsLeaf, rsp);
+        check_atomics($sformatf("space %0d kind %0d", space, kind), first, expected);
+        if (rsp.fault || rsp.update || !rsp.entry.perm.a ||
+            rsp.entry.perm.d != (store || old[7])) begin
+          $error("space %0d kind %0d: commit walk ended with fault %0d update %0d perm %b", space,
+                 kind, rsp.fault, rsp.update, rsp.entry.perm);
+        end
+        drain(2000);
+      end
+    end
+    if (atomics != 6) $error("%0d AtomicCompares, expected 6", atomics);
+  endtask
+
+  // A nested walk with all four kinds of update, in the order of the
+  // specification: the G leaf of the VS root table page (A), the G leaf of
+  // the VS leaf's table page translated for a store (A and D), the VS leaf,
+  // then the G leaf of the final page. A store in an Sv48 guest and a load
+  // in an Sv39 guest.
+  task automatic test_ad_order();
+    lat_min = 20;
+    lat_max = 40;
+    for (int round = 0; round < 2; round++) begin
+      int            space;
+      bit            store;
+      mapping_t      m;
+      longint        table_page;
+      longint        final_page;
+      longint        g_top;
+      longint        g_table;
+      longint        g_final;
+      walk_rsp_t     rsp;
+      atomic_t       expected[$];
+      int            first;
+      space      = NestedSpace + round;
+      store      = round == 0;
+      m          = pick_fresh(space);
+      table_page = vs_pte_gpa(space, m.base, 0) >> 12;
+      final_page = mem[m.slot][53:10];
+      if (final_page == table_page || final_page == longint'(spaces[space].root)) begin
+        $fatal(1, "space %0d: the data page is a table page", space);
+      end
+      g_top   = g_leaf_own(space, spaces[space].root);
+      g_table = g_leaf_own(space, table_page);
+      g_final = g_leaf_own(space, final_page);
+
+      mem[g_top][6]          = 1'b0;
+      mem[g_top][4]          = 1'b1;
+      mem[g_top][1]          = 1'b1;
+      mem[g_table][7:6]      = 2'b01;
+      mem[g_table][4]        = 1'b1;
+      mem[g_table][2:1]      = 2'b11;
+      mem[m.slot][7:6]       = 2'b00;
+      mem[m.slot][2:1]       = 2'b11;
+      mem[g_final][7:6]      = 2'b00;
+      mem[g_final][4]        = 1'b1;
+      mem[g_final][2:1]      = 2'b11;
+
+      expected = '{
+          expect_update(g_top, 0),
+          expect_update(g_table, 1),
+          expect_update(m.slot, store),
+          expect_update(g_final, store)
+      };
+      first = atomic_log_addr.size();
+      walk_commit(0, round, space, m.base, store, AdTable, rsp);
+      check_atomics($sformatf("space %0d", space), first, expected);
+      if (rsp.fault || rsp.update || !rsp.entry.perm.a || rsp.entry.perm.d != store ||
+          !rsp.entry.gperm.w) begin
+        $error("space %0d: commit walk ended with fault %0d update %0d perm %b gperm %b", space,
+               rsp.fault, rsp.update, rsp.entry.perm, rsp.entry.gperm);
+      end
+      drain(3000);
+    end
+  endtask
+
+  // The G leaf of the VS leaf's table page has W clear. The commit walk
+  // takes an implicit guest-page fault with the GPA of the VS-stage PTE and
+  // the VS leaf, and writes nothing.
+  task automatic test_ad_gwrite();
+    lat_min = 20;
+    lat_max = 40;
+    for (int round = 0; round < 2; round++) begin
+      int            space;
+      bit            store;
+      mapping_t      m;
+      longint        leaf_gpa;
+      longint        g_table;
+      logic   [63:0] old;
+      perm_t         leaf_perm;
+      walk_rsp_t     rsp;
+      atomic_t       none[$];
+      int            first;
+      space    = NestedSpace + round;
+      store    = round == 1;
+      m        = pick_fresh(space);
+      leaf_gpa = vs_pte_gpa(space, m.base, 0);
+      g_table  = g_leaf_own(space, leaf_gpa >> 12);
+      mem[g_table][6]   = 1'b1;
+      mem[g_table][4]   = 1'b1;
+      mem[g_table][2:1] = 2'b01;
+      mem[m.slot][7:6]  = 2'b00;
+      mem[m.slot][2:1]  = 2'b11;
+      old   = mem[m.slot];
+      leaf_perm = '{r: old[1], w: old[2], x: old[3], u: old[4], a: 1'b1, d: 1'b0};
+      first = atomic_log_addr.size();
+      walk_commit(0, round, space, m.base, store, AdVsLeaf, rsp);
+      check_atomics($sformatf("space %0d", space), first, none);
+      if (!rsp.fault || rsp.cause != CauseLoadGuestPage || !rsp.implicit ||
+          rsp.gpa != pa_t'(leaf_gpa) || rsp.entry.perm != leaf_perm) begin
+        $error("space %0d: fault %0d cause %0d implicit %0d gpa %h perm %b, expected a guest-page fault at %h",
+               space, rsp.fault, rsp.cause, rsp.implicit, rsp.gpa, rsp.entry.perm, leaf_gpa);
+      end
+      if (mem[m.slot] != old) $error("space %0d: the VS leaf was written", space);
+      drain(3000);
+    end
+  endtask
+
+  // A guest under hgatp Bare reads its VS-stage tables at their guest
+  // physical addresses and updates the leaf there, with no G-stage step
+  task automatic test_ad_bare();
+    int space;
+    lat_min = 20;
+    lat_max = 40;
+    space   = FirstGuest + 2;
+    for (int kind = 0; kind < 2; kind++) begin
+      mapping_t      m;
+      logic   [63:0] old;
+      walk_rsp_t     rsp;
+      atomic_t       expected[$];
+      bit            store;
+      int            first;
+      store = kind == 1;
+      m     = pick_fresh(space);
+      mem[m.slot][2:1] = 2'b11;
+      mem[m.slot][7:6] = {1'($urandom_range(0, 1)) && !store, 1'b0};
+      old   = mem[m.slot];
+      first = atomic_log_addr.size();
+      expected = '{expect_update(m.slot, store)};
+      walk_commit(0, kind, space, m.base, store, AdVsLeaf, rsp);
+      check_atomics($sformatf("kind %0d", kind), first, expected);
+      if (rsp.fault || rsp.update || !rsp.entry.virt || rsp.entry.gperm != 3'b111 ||
+          !rsp.entry.perm.a || rsp.entry.perm.d != (store || old[7])) begin
+        $error("kind %0d: commit walk ended with fault %0d update %0d virt %0d perm %b gperm %b",
+               kind, rsp.fault, rsp.update, rsp.entry.virt, rsp.entry.perm, rsp.entry.gperm);
+      end
+      drain(2000);
+    end
+  endtask
+
+  // Two commit walks of core 0 and core 1 entry m on clean single-stage
+  // leaves. The first to reach its leaf hands its AtomicCompare over, which
+  // is answered late, and the other then waits to hand over. Returns the
+  // waiting core.
+  task automatic two_commits(int m, output mapping_t first_map, output mapping_t waiting_map,
+                             output int waiting_core, output atomic_t first_update);
+    mapping_t maps_used[2];
+    atomic_t  updates  [2];
+    int       atomics_before;
+    int       i;
+    atomics_before = atomics;
+    for (int k = 0; k < 2; k++) begin
+      maps_used[k] = pick_fresh(0);
+      mem[maps_used[k].slot][1] = 1'b1;
+      mem[maps_used[k].slot][6] = 1'b0;
+      updates[k] = expect_update(maps_used[k].slot, 0);
+    end
+    @(negedge clk);
+    for (int k = 0; k < 2; k++) begin
+      present(k, m, 0, maps_used[k].base, 0, 8'd0, 1);
+      ent[k][m].commit = 1;
+    end
+    for (i = 0; i < 3000 && !(atomics == atomics_before + 1 && at_req_valid && !at_req_ready); i++)
+      @(negedge clk);
+    if (i == 3000) $fatal(1, "no commit walk waits to hand over its AtomicCompare");
+    waiting_core = (atomic_log_addr[$] == maps_used[0].slot) ? 1 : 0;
+    first_map    = maps_used[1-waiting_core];
+    waiting_map  = maps_used[waiting_core];
+    first_update = updates[1-waiting_core];
+  endtask
+
+  // Squash of a commit walk before its AtomicCompare is handed over (none
+  // is sent), and after (it completes, the result is dropped, and the
+  // context and ID stay reserved until both R and B arrived)
+  task automatic test_ad_abandon();
+    mapping_t      first_map;
+    mapping_t      waiting_map;
+    int            waiting;
+    int            first;
+    logic   [63:0] old;
+    atomic_t       first_update;
+    atomic_t       expected[$];
+    lat_min        = 20;
+    lat_max        = 20;
+    atomic_r_delay = 300;
+    atomic_b_delay = 300;
+    first          = atomic_log_addr.size();
+    two_commits(0, first_map, waiting_map, waiting, first_update);
+    expected = '{first_update};
+    old = mem[waiting_map.slot];
+    ent[waiting][0].live = 0;
+    wait_result(waiting, 0, 100);
+    if (!last_rsp[waiting][0].dropped) $error("the squashed commit walk was not dropped");
+    wait_result(1 - waiting, 0, 2000);
+    drain(3000);
+    check_atomics("squash before the hand-over", first, expected);
+    if (mem[waiting_map.slot] != old) $error("the squashed commit walk wrote its PTE");
+
+    for (int round = 0; round < 2; round++) begin
+      mapping_t              m;
+      logic [AxiIdWidth-1:0] id;
+      int                    reads_before;
+      int                    i;
+      atomic_t               expected[$];
+      atomic_r_delay = round ? 200 : 40;
+      atomic_b_delay = round ? 40 : 200;
+      m = pick_fresh(0);
+      mem[m.slot][1] = 1'b1;
+      mem[m.slot][6] = 1'b0;
+      expected = '{expect_update(m.slot, 0)};
+      first = atomic_log_addr.size();
+      @(negedge clk);
+      present(2, round, 0, m.base, 0, 8'd0, 1);
+      ent[2][round].commit = 1;
+      for (i = 0; i < 2000 && atomic_log_addr.size() == first; i++) @(negedge clk);
+      if (i == 2000) $fatal(1, "round %0d: no AtomicCompare was sent", round);
+      id           = atomic_log_id[$];
+      reads_before = ar_count;
+      ent[2][round].live = 0;
+      wait_result(2, round, 100);
+      if (!last_rsp[2][round].dropped) begin
+        $error("round %0d: the squashed commit walk was not dropped", round);
+      end
+
+      // one of R and B has arrived
+      for (i = 0; i < 400 && atomic_r_left[id] && atomic_b_left[id]; i++) @(negedge clk);
+      wait_cycles(4);
+      if (u_sched.ctx_valid_q == '0 || !u_axi.id_busy_q[id]) begin
+        $error("round %0d: context or ID %0d given back before both answers", round, id);
+      end
+      for (i = 0; i < 400 && (atomic_r_left[id] || atomic_b_left[id]); i++) @(negedge clk);
+      wait_cycles(4);
+      if (u_sched.ctx_valid_q != '0 || u_axi.id_busy_q[id]) begin
+        $error("round %0d: context or ID %0d still held after both answers", round, id);
+      end
+      if (ar_count != reads_before) $error("round %0d: the abandoned walk read again", round);
+      check_atomics($sformatf("round %0d", round), first, expected);
+      drain(2000);
+    end
+  endtask
+
+  // A fence covers a commit walk that waits to hand over its AtomicCompare.
+  // The walk restarts from the root instead. Unchanged, it reaches the
+  // leaf again and then updates it. With A set meanwhile by another agent,
+  // it ends with the translation and writes nothing.
+  task automatic test_ad_fence();
+    lat_min        = 20;
+    lat_max        = 20;
+    atomic_r_delay = 300;
+    atomic_b_delay = 300;
+    for (int kind = 0; kind < 2; kind++) begin
+      mapping_t      first_map;
+      mapping_t      waiting_map;
+      int            waiting;
+      int            first;
+      int            fence_reads;
+      int            leaf_at;
+      logic   [63:0] old;
+      atomic_t       first_update;
+      atomic_t       expected[$];
+      first = atomic_log_addr.size();
+      two_commits(kind, first_map, waiting_map, waiting, first_update);
+      old = mem[waiting_map.slot];
+      if (kind == 1) begin
+        old_mem[waiting_map.slot] = old;
+        mem[waiting_map.slot][6]  = 1'b1;
+        change_open               = 1;
+        cover_epoch               = next_epoch + 1;
+      end
+      flits.push_back('{kind: FlitScope, leaf: '0, last: 1, epoch: next_epoch + 1,
+                      scope: '{kind: ScopeAddr, virt: 0, vpn: waiting_map.base, asid: '0,
+                               vmid: '0}});
+      next_epoch++;
+      groups++;
+      while (!inv_valid) @(negedge clk);
+      if (!(at_req_valid && !at_req_ready)) begin
+        $error("kind %0d: the fence found no walk waiting", kind);
+      end
+      fence_reads = ar_log_addr.size();
+      wait_result(waiting, kind, 3000);
+      wait_result(1 - waiting, kind, 3000);
+      drain(3000);
+
+      // every PTE of the walk read again after the fence, before any update
+      leaf_at = ar_log_addr.size();
+      if (kind == 0) begin
+        for (int i = first; i < atomic_log_addr.size(); i++) begin
+          if (atomic_log_addr[i] == waiting_map.slot) leaf_at = atomic_log_reads[i];
+        end
+      end
+      for (int l = spaces[0].top; l >= 0; l--) begin
+        longint slot;
+        bit     read_again;
+        slot       = pte_slot(0, waiting_map.base, l, 0);
+        read_again = 0;
+        for (int i = fence_reads; i < leaf_at; i++) if (ar_log_addr[i] == slot) read_again = 1;
+        if (!read_again) $error("kind %0d: level %0d PTE not read again after the fence", kind, l);
+      end
+
+      expected.push_back(first_update);
+      if (kind == 0) expected.push_back('{addr: waiting_map.slot, compare: old, swap: old | PteA});
+      check_atomics($sformatf("kind %0d", kind), first, expected);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -2377,6 +2848,8 @@ module tb_walk;
     if (!$value$plusargs("COMMIT=%d", commit_rate)) commit_rate = 0;
     if (!$value$plusargs("AT_ERROR=%d", atomic_error_rate)) atomic_error_rate = 0;
     if (!$value$plusargs("AT_CLASH=%d", atomic_clash_rate)) atomic_clash_rate = 0;
+    atomic_r_delay = 0;
+    atomic_b_delay = 0;
     auto_requests = 0;
     auto_fences   = 0;
     retire_ptr    = '0;
@@ -2446,6 +2919,12 @@ module tb_walk;
       "fill_fence": test_fill_fence();
       "own_table": test_own_table();
       "reset":   test_reset();
+      "ad_single": test_ad_single();
+      "ad_order": test_ad_order();
+      "ad_abandon": test_ad_abandon();
+      "ad_fence": test_ad_fence();
+      "ad_gwrite": test_ad_gwrite();
+      "ad_bare": test_ad_bare();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
 
