@@ -1063,7 +1063,7 @@
       "epoch_window":       test_epoch_window();
       "dr04_ad_1core":      test_dr04_ad(1);
       "dr04_ad_4core":      test_dr04_ad(4);
-      "ad_random_1core":    test_ad_random(1, 8000);
+      "ad_random_1core":    test_ad_random(1, 12000);
       "ad_random_4core":    test_ad_random(4, 8000);
       "ad_off_faults":      test_ad_off_faults();
       "ad_hlv":             test_ad_hlv();

@@ -4,14 +4,16 @@
 // its waiters are answered from. A walk that stops at a PTE needing A or D
 // answers only the waiters it refuses, and the entry then parks without a
 // walk until one of its waiters reaches the retire pointer and sends the
-// commit walk. An entry is freed as soon as no live waiter is left, and a
-// scope that covers a held result sends it back to the lookup.
+// commit walk. A commit walk belongs to that one waiter. An entry is freed
+// as soon as no live waiter is left, and a scope that covers a held result
+// sends it back to the lookup.
 module gdt_miss_entries
   import gdt_pkg::*;
 #(
   parameter int unsigned Entries = 8,
   parameter int unsigned Waiters = 16,
-  localparam int unsigned EntryIdWidth = (Entries > 1) ? $clog2(Entries) : 1
+  localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
+  localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -39,6 +41,10 @@ module gdt_miss_entries
   // walk request and result
   input  logic                    walk_load_i,
   input  logic [EntryIdWidth-1:0] walk_index_i,
+  input  logic                    walk_commit_i,
+  input  logic [WaiterIdWidth-1:0] walk_waiter_i,
+  input  logic                    withdraw_i,       // held commit request withdrawn
+  input  logic [EntryIdWidth-1:0] withdraw_index_i,
   input  logic [Entries-1:0]      walk_target_i,
   input  logic [Entries-1:0]      walk_drop_i,
   input  walk_rsp_t               walk_rsp_i,
@@ -63,6 +69,8 @@ module gdt_miss_entries
   output logic [Entries-1:0]      walk_o,        // walk request issued, result outstanding
   output logic [Entries-1:0]      answer_o,      // holds a result, waiters being answered
   output logic [Entries-1:0]      park_o,        // waits for a waiter at the retire pointer
+  output logic [Entries-1:0]      commit_o,      // walk request or walk is a commit walk
+  output logic [WaiterIdWidth-1:0] commit_waiter_o [Entries],
 
   output logic                    parity_o,      // parity of this cycle
   output logic [Entries-1:0]      lookup_parity_o,
@@ -82,7 +90,8 @@ module gdt_miss_entries
   output ad_kind_e                ad_kind_o  [Entries]
 );
 
-  typedef logic [EntryIdWidth-1:0] entry_id_t;
+  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [WaiterIdWidth-1:0] waiter_id_t;
 
   typedef enum logic [2:0] {
     EntFree    = 3'd0,
@@ -103,6 +112,8 @@ module gdt_miss_entries
   logic [Entries-1:0] poison_d;
   logic [Entries-1:0] older_q  [Entries];   // [i][j]: i was allocated before j
   logic [Entries-1:0] older_d  [Entries];
+  logic [Entries-1:0] commit_q;
+  waiter_id_t         commit_waiter_q [Entries];
 
   vpn_t               vpn_q      [Entries];
   tlb_ctx_t           ctx_q      [Entries];
@@ -129,6 +140,7 @@ module gdt_miss_entries
       walk_o[e]     = state_q[e] == EntWalk;
       answer_o[e]   = state_q[e] == EntAnswer;
       park_o[e]     = state_q[e] == EntPark;
+      commit_o[e]   = walk_o[e] && commit_q[e];
       for (int unsigned i = 0; i < Entries; i++) begin
         older_than_o[e][i] = older_q[i][e];
       end
@@ -158,6 +170,7 @@ module gdt_miss_entries
     logic [Waiters-1:0] refused;
     logic               started;
     logic               walk_sent;
+    logic               withdrawn;
 
     state_d         = state_q;
     lookup_parity_d    = lookup_parity_q;
@@ -170,6 +183,7 @@ module gdt_miss_entries
       refused   = live_next & walk_refused_i;
       started   = admit_i && (admit_index_i == entry_id_t'(e));
       walk_sent = walk_load_i && (walk_index_i == entry_id_t'(e));
+      withdrawn = withdraw_i && (withdraw_index_i == entry_id_t'(e));
 
       case (state_q[e])
         EntLookup: begin
@@ -201,7 +215,9 @@ module gdt_miss_entries
         end
 
         EntWalk: begin
-          if (walk_target_i[e]) begin
+          if (withdrawn) begin
+            state_d[e] = EntFree;
+          end else if (walk_target_i[e]) begin
             if (!(|live_next)) begin
               state_d[e] = EntFree;
             end else if (walk_drop_i[e]) begin
@@ -260,6 +276,7 @@ module gdt_miss_entries
       lookup_parity_q <= '0;
       poison_q     <= '0;
       update_q     <= '0;
+      commit_q     <= '0;
       for (int unsigned e = 0; e < Entries; e++) begin
         state_q[e] <= EntFree;
         older_q[e] <= '0;
@@ -271,6 +288,7 @@ module gdt_miss_entries
       poison_q     <= poison_d;
       older_q      <= older_d;
       if (slice_answer_i) update_q[slice_index_i] <= 1'b0;
+      if (walk_load_i) commit_q[walk_index_i] <= walk_commit_i;
       for (int unsigned e = 0; e < Entries; e++) begin
         if (walk_target_i[e] && !walk_drop_i[e]) update_q[e] <= walk_update;
       end
@@ -279,6 +297,7 @@ module gdt_miss_entries
 
   // key and result
   always_ff @(posedge clk_i) begin
+    if (walk_load_i) commit_waiter_q[walk_index_i] <= walk_waiter_i;
     if (alloc_i) begin
       vpn_q[alloc_index_i]     <= alloc_vpn_i;
       ctx_q[alloc_index_i]     <= alloc_ctx_i;
@@ -313,12 +332,19 @@ module gdt_miss_entries
   assign implicit_o   = implicit_q;
   assign update_o     = update_q;
   assign ad_kind_o    = ad_kind_q;
+  assign commit_waiter_o = commit_waiter_q;
 
   // the targets, drop flag and epoch of a walk result are judged outside
   logic unused_bits;
   assign unused_bits = ^{walk_rsp_i};
 
 `ifndef SYNTHESIS
+  logic [Waiters-1:0] member_past [Entries];
+
+  always_ff @(posedge clk_i) begin
+    member_past <= member_i;
+  end
+
   a_alloc_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i |-> state_q[alloc_index_i] == EntFree);
   a_slice_outstanding : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -327,6 +353,14 @@ module gdt_miss_entries
     walk_load_i |-> state_q[walk_index_i] inside {EntWalkReq, EntPark});
   a_pending_set_new : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pending_set_o & pending_i) == '0);
+  a_commit_from_park : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_load_i |-> walk_commit_i == (state_q[walk_index_i] == EntPark));
+  a_commit_waiter_member : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_load_i && walk_commit_i |-> member_i[walk_index_i][walk_waiter_i]);
+  a_withdraw_commit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    withdraw_i |-> commit_o[withdraw_index_i] && !walk_target_i[withdraw_index_i]);
+  a_withdraw_no_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    withdraw_i |-> live_next_i[withdraw_index_i] == '0);
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_assert
     a_state_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -344,6 +378,9 @@ module gdt_miss_entries
     a_park_after_update : assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[e] != EntPark && state_d[e] == EntPark |->
         update_q[e] || (walk_target_i[e] && walk_update));
+    // a commit walk keeps exactly the waiters it was sent with
+    a_commit_no_new_member : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_o[e] && $past(commit_o[e]) |-> (member_i[e] & ~member_past[e]) == '0);
   end
 `endif
 

@@ -4,7 +4,8 @@
 // requests that wait on it. New misses merge only into entries that have gone to walk, and
 // a lookup is presented only on its own parity, so an L2 hit always answers at 8 + 2k.
 // An entry whose walk stopped at a PTE needing A or D parks without a walk context until
-// one of its waiters is at the retire pointer, and then sends a commit walk for it.
+// one of its waiters is at the retire pointer, and then sends a commit walk for it, which
+// serves that waiter alone.
 module gdt_miss_handler
   import gdt_pkg::*;
 #(
@@ -187,6 +188,8 @@ module gdt_miss_handler
   logic [Entries-1:0] ent_walk;
   logic [Entries-1:0] ent_answer;
   logic [Entries-1:0] ent_park;
+  logic [Entries-1:0] ent_commit;
+  waiter_id_t         ent_commit_waiter [Entries];
   logic               parity;
   logic [Entries-1:0] ent_parity;
   logic [Entries-1:0] ent_poison;
@@ -216,6 +219,10 @@ module gdt_miss_handler
   logic               slice_answer;
   logic               walk_load;
   entry_id_t          walk_load_entry;
+  logic               walk_load_commit;
+  waiter_id_t         walk_load_waiter;
+  logic               walk_withdraw;
+  entry_id_t          walk_withdraw_entry;
   logic [Entries-1:0] walk_target;
   logic [Entries-1:0] walk_drop;
   logic [Waiters-1:0] walk_refused;
@@ -242,6 +249,10 @@ module gdt_miss_handler
     .slice_entry_i  (slc_rsp_i.entry),
     .walk_load_i    (walk_load),
     .walk_index_i   (walk_load_entry),
+    .walk_commit_i  (walk_load_commit),
+    .walk_waiter_i  (walk_load_waiter),
+    .withdraw_i     (walk_withdraw),
+    .withdraw_index_i(walk_withdraw_entry),
     .walk_target_i  (walk_target),
     .walk_drop_i    (walk_drop),
     .walk_rsp_i     (walk_rsp_i),
@@ -260,6 +271,8 @@ module gdt_miss_handler
     .walk_o         (ent_walk),
     .answer_o       (ent_answer),
     .park_o         (ent_park),
+    .commit_o       (ent_commit),
+    .commit_waiter_o(ent_commit_waiter),
     .parity_o       (parity),
     .lookup_parity_o(ent_parity),
     .poison_o       (ent_poison),
@@ -318,11 +331,12 @@ module gdt_miss_handler
   assign new_squashed = squash_valid_i &&
                         squash_covers(miss_req_i.rob, squash_idx_i, retire_ptr_i);
 
-  // A parked entry takes no new waiter, so a new miss of its key gets its
-  // own entry and lookup.
+  // A parked entry or a commit walk takes no new waiter, so a new miss of
+  // its key gets its own entry and lookup.
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       merge_match[e] = (ent_walk_req[e] || ent_walk[e]) &&
+                       !ent_commit[e] &&
                        !walk_target[e] &&
                        (ent_vpn[e] == new_vpn) &&
                        (ent_ctx[e] == miss_ctx_i) &&
@@ -541,6 +555,10 @@ module gdt_miss_handler
     .older_i         (wt_older),
     .load_o          (walk_load),
     .load_index_o    (walk_load_entry),
+    .load_commit_o   (walk_load_commit),
+    .load_waiter_o   (walk_load_waiter),
+    .withdraw_o      (walk_withdraw),
+    .withdraw_index_o(walk_withdraw_entry),
     .nonspec_o       (miss_nonspec_o[Entries-1:0]),
     .walk_req_valid_o(walk_req_valid_o),
     .walk_req_ready_i(walk_req_ready_i),
@@ -549,11 +567,17 @@ module gdt_miss_handler
 
   assign walk_event_o = walk_req_valid_o && walk_req_ready_i;
 
-  // A parked entry holds no walk, so the scheduler does not see it.
+  // A parked entry holds no walk, so the scheduler does not see it. A commit
+  // walk lives only as long as its own waiter, so the scheduler abandons it
+  // before any AtomicCompare once that waiter is squashed.
   always_comb begin
     miss_live_o = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      miss_live_o[e] = (ent_walk_req[e] || ent_walk[e]) && (|wt_member[e]);
+      if (ent_commit[e]) begin
+        miss_live_o[e] = wt_member[e][ent_commit_waiter[e]];
+      end else begin
+        miss_live_o[e] = (ent_walk_req[e] || ent_walk[e]) && (|wt_member[e]);
+      end
     end
   end
 
@@ -590,6 +614,13 @@ module gdt_miss_handler
                                       rob_squashed(miss_req_i.rob, squash_idx_i, retire_ptr_i)));
   a_no_merge_parked : assert property (@(posedge clk_i) disable iff (!rst_ni)
     new_merge |-> !ent_park[merge_pick.index]);
+  a_no_merge_commit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    new_merge |-> !ent_commit[merge_pick.index]);
+  a_held_request_key : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_valid_o |-> walk_req_o.commit == ent_commit[walk_req_o.miss[EntryIdWidth-1:0]] &&
+                         walk_req_o.vpn == ent_vpn[walk_req_o.miss[EntryIdWidth-1:0]] &&
+                         walk_req_o.ctx == ent_ctx[walk_req_o.miss[EntryIdWidth-1:0]] &&
+                         walk_req_o.needs_d == ent_needs_d[walk_req_o.miss[EntryIdWidth-1:0]]);
   a_update_not_inserted : assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_success |-> !walk_rsp_i.update);
 
@@ -599,6 +630,10 @@ module gdt_miss_handler
     a_park_no_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
       ent_park[e] |-> !miss_live_o[e] &&
                       !(walk_req_valid_o && walk_req_o.miss == miss_id_t'(e)));
+    a_commit_live_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_live_o[e] && ent_commit[e] |-> wt_rob[ent_commit_waiter[e]] == retire_ptr_i);
+    a_commit_squashed_not_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_commit[e] && wt_squash[ent_commit_waiter[e]] |=> !miss_live_o[e]);
   end
 `endif
 

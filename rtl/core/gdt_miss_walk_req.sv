@@ -3,7 +3,8 @@
 // never queued behind younger ones. A parked entry competes only with its
 // waiter at the retire pointer, which is then the oldest of all, and sends a
 // commit walk for that waiter's access. The request register keeps its age
-// current while the scheduler holds it back.
+// current while the scheduler holds it back, and it withdraws a held commit
+// request once its waiter is gone, freeing the entry in the same edge.
 module gdt_miss_walk_req
   import gdt_pkg::*;
 #(
@@ -42,6 +43,10 @@ module gdt_miss_walk_req
   // entry taken into the request register this cycle
   output logic                            load_o,
   output logic [EntryIdWidth-1:0]         load_index_o,
+  output logic                            load_commit_o,
+  output logic [WaiterIdWidth-1:0]        load_waiter_o,
+  output logic                            withdraw_o,
+  output logic [EntryIdWidth-1:0]         withdraw_index_o,
   output logic [Entries-1:0]              nonspec_o,  // oldest live waiter is at the head or not speculative
 
   output logic                            walk_req_valid_o,
@@ -84,13 +89,16 @@ module gdt_miss_walk_req
   );
 
   // A squash that covers the oldest waiter covers every younger one too.
-  logic walk_req_valid_q;
+  logic      walk_req_valid_q;
+  walk_req_t walk_req_q;
 
   assign pick_found   = oldest_found && !squash_i[oldest_index];
   assign pick_index   = entry_i[oldest_index];
   assign pick_commit  = park_i[pick_index];
-  assign load_o       = pick_found && (!walk_req_valid_q || walk_req_ready_i);
-  assign load_index_o = pick_index;
+  assign load_o        = pick_found && (!walk_req_valid_q || walk_req_ready_i);
+  assign load_index_o  = pick_index;
+  assign load_commit_o = pick_commit;
+  assign load_waiter_o = oldest_index;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -110,12 +118,34 @@ module gdt_miss_walk_req
     end
   end
 
+  // A commit request belongs to one waiter. When a squash takes that waiter
+  // while the request is still held, we withdraw the request and free its
+  // entry, because the scheduler would otherwise start the walk later with
+  // the squashed waiter's access, for whatever waiter came next.
+  entry_id_t  held_entry_q;
+  waiter_id_t held_waiter_q;
+  logic       held_live;
+  logic       withdraw;
+
+  always_ff @(posedge clk_i) begin
+    if (load_o) begin
+      held_entry_q  <= pick_index;
+      held_waiter_q <= oldest_index;
+    end
+  end
+
+  assign held_live = member_i[held_entry_q][held_waiter_q] && !squash_i[held_waiter_q];
+  assign withdraw  = walk_req_valid_q && walk_req_q.commit && !walk_req_ready_i && !held_live;
+
+  assign withdraw_o       = withdraw;
+  assign withdraw_index_o = held_entry_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_req_valid_q <= 1'b0;
     end else if (load_o) begin
       walk_req_valid_q <= 1'b1;
-    end else if (walk_req_ready_i) begin
+    end else if (walk_req_ready_i || withdraw) begin
       walk_req_valid_q <= 1'b0;
     end
   end
@@ -124,7 +154,6 @@ module gdt_miss_walk_req
   // grants contexts by age. Its age follows the retire pointer and takes on
   // the age of any older waiter queued behind it, because otherwise a stale
   // age would let other cores' requests pass the head's walk indefinitely.
-  walk_req_t walk_req_q;
   rob_idx_t  held_rob_q;
   rob_idx_t  held_age;
   rob_idx_t  queued_age;
@@ -182,7 +211,17 @@ module gdt_miss_walk_req
   end
 
   a_walk_req_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_req_valid_o && !walk_req_ready_i |=> walk_req_valid_o && $stable(walk_req_fixed));
+    walk_req_valid_o && !walk_req_ready_i && !withdraw |=>
+      walk_req_valid_o && $stable(walk_req_fixed));
+  a_withdraw_commit_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    withdraw |-> walk_req_o.commit && !walk_req_ready_i);
+  a_withdrawn : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    withdraw |=> !walk_req_valid_o);
+  a_held_commit_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_valid_o && walk_req_o.commit |-> member_i[held_entry_q][held_waiter_q] &&
+                                             rob_i[held_waiter_q] == retire_ptr_i);
+  a_held_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_valid_o |-> walk_req_o.miss == miss_id_t'(held_entry_q));
   a_walk_req_age : assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_req_valid_o && !walk_req_ready_i && pick_found |=>
     walk_req_o.age <= $past(queued_age));

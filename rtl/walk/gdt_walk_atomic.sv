@@ -23,6 +23,7 @@ module gdt_walk_atomic
     output logic      [  NumCtx-1:0]     handed_o,
     output logic      [  NumCtx-1:0]     answer_o,
     output logic                         answer_error_o,
+    output logic                         answer_match_o,
     // toward gdt_axi_master
     output logic                         at_req_valid_o,
     input  logic                         at_req_ready_i,
@@ -33,10 +34,7 @@ module gdt_walk_atomic
     input  logic                         at_rsp_valid_i,
     input  ctx_id_t                      at_rsp_ctx_i,
     input  logic                         at_rsp_error_i,
-    // the walk reads the PTE again after the answer
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [    XLEN-1:0]     at_rsp_data_i
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned CtxIdxWidth = (NumCtx > 1) ? $clog2(NumCtx) : 1;
@@ -91,6 +89,9 @@ module gdt_walk_atomic
     end
   end
   assign answer_error_o = at_rsp_error_i;
+
+  // the memory held the compare value, so the swap value was written
+  assign answer_match_o = at_rsp_data_i == compare_q[ctx_idx_t'(at_rsp_ctx_i)];
 
 `ifndef SYNTHESIS
   logic [NumCtx-1:0] outstanding_q;

@@ -46,6 +46,7 @@ module gdt_walk_contexts
     input  logic        [  NumCtx-1:0]                                   handed_i,
     input  logic        [  NumCtx-1:0]                                   atomic_answer_i,
     input  logic                                                         atomic_error_i,
+    input  logic                                                         atomic_match_i,
     output logic        [  NumCtx-1:0]                                   atomic_take_o,
     // results and their records
     input  logic        [  NumCtx-1:0]                                   sent_i,
@@ -394,8 +395,9 @@ module gdt_walk_contexts
         end
       end
 
-      // AtomicCompare answered. The walk starts again from the root whether
-      // the compare matched or not, and an error ends it.
+      // AtomicCompare answered. After a match the PTE is read again and the
+      // walk goes on, after a mismatch it starts again from the root, and an
+      // error ends it. A fence that hit the walk meanwhile restarts it too.
       if (atomic_answer_i[c]) begin
         if (ctrl_q[c].abandoned || abandon_i[c]) begin
           ctrl_d[c].state = (drop_left || abandon_i[c]) ? CtxDone : CtxFree;
@@ -406,6 +408,8 @@ module gdt_walk_contexts
           data_d[c].result.fault = 1'b1;
           data_d[c].result.cause = CauseLoadAccess;
           data_d[c].epoch        = epoch_i;
+        end else if (atomic_match_i && !ctrl_q[c].restart && !in_scope_i[c]) begin
+          ctrl_d[c].state = CtxIssue;
         end else begin
           from_root = 1'b1;
         end
@@ -465,7 +469,7 @@ module gdt_walk_contexts
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i |-> ctrl_q[ctx_idx_t'(alloc_ctx_i)].state == CtxFree);
 
-  // reads since the walk started or restarted
+  // reads since the walk started, restarted or was answered an update
   // A commit walk that translates a VS leaf's table page for a store makes
   // four G-stage reads more and reads the leaf again.
   localparam int unsigned CommitReadLimit = NestedReadLimit + 5;
@@ -480,7 +484,7 @@ module gdt_walk_contexts
       for (int c = 0; c < NumCtx; c++) reads_q[c] <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (record_clear_o[c]) reads_q[c] <= '0;
+        if (record_clear_o[c] || atomic_answer_i[c]) reads_q[c] <= '0;
         else if (issue_i && issue_grant_i[c] && (reads_q[c] <= CommitLimit)) begin
           reads_q[c] <= reads_q[c] + 1'b1;
         end

@@ -434,6 +434,7 @@ module gdt_walk_scheduler
   logic [NumCtx-1:0] handed;
   logic [NumCtx-1:0] atomic_answer;
   logic              atomic_error;
+  logic              atomic_match;
 
   // An abandoned context never hands its AtomicCompare over
   always_comb begin
@@ -456,6 +457,7 @@ module gdt_walk_scheduler
       .handed_o        (handed),
       .answer_o        (atomic_answer),
       .answer_error_o  (atomic_error),
+      .answer_match_o  (atomic_match),
       .at_req_valid_o  (at_req_valid_o),
       .at_req_ready_i  (at_req_ready_i),
       .at_req_ctx_o    (at_req_ctx_o),
@@ -541,6 +543,7 @@ module gdt_walk_scheduler
       .handed_i         (handed),
       .atomic_answer_i  (atomic_answer),
       .atomic_error_i   (atomic_error),
+      .atomic_match_i   (atomic_match),
       .atomic_take_o    (atomic_take),
       .sent_i           (sent),
       .fill_take_o      (fill_take),

@@ -215,9 +215,10 @@ module gdt_walker
       // A VS leaf of a nested walk is written only after its table page has
       // been translated for a store, so the walk goes through the G-stage
       // once more and then reads the leaf again.
+      // The G leaf goes into the GPA record when it is read again after its
+      // update, so it is not added twice.
       vs_first = !state.g_stage && g_translated && !state.write_ok;
       atomic   = !vs_first;
-      gleaf    = state.g_stage && !state.g_write;
       if (vs_first) begin
         next_state.g_stage = 1'b1;
         next_state.g_final = 1'b0;

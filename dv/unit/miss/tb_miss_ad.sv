@@ -261,6 +261,26 @@ module tb_miss_ad;
     end
   endtask
 
+  // a commit request the scheduler holds back, within a bound
+  task automatic wait_held_commit(int bound, output walk_req_t req);
+    for (int i = 0; i < bound && !(walk_req_valid && walk_req.commit); i++) step();
+    if (!(walk_req_valid && walk_req.commit)) begin
+      fail($sformatf("no commit request within %0d cycles", bound));
+      req = '0;
+    end else begin
+      req = walk_req;
+    end
+  endtask
+
+  task automatic check_no_commit_since(int first);
+    for (int i = first; i < walk_reqs.size(); i++) begin
+      if (walk_reqs[i].commit) begin
+        fail($sformatf("commit walk for entry %0d accepted at cycle %0d", walk_reqs[i].miss,
+                       walk_req_cycle[i]));
+      end
+    end
+  endtask
+
   task automatic check_no_walk(int cycles);
     int start;
     start = walk_reqs.size();
@@ -624,6 +644,119 @@ module tb_miss_ad;
     expect_all_free();
   endtask
 
+  // The head load parks and the scheduler holds its commit request back. A
+  // younger load of the page gets an entry and lookup of its own, because a
+  // commit walk serves one waiter. A squash then takes both loads, so the held
+  // request is withdrawn and no commit walk ever starts. The younger load comes
+  // back and walks alone.
+  task automatic test_ad_commit_squash_held();
+    walk_req_t first;
+    walk_req_t held;
+    walk_req_t req;
+    int        lookups_before;
+    int        accepted;
+    perm_t     read_clean;
+    perm_t     read_used;
+    read_clean = '{r: 1, w: 0, x: 0, u: 0, a: 0, d: 0};
+    read_used  = '{r: 1, w: 0, x: 0, u: 0, a: 1, d: 0};
+    retire_ptr = rob_idx_t'(140);
+    present(14, 1'b0, 8'd140, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h1a0);
+    next_walk(12, first);
+    check_plain_req(first, 14);
+    steps(2);
+    walk_req_ready = 1'b0;
+    walk_result(first, update_rsp(AdVsLeaf, leaf(14, 1'b0, read_clean, '0), '0));
+    wait_held_commit(4, held);
+    check_commit_req(held, 8'd140, 1'b0);
+
+    // younger load while the request is held
+    lookups_before = lookups;
+    present(14, 1'b0, 8'd141, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h1a8);
+    steps(3);
+    if (lookups != lookups_before + 1) fail("a younger load joined the commit walk");
+    if (!walk_req_valid || walk_req != held) fail("held commit request changed");
+    if (!miss_live[held.miss]) fail("commit request not shown live while its waiter waits");
+
+    // squash of both loads
+    squash_valid = 1'b1;
+    squash_idx   = rob_idx_t'(139);
+    step();
+    if (walk_req_valid) fail("held commit request not withdrawn after its waiter was squashed");
+    if (miss_live != '0) fail($sformatf("entries %b shown live after the squash", miss_live));
+    accepted       = walk_reqs.size();
+    walk_req_ready = 1'b1;
+    steps(SliceLatency + 3);
+    expect_all_free();
+    check_no_commit_since(accepted);
+
+    // the younger load again, on its own
+    present(14, 1'b0, 8'd141, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h1a8);
+    next_walk(14, req);
+    check_plain_req(req, 14);
+    steps(2);
+    walk_result(req, translation_rsp(leaf(14, 1'b0, read_used, '0), '0));
+    steps(3);
+    expect_answer(8'd141, CauseNone, pa_of(14, 12'h1a8), '0);
+    expect_unanswered(8'd140);
+    expect_insert(1, 8'd141);
+    check_no_commit_since(accepted);
+    expect_all_free();
+  endtask
+
+  // The head store (S-mode, SUM set) parks and its commit request is held.
+  // A squash takes it, and the same ROB index comes back as a U-mode AMO of
+  // the same page, which may land in the freed entry. It must get a lookup
+  // and a plain walk of its own, and its commit walk carries its own access.
+  task automatic test_ad_commit_reuse();
+    walk_req_t first;
+    walk_req_t held;
+    walk_req_t req;
+    walk_req_t commit;
+    int        lookups_before;
+    int        accepted;
+    perm_t     user_clean;
+    perm_t     user_dirty;
+    user_clean = '{r: 1, w: 1, x: 0, u: 1, a: 1, d: 0};
+    user_dirty = '{r: 1, w: 1, x: 0, u: 1, a: 1, d: 1};
+    retire_ptr = rob_idx_t'(160);
+    present(15, 1'b0, 8'd160, AccStore, PrivS, 1'b1, 1'b0, 1'b0, 12'h2f0);
+    next_walk(12, first);
+    check_plain_req(first, 15);
+    steps(2);
+    walk_req_ready = 1'b0;
+    walk_result(first, update_rsp(AdVsLeaf, leaf(15, 1'b0, user_clean, '0), '0));
+    wait_held_commit(4, held);
+    check_commit_req(held, 8'd160, 1'b0);
+    steps(2);
+
+    squash_valid = 1'b1;
+    squash_idx   = rob_idx_t'(159);
+    step();
+    if (walk_req_valid) fail("held commit request not withdrawn after its waiter was squashed");
+
+    // the same ROB index as a U-mode AMO, with the scheduler ready at once
+    accepted       = walk_reqs.size();
+    lookups_before = lookups;
+    walk_req_ready = 1'b1;
+    present(15, 1'b0, 8'd160, AccAmo, PrivU, 1'b0, 1'b0, 1'b0, 12'h2f8);
+    next_walk(14, req);
+    check_plain_req(req, 15);
+    if (walk_reqs.size() != accepted + 1) fail("a walk started for the squashed store");
+    if (lookups != lookups_before + 1) fail("the new miss did not make its own lookup");
+    $display("squashed store used entry %0d, the AMO entry %0d", held.miss, req.miss);
+    steps(2);
+    walk_result(req, update_rsp(AdVsLeaf, leaf(15, 1'b0, user_clean, '0), '0));
+    next_walk(4, commit);
+    check_commit_req(commit, 8'd160, 1'b0);
+    if (commit.miss != req.miss) fail("commit walk from another entry");
+    steps(2);
+    walk_result(commit, translation_rsp(leaf(15, 1'b0, user_dirty, '0), '0));
+    steps(3);
+    expect_answer(8'd160, CauseNone, pa_of(15, 12'h2f8), '0);
+    expect_insert(1, 8'd160);
+    expect_all_free();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -674,6 +807,8 @@ module tb_miss_ad;
       "ad_scope":         test_ad_scope();
       "ad_reserve":       test_ad_reserve();
       "ad_commit_update": test_ad_commit_update();
+      "ad_commit_squash_held": test_ad_commit_squash_held();
+      "ad_commit_reuse":  test_ad_commit_reuse();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     steps(4);

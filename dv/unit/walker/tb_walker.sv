@@ -236,6 +236,8 @@ module tb_walker;
           e.next.vs_perm = leaf_perm;
           return e;
         end
+        // the G leaf is recorded when it is read again after its update
+        e.gleaf   = 0;
         e.atomic  = 1;
         e.pte_old = pte;
         e.pte_new = pte | 64'h40 | (need_d ? 64'h80 : 64'h0);
