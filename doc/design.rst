@@ -42,9 +42,12 @@ Units
      - 4
      - 8 outstanding misses, merging, slice choice, the refill lane, with its
        parts ``gdt_miss_waiters`` (waiter table, liveness, ages),
-       ``gdt_miss_entries`` (entry states and results),
-       ``gdt_miss_walk_req`` (walk requests), ``gdt_miss_insert`` (shadow
-       inserts) and ``gdt_miss_refill`` (per-waiter answers)
+       ``gdt_miss_entries`` (entry states, results and parking),
+       ``gdt_miss_lookup`` (L2 presentation and slice answers),
+       ``gdt_miss_result`` (walk results and A/D verdicts),
+       ``gdt_miss_walk_req`` (walk and commit-walk requests),
+       ``gdt_miss_insert`` (shadow inserts) and ``gdt_miss_answer`` with
+       ``gdt_miss_refill`` (the refill lane and per-waiter answers)
    * - ``gdt_slice_xbar``
      - 1
      - routes lookups, answers and promotion records between cores and
@@ -55,20 +58,22 @@ Units
        deferred LRU
    * - ``gdt_walk_scheduler``
      - 1
-     - 8 walk contexts, with its parts ``gdt_walk_alloc`` (merging and
+     - 8 walk contexts, with its parts ``gdt_walk_contexts`` (context
+       states and their next state), ``gdt_walk_alloc`` (merging and
        allocation by age), ``gdt_walk_fence`` (walker leaf, scope hits,
        ``gdt_walk_gpa_record``), ``gdt_walk_cache_ports`` (walk-cache
-       lookups and fills) and ``gdt_walk_results``
+       lookups and fills), ``gdt_walk_atomic`` (AtomicCompare hand-over)
+       and ``gdt_walk_results``
    * - ``gdt_walk_cache``
      - 3
      - VS-stage (32), G-stage (32) and GPA-to-host (64) entries
    * - ``gdt_walker``
      - 1
      - shared PTE step unit for Sv39, Sv48 and Sv48x4 with both stages'
-       checks
+       checks and the A/D update points
    * - ``gdt_axi_master``
      - 1
-     - read IDs, response steering
+     - read IDs, one AtomicCompare at a time, response steering
    * - ``gdt_shootdown_engine``
      - 1
      - fence groups, epochs, acknowledgment collection
@@ -253,7 +258,8 @@ core. A context is held from its first memory reference to its leaf result.
 
 The walker is one pipelined step unit shared by all contexts. It checks each
 PTE for validity, reserved bits, superpage alignment, a non-leaf at the last
-level and the A and D bits, and yields the next address or the leaf. The
+level and the A and D bits, and yields the next address, the leaf, or a PTE
+to update (see A/D update). The
 access checks (privilege, U, SUM, MXR, R, W, X) are made per waiter by the
 miss handler on the leaf's permissions, because one walk serves waiters of
 different access types and privileges. A 512 GiB leaf is split to the 1 GiB
@@ -302,6 +308,57 @@ merge table in that cycle and sends a dropped result to every miss entry it
 served, so a request that merged in at the last moment repeats its lookup
 instead of waiting forever. Its context and AXI ID stay reserved until the
 outstanding read returns, and that read is discarded.
+
+A/D update
+~~~~~~~~~~
+
+With ``CTRL.AD_HARDWARE`` set, a walk that reaches a PTE needing A or D
+does not fault. It ends with an update outcome instead, which carries the
+kind of PTE (``ad_kind_e``) and the leaves found so far, and it gives its
+context back. The miss handler judges every waiter with ``ad_verdict``.
+A waiter the leaf refuses takes its fault at once, and the others stay
+unanswered while the entry parks. A parked entry holds no context and takes
+no merges, so younger stores waiting for their turn cannot block the walk of
+the oldest instruction (review finding DR-04).
+
+Once a parked waiter reaches its core's retire pointer, the entry asks for a
+commit walk with that waiter's access, privilege, SUM and MXR. A commit walk
+belongs to that one waiter. It never merges with another walk in either
+direction, its entry takes no new waiters, and the entry shows the walk live
+only while that waiter is. A commit request that the scheduler has not yet
+taken is withdrawn when its waiter is squashed, and a commit walk already
+taken is abandoned, so no AtomicCompare is sent for a squashed access. It walks from the root, and at the first
+PTE that needs an update the walker judges the one requester itself. If the
+update is needed, the context hands one AtomicCompare to the AXI master
+(the PTE as read against the PTE with the bits set). When the answer shows
+that the compare matched, the context reads the PTE again and the walk goes
+on from there, to the next update or to the translation. When it did not
+match, another agent changed the PTE, and the walk starts again from the
+root. An error response ends the walk with an access fault.
+
+The AXI master takes one AtomicCompare at a time and shares the eight IDs
+with the reads. Reads take the lowest free ID and the AtomicCompare the
+highest. When only one is free, a read gets it unless an AtomicCompare was
+refused in the cycle before, so neither side can starve the other.
+
+A nested walk therefore makes its updates in walk order without any extra
+sequencing. The one extra step is the write of a VS-stage leaf. Its PTE sits
+in a guest page, and a write there is a store at the G-stage, so before the
+update the walker translates the PTE's GPA again with ``g_write`` set. That
+G-stage walk skips the GPA cache, needs W at its leaf, and updates A and D
+of that leaf first when they are clear. It then sets ``write_ok`` and reads
+the VS-stage leaf again, and only then is the leaf updated.
+
+We differ from the architecture here. It parks the PTE address and old
+value in the miss entry and updates from them when the waiter retires. We
+park only the waiters and walk again at the retire pointer, for two
+reasons. A parked PTE address can be stale by then: a fence may have
+followed a change of a non-leaf PTE, and the page that held the leaf may
+since have been reused, so an AtomicCompare that happened to match would
+write into it. The walk again reads every PTE after the waiter is the oldest
+instruction, so the fence rules hold as for any walk. It also saves 120 bits
+in each of the 32 miss entries. The cost is one more walk per update, made
+only on the first touch of a clean page.
 
 Walk caches
 -----------
@@ -635,6 +692,4 @@ within each half, and a touch points the bits away from the touched way.
 Limits of this release
 ----------------------
 
-Hardware A/D update by AtomicCompare is not built yet, so the AXI write
-channels are idle and a leaf with A clear, or D clear for a store, is a
-fault. doc/known_issues.rst lists this and every other open point.
+doc/known_issues.rst lists every open point.

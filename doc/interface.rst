@@ -281,11 +281,12 @@ update, the access waits without holding a walk context until it reaches
 the retire pointer. The cluster then walks again from the root for that
 access. At each PTE that needs an update it sends one AtomicCompare with the
 PTE as read for the compare value and the PTE with the bits set as the swap
-value, and then starts the walk again from the root. The walk ends when it
-finds nothing to update. A compare that finds another value (another hart or
-cluster changed the PTE) writes nothing, and the walk starts again in the
-same way. Every PTE the answer depends on is therefore read after the
-access reached the retire pointer and after the last update.
+value. When the compare matched, the walk reads that PTE again and goes on.
+A compare that finds another value (another hart or cluster changed the
+PTE) writes nothing, and the walk starts again from the root. The walk ends
+when it finds nothing to update. Every PTE the answer depends on is
+therefore read after the access reached the retire pointer, and the leaf
+after its last update.
 
 The checks that come before the update in the privileged specification come
 first. An access that the leaf refuses (R, W, X, U, SUM, MXR) takes its
