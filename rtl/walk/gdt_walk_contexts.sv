@@ -461,7 +461,8 @@ module gdt_walk_contexts
 `ifndef SYNTHESIS
   a_step_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step_valid_i |-> ctrl_q[ctx_idx_t'(step_ctx_i)].state == CtxBusy);
+    step_valid_i |-> (int'(step_ctx_i) < NumCtx) &&
+                     (ctrl_q[ctx_idx_t'(step_ctx_i)].state == CtxBusy));
   a_done_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_valid_i |-> ctrl_q[ctx_idx_t'(done_ctx_i)].state == CtxBusy);
