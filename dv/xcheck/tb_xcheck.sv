@@ -19,6 +19,7 @@ module tb_xcheck;
   localparam logic [PaWidth-1:0] RamEnd = 56'h0000_0088_000000;
   localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h008;
   localparam logic [ApbAddrWidth-1:0] RegErrStatus = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] RegFabricStatus = 12'h018;
   localparam logic [ApbDataWidth-1:0] CtrlSharedIds = 32'h1;
   localparam logic [ApbDataWidth-1:0] ErrAxiResponse = 32'h2;
 
@@ -231,10 +232,31 @@ module tb_xcheck;
     end
   end
 
-  // Writes and the fabric port stay idle in release 1
+  // CTRL.AD_HARDWARE, CTRL.BROADCAST and CLUSTER_MASK stay clear and no
+  // flit arrives, so no AtomicCompare and no flit may ever leave. The
+  // receive side is ready from the third edge after reset rises, as every
+  // port is, and stays ready because only an address flit can be refused.
+  // Each fabric rule is reported once, so a stuck signal cannot flood the log.
+  int unsigned edges_since_reset;
+  bit          tx_reported;
+  bit          rx_reported;
+
   always @(posedge clk) begin
-    if (rst_ni && (axi_aw_valid || axi_w_valid)) report_error("xcheck: write channel used");
-    if (rst_ni && (fabric_tx_valid || fabric_rx_ready)) report_error("xcheck: fabric port used");
+    if (fabric_tx_valid === 1'b1 && !tx_reported) begin
+      tx_reported = 1'b1;
+      report_error($sformatf("xcheck: fabric flit 0x%016h sent with broadcast off", fabric_tx_data));
+    end
+    if (!rst_ni) begin
+      edges_since_reset = 0;
+    end else begin
+      edges_since_reset++;
+      if (axi_aw_valid || axi_w_valid) report_error("xcheck: write channel used");
+    end
+    if (fabric_rx_ready !== (edges_since_reset > 2) && !rx_reported) begin
+      rx_reported = 1'b1;
+      report_error($sformatf("xcheck: fabric rx ready %b at edge %0d after reset", fabric_rx_ready,
+                             edges_since_reset));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -555,6 +577,10 @@ module tb_xcheck;
       report_error($sformatf("xcheck: error status 0x%0h after %0d error responses", rdata,
                              error_response_count));
     end
+
+    // No cluster present and no broadcast outstanding
+    apb_access(1'b0, RegFabricStatus, '0, rdata);
+    if (rdata != '0) report_error($sformatf("xcheck: fabric status 0x%0h", rdata));
 
     // Latency per pass and lane
     for (int pass = 0; pass < Passes; pass++) begin

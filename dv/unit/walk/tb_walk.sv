@@ -2822,6 +2822,162 @@ module tb_walk;
     end
   endtask
 
+  // A fresh level-0 mapping with an execute-only 4 KiB G-stage leaf of its
+  // own for the mapping's last-level table page
+  function automatic mapping_t mxr_mapping(int space, output longint table_gpa,
+                                           output longint g_table, output logic [63:0] saved);
+    mapping_t m;
+    m         = pick_fresh(space);
+    table_gpa = vs_pte_gpa(space, m.base, 0);
+    if (mem[m.slot][53:10] == table_gpa >> 12) begin
+      $fatal(1, "space %0d: the data page is its own table", space);
+    end
+    g_table   = g_leaf_own(space, table_gpa >> 12);
+    saved     = mem[g_table];
+    mem[g_table][3:1] = 3'b100;
+    mem[g_table][4]   = 1'b1;
+    mem[g_table][6]   = 1'b1;
+    return m;
+  endfunction
+
+  // One walk of core 0 entry m under the given mstatus.MXR. Returns its
+  // result and whether the G-stage leaf of the table page was read.
+  task automatic mxr_walk(int m, int space, vpn_t vpn, bit mxr, longint g_table,
+                          output walk_rsp_t rsp, output bit leaf_read, output int gpa_hit_count);
+    int first;
+    int hits;
+    spaces[space].g_mxr = mxr;
+    first = ar_log_addr.size();
+    hits  = gpa_hits;
+    @(negedge clk);
+    present(0, m, space, vpn, 0, 8'd1, 0);
+    wait_result(0, m, 3000);
+    rsp       = last_rsp[0][m];
+    leaf_read = 0;
+    for (int i = first; i < ar_log_addr.size(); i++) if (ar_log_addr[i] == g_table) leaf_read = 1;
+    gpa_hit_count = gpa_hits - hits;
+    // promotion of the walk-cache entries, through the register stage
+    while (fill_queue[0].size() != 0) @(negedge clk);
+    wait_cycles(4);
+  endtask
+
+  function automatic void expect_guest_fault(string what, walk_rsp_t rsp, longint table_gpa);
+    if (!rsp.fault || rsp.update || rsp.cause != CauseLoadGuestPage || !rsp.implicit ||
+        rsp.gpa != pa_t'(table_gpa) || rsp.fills.valid != '0) begin
+      $error("%s: fault %0d cause %0d implicit %0d gpa %h fills %b, expected an implicit guest-page fault at %h",
+             what, rsp.fault, rsp.cause, rsp.implicit, rsp.gpa, rsp.fills.valid, table_gpa);
+    end
+  endfunction
+
+  // The translation, carrying the GPA entry of the table page with the
+  // leaf's permissions (R clear, X set)
+  function automatic void expect_gpa_fill(string what, walk_rsp_t rsp, int space,
+                                          longint table_gpa);
+    bit found;
+    if (rsp.fault || rsp.update) begin
+      $error("%s: fault %0d cause %0d update %0d, expected a translation", what, rsp.fault,
+             rsp.cause, rsp.update);
+    end
+    found = 0;
+    for (int f = 0; f < WalkFills; f++) begin
+      if (rsp.fills.valid[f] && rsp.fills.entry[f].kind == WcGpa) begin
+        found = 1;
+        if (rsp.fills.entry[f].page != vpn_t'(table_gpa >> 12) ||
+            rsp.fills.entry[f].vmid != spaces[space].vmid || rsp.fills.entry[f].gperm.r ||
+            !rsp.fills.entry[f].gperm.x) begin
+          $error("%s: GPA entry for page %h vmid %0d gperm %b, expected page %h vmid %0d with X only",
+                 what, rsp.fills.entry[f].page, rsp.fills.entry[f].vmid,
+                 rsp.fills.entry[f].gperm, table_gpa >> 12, spaces[space].vmid);
+        end
+      end
+    end
+    if (!found) $error("%s: the translation carries no GPA entry", what);
+  endfunction
+
+  // The G-stage leaf of a last-level VS-stage table page is made execute
+  // only, so a walk may read that table under mstatus.MXR alone. The GPA
+  // entry keeps the leaf's R and X and is used only by a walk whose own
+  // MXR allows the read. Otherwise the G-stage is walked again from memory
+  // and the walk takes an implicit guest-page fault at the GPA of the PTE.
+  // Each guest runs two rounds from cold walk caches. First MXR is set, so
+  // the entry is promoted before the walk with MXR clear. Then it is the
+  // other way round, and the fault caches nothing.
+  task automatic test_gpa_mxr();
+    lat_min    = 20;
+    lat_max    = 20;
+    fills_on   = 1;
+    fill_drop  = 0;
+    fill_delay = 4;
+    for (int round = 0; round < 4; round++) begin
+      int            space;
+      bit            saved_mxr;
+      mapping_t      m;
+      longint        table_gpa;
+      longint        g_table;
+      logic   [63:0] saved;
+      walk_rsp_t     rsp;
+      bit            leaf_read;
+      int            hits;
+      string         what;
+      space     = NestedSpace + round / 2;
+      saved_mxr = spaces[space].g_mxr;
+
+      // every guest walk-cache entry of the VMID removed, so each round starts cold
+      flits.push_back('{kind: FlitScope, leaf: '0, last: 1, epoch: next_epoch + 1,
+                      scope: '{kind: ScopeVmid, virt: 1, vpn: '0, asid: '0,
+                               vmid: spaces[space].vmid}});
+      next_epoch++;
+      groups++;
+      drain(2000);
+
+      spaces[space].g_mxr = 1;
+      m = mxr_mapping(space, table_gpa, g_table, saved);
+      what = $sformatf("space %0d vpn %h", space, m.base);
+
+      if (round % 2 == 0) begin
+        // MXR set: the walk reads the leaf and its GPA entry is promoted
+        mxr_walk(0, space, m.base, 1, g_table, rsp, leaf_read, hits);
+        expect_gpa_fill({what, ", MXR set"}, rsp, space, table_gpa);
+        if (!leaf_read) $error("%s, MXR set: the G-stage leaf of the table was not read", what);
+
+        // MXR clear: the entry does not match, so the leaf is read again
+        mxr_walk(1, space, m.base, 0, g_table, rsp, leaf_read, hits);
+        expect_guest_fault({what, ", MXR clear"}, rsp, table_gpa);
+        if (!leaf_read || hits != 0) begin
+          $error("%s, MXR clear: G-stage leaf read %0d, %0d GPA hits; expected a read and no hit",
+                 what, leaf_read, hits);
+        end
+
+        // MXR set again: the entry is still there and serves the walk
+        mxr_walk(2, space, m.base, 1, g_table, rsp, leaf_read, hits);
+        if (rsp.fault || rsp.update) $error("%s, MXR set again: no translation", what);
+        if (leaf_read || hits == 0) begin
+          $error("%s, MXR set again: G-stage leaf read %0d, %0d GPA hits; expected a GPA hit",
+                 what, leaf_read, hits);
+        end
+      end else begin
+        // MXR clear first: the fault leaves nothing to promote
+        mxr_walk(0, space, m.base, 0, g_table, rsp, leaf_read, hits);
+        expect_guest_fault({what, ", MXR clear first"}, rsp, table_gpa);
+        if (!leaf_read) $error("%s, MXR clear first: the G-stage leaf was not read", what);
+
+        // MXR set: nothing was cached, so the leaf is read from memory
+        mxr_walk(1, space, m.base, 1, g_table, rsp, leaf_read, hits);
+        expect_gpa_fill({what, ", MXR set after the fault"}, rsp, space, table_gpa);
+        if (!leaf_read || hits != 0) begin
+          $error("%s, MXR set after the fault: G-stage leaf read %0d, %0d GPA hits; expected a read and no hit",
+                 what, leaf_read, hits);
+        end
+      end
+      $display("%s: table page %h, G-stage leaf at %h, %0d GPA hits so far", what,
+               table_gpa >> 12, g_table, gpa_hits);
+      mem[g_table] = saved;
+      spaces[space].g_mxr = saved_mxr;
+      drain(2000);
+    end
+    if (walks_done != 10) $error("%0d walks checked, expected 10", walks_done);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -2918,6 +3074,7 @@ module tb_walk;
       "gpa":     test_gpa();
       "fill_fence": test_fill_fence();
       "own_table": test_own_table();
+      "gpa_mxr": test_gpa_mxr();
       "reset":   test_reset();
       "ad_single": test_ad_single();
       "ad_order": test_ad_order();
