@@ -143,7 +143,9 @@
   // ---------------------------------------------------------------------------
   // Shootdown bounds under full load
   // ---------------------------------------------------------------------------
-  typedef struct {
+  // packed, because the coverage simulator stops converting the bench on an
+  // unpacked struct declared in a module and passed by value
+  typedef struct packed {
     access_e access;
     bit      rs1_zero;
     bit      rs2_zero;

@@ -262,16 +262,20 @@ module tb_fabric;
 
   task automatic check_settled();
     for (int i = 0; i < 2; i++) begin
+      vpn_t vpn;
       if (pending[i] != '0) fail($sformatf("port %0d still reports pending broadcasts", i));
       if (synced[i] != (NumClusters'(1) << Id[1-i])) begin
         fail($sformatf("port %0d synced %h", i, synced[i]));
       end
+
       // fences of a cluster that was reset afterwards are gone with it
-      foreach (broadcast_at[i, vpn]) begin
-        if (broadcast_at[i][vpn] <= reset_at[i] + 1) continue;
-        if (!applied[1-i].exists(vpn) || applied[1-i][vpn] < broadcast_at[i][vpn]) begin
-          fail($sformatf("broadcast %h of port %0d never applied by the other port", vpn, i));
-        end
+      if (broadcast_at[i].first(vpn)) begin
+        do begin
+          if (broadcast_at[i][vpn] > reset_at[i] + 1 &&
+              (!applied[1-i].exists(vpn) || applied[1-i][vpn] < broadcast_at[i][vpn])) begin
+            fail($sformatf("broadcast %h of port %0d never applied by the other port", vpn, i));
+          end
+        end while (broadcast_at[i].next(vpn));
       end
     end
   endtask
