@@ -1,4 +1,4 @@
-// Directed tests of gdt_miss_handler for update outcomes, parking and commit walks
+// Directed tests of gdt_miss_handler: lookup retries, update outcomes, parking, commit walks
 module tb_miss_ad;
   import gdt_pkg::*;
 
@@ -32,6 +32,7 @@ module tb_miss_ad;
   logic         shadow_ins_valid;
   shadow_ins_t  shadow_ins;
   logic         slc_req_valid;
+  logic         slice_ready;
   slice_req_t   slc_req;
   logic         slc_rsp_valid;
   slice_rsp_t   slc_rsp;
@@ -78,7 +79,7 @@ module tb_miss_ad;
     .shadow_ins_valid_o (shadow_ins_valid),
     .shadow_ins_o       (shadow_ins),
     .slc_req_valid_o    (slc_req_valid),
-    .slc_req_ready_i    (1'b1),
+    .slc_req_ready_i    (slice_ready),
     .slc_req_o          (slc_req),
     .slc_rsp_valid_i    (slc_rsp_valid),
     .slc_rsp_i          (slc_rsp),
@@ -122,6 +123,26 @@ module tb_miss_ad;
   int          walk_req_cycle [$];
   int          slice_due [$];
   miss_id_t    slice_miss [$];
+  vpn_t        slice_vpn [$];
+  tlb_entry_t  slice_hits [vpn_t];   // pages the slice holds, else it misses
+  int          answer_cycle [int];
+  bit          refuse_at [int];      // cycles in which the slice refuses a lookup
+
+  // Lookups that wait to be presented, in the order they arrived. A miss is
+  // presented at T+2 and then every second cycle, the oldest waiting lookup
+  // of the cycle goes first, and every other one loses the cycle.
+  typedef struct {
+    rob_idx_t rob;
+    int       page;
+    int       arrive;
+    int       lost;
+  } lookup_t;
+
+  bit          retry_watch;
+  lookup_t     lookup_wait [$];
+  int          expect_cycle [int];   // T+8+2k by ROB index
+  int          expect_lost [int];
+  int          arrive_of [int];
   int          lookups;
   shadow_ins_t shadow_seen [$];
 
@@ -144,7 +165,9 @@ module tb_miss_ad;
       if (!answer_count.exists(rob)) answer_count[rob] = 0;
       answer_count[rob]++;
       answers[rob] = refill;
+      answer_cycle[rob] = cycle;
     end
+    if (retry_watch) check_presentation();
     if (walk_req_valid && walk_req_ready) begin
       walk_reqs.push_back(walk_req);
       walk_req_cycle.push_back(cycle);
@@ -153,9 +176,10 @@ module tb_miss_ad;
         fail("a plain walk request carries commit fields");
       end
     end
-    if (slc_req_valid) begin
+    if (slc_req_valid && slice_ready) begin
       slice_due.push_back(cycle + SliceLatency);
       slice_miss.push_back(slc_req.miss);
+      slice_vpn.push_back(slc_req.vpn);
       lookups++;
     end
     if (shadow_ins_valid) shadow_seen.push_back(shadow_ins);
@@ -170,15 +194,18 @@ module tb_miss_ad;
     squash_idx     = '0;
     inv_apply      = 1'b0;
     inv_scope      = '0;
-    // every lookup misses the slice
+    slice_ready    = !refuse_at.exists(cycle);
     slc_rsp_valid  = 1'b0;
     slc_rsp        = '0;
     if (slice_due.size() > 0 && slice_due[0] == cycle) begin
+      vpn_t vpn;
       void'(slice_due.pop_front());
+      vpn           = slice_vpn.pop_front();
       slc_rsp_valid = 1'b1;
       slc_rsp.core  = core_id_t'(CoreId);
       slc_rsp.miss  = slice_miss.pop_front();
-      slc_rsp.hit   = 1'b0;
+      slc_rsp.hit   = slice_hits.exists(vpn);
+      if (slc_rsp.hit) slc_rsp.entry = slice_hits[vpn];
     end
   endtask
 
@@ -391,6 +418,60 @@ module tb_miss_ad;
   task automatic expect_all_free();
     if (dut.u_entries.free_o != '1) fail($sformatf("entries %b still taken",
                                                    ~dut.u_entries.free_o));
+  endtask
+
+  // The lookup of this cycle against the presentation order, and the
+  // conflicts it reports
+  task automatic check_presentation();
+    int pick;
+    int lost;
+    pick = -1;
+    lost = 0;
+    foreach (lookup_wait[i]) begin
+      if ((cycle - lookup_wait[i].arrive) % 2 != 0) continue;
+      if (pick < 0) begin
+        pick = i;
+      end else begin
+        lookup_wait[i].lost++;
+        lost++;
+      end
+    end
+    if (slc_req_valid != (pick >= 0)) begin
+      fail($sformatf("lookup presented %0d, expected %0d", slc_req_valid, pick >= 0));
+    end else if (pick >= 0 && slc_req.vpn != page_vpn(lookup_wait[pick].page)) begin
+      fail($sformatf("lookup for vpn %h presented, expected rob %0d", slc_req.vpn,
+                     lookup_wait[pick].rob));
+    end
+    if (pick >= 0 && !slice_ready) begin
+      lookup_wait[pick].lost++;
+      lost++;
+    end
+    if (int'(conflict_count) != lost) begin
+      fail($sformatf("%0d conflicts reported, expected %0d", conflict_count, lost));
+    end
+    if (pick >= 0 && slice_ready) begin
+      int rob;
+      rob = int'(lookup_wait[pick].rob);
+      expect_lost[rob]  = lookup_wait[pick].lost;
+      // T is two cycles before the miss arrives here
+      expect_cycle[rob] = lookup_wait[pick].arrive - 2 + 8 + 2 * lookup_wait[pick].lost;
+      lookup_wait.delete(pick);
+    end
+  endtask
+
+  localparam perm_t PermRead = '{r: 1, w: 0, x: 0, u: 0, a: 1, d: 0};
+
+  // a load whose page the slice holds
+  task automatic present_hit(int page, rob_idx_t rob);
+    lookup_t l;
+    slice_hits[page_vpn(page)] = leaf(page, 1'b0, PermRead, '0);
+    l.rob    = rob;
+    l.page   = page;
+    l.arrive = cycle;
+    l.lost   = 0;
+    lookup_wait.push_back(l);
+    arrive_of[int'(rob)] = cycle;
+    present(page, 1'b0, rob, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h0c8);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -757,6 +838,48 @@ module tb_miss_ad;
     expect_all_free();
   endtask
 
+  // Six L2 hits of one core meet a slice that refuses every lookup in the
+  // six cycles from the first arrival and again four cycles later, for two
+  // cycles. Three misses then wait on one parity at once, and the oldest
+  // must go first each time, ahead of a new miss too, with every answer at
+  // T+8+2k.
+  task automatic test_retry_order();
+    int start;
+    retire_ptr  = rob_idx_t'(0);
+    retry_watch = 1'b1;
+    start       = cycle;
+    for (int d = 0; d < 6; d++) refuse_at[start + d] = 1'b1;
+    refuse_at[start + 8] = 1'b1;
+    refuse_at[start + 9] = 1'b1;
+    slice_ready = 1'b0;
+    present_hit(20, 8'd1);
+    present_hit(21, 8'd2);
+    present_hit(22, 8'd3);
+    step();
+    present_hit(23, 8'd4);
+    present_hit(24, 8'd5);
+    steps(4);
+    present_hit(25, 8'd6);
+    for (int i = 0; i < 40 && lookup_wait.size() != 0; i++) step();
+    if (lookup_wait.size() != 0) fail($sformatf("%0d lookups never presented", lookup_wait.size()));
+    steps(SliceLatency + 2);
+    for (int rob = 1; rob <= 6; rob++) begin
+      int page;
+      page = 19 + rob;
+      expect_answer(rob_idx_t'(rob), CauseNone, pa_of(page, 12'h0c8), '0);
+      if (!answer_cycle.exists(rob) || !expect_cycle.exists(rob)) continue;
+      $display("rob %0d: answered at T+%0d, k = %0d", rob,
+               answer_cycle[rob] - arrive_of[rob] + 2, expect_lost[rob]);
+      if (answer_cycle[rob] != expect_cycle[rob]) begin
+        fail($sformatf("rob %0d answered in cycle %0d, expected %0d (k = %0d)", rob,
+                       answer_cycle[rob], expect_cycle[rob], expect_lost[rob]));
+      end
+    end
+    expect_insert(6, 8'd6);
+    retry_watch = 1'b0;
+    expect_all_free();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -793,6 +916,8 @@ module tb_miss_ad;
     cycle           = 0;
     errors          = 0;
     lookups         = 0;
+    slice_ready     = 1'b1;
+    retry_watch     = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -809,6 +934,7 @@ module tb_miss_ad;
       "ad_commit_update": test_ad_commit_update();
       "ad_commit_squash_held": test_ad_commit_squash_held();
       "ad_commit_reuse":  test_ad_commit_reuse();
+      "retry_order":      test_retry_order();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     steps(4);

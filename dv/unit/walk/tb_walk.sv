@@ -265,6 +265,7 @@ module tb_walk;
   int    atomic_clash_rate;  // percent of AtomicCompares that another agent's write beats
   int    atomic_r_delay;  // cycles to the R beat of an AtomicCompare, 0 for the read latency
   int    atomic_b_delay;  // cycles to its B, 0 for the read latency
+  bit    flit_gaps;  // idle cycles between queued flits at random
   // checked results by space, outcome and the level of the fault
   int    seen[NumSpaces][NumOutcomes][4];
 
@@ -1748,7 +1749,7 @@ module tb_walk;
 
     // flits, one per cycle with gaps
     inv_valid <= 1'b0;
-    if (rst_n && flits.size() != 0 && $urandom_range(0, 2) != 0) begin
+    if (rst_n && flits.size() != 0 && ($urandom_range(0, 2) != 0 || !flit_gaps)) begin
       inv_valid <= 1'b1;
       inv_flit  <= flits.pop_front();
     end
@@ -2227,6 +2228,119 @@ module tb_walk;
       drain(2000);
     end
     if (fills_sent != 0) $error("a fill was promoted, so the walk caches were not cold");
+  endtask
+
+  // A finished result that waits for the result port while a scope that
+  // does not cover it is applied moves to that scope's epoch, so the core
+  // keeps it. Seven walks are squashed just before the eighth gets its leaf,
+  // and their dropped results take the port ahead of the finished walk. The
+  // scope is applied in the second cycle after the walk finished. A result
+  // sent in the cycle of the scope itself carries the old epoch and is
+  // walked again, which the specification allows.
+  task automatic test_held_result();
+    int held_rounds;
+    lat_min   = 60;
+    lat_max   = 60;
+    flit_gaps = 0;
+    held_rounds = 0;
+    for (int round = 0; round < 8; round++) begin
+      mapping_t  good;
+      mapping_t  other[NumCtx-1];
+      int        ctx;
+      int        stale_before;
+      longint    scope_cycle;
+      longint    sent_cycle;
+      epoch_t    scope_epoch;
+      scope_t    sc;
+      walk_rsp_t rsp;
+
+      good = pick_map(0, 0);
+      for (int i = 0; i < NumCtx - 1; i++) begin
+        bit again;
+        do begin
+          other[i] = pick_map(0, 0);
+          again    = other[i].base == good.base;
+          for (int j = 0; j < i; j++) if (other[j].base == other[i].base) again = 1;
+        end while (again);
+      end
+      stale_before = stale_results;
+
+      // the walk under test first, then the seven others on cores 1 to 3
+      @(negedge clk);
+      present(0, 0, 0, good.base, 0, 8'd1, 0);
+      wait_taken(0, 50);
+      for (int i = 0; i < NumCtx - 1; i++) begin
+        present(1 + i % 3, i / 3, 0, other[i].base, 0, 8'd2, 0);
+        if (i % 3 == 2 || i == NumCtx - 2) begin
+          for (int k = 1; k < NumCores; k++) wait_taken(k, 50);
+        end
+      end
+
+      // its leaf read, then the squash of the others a few cycles before
+      // the leaf returns
+      ctx = -1;
+      for (int i = 0; i < 2000 && ctx < 0; i++) begin
+        if (rd_req_valid && rd_req_ready && longint'(rd_req_addr) == good.slot) begin
+          ctx = int'(rd_req_ctx);
+        end
+        @(negedge clk);
+      end
+      if (ctx < 0) $fatal(1, "round %0d: the leaf of the walk was never read", round);
+      wait_cycles(lat_min - round % 4);
+      for (int i = 0; i < NumCtx - 1; i++) ent[1 + i % 3][i / 3].live = 0;
+      while (!(done_valid && done_end && int'(done_ctx) == ctx)) @(negedge clk);
+
+      // a scope that misses the walk
+      sc      = '0;
+      sc.asid = spaces[0].asid;
+      case (round % 3)
+        0: begin
+          sc.kind = ScopeAddr;
+          sc.vpn  = ~good.base;
+        end
+        1: begin
+          sc.kind = ScopeAsid;
+          sc.asid = spaces[1].asid;
+        end
+        default: begin
+          sc.kind = ScopeVmid;
+          sc.virt = 1;
+          sc.vmid = spaces[FirstGuest].vmid;
+        end
+      endcase
+      // queued one cycle after the walk's last step, so it is applied in
+      // the second cycle in which the result can be sent
+      @(negedge clk);
+      scope_cycle = cycle;
+      scope_epoch = next_epoch + 1;
+      flits.push_back('{kind: FlitScope, leaf: '0, last: 1, epoch: scope_epoch, scope: sc});
+      next_epoch++;
+      groups++;
+
+      // first result for the walk
+      while (!(walk_rsp_valid && walk_rsp.targets[0][0])) @(negedge clk);
+      sent_cycle = cycle;
+      rsp        = walk_rsp;
+      if (rsp.dropped) $error("round %0d: the result of a live walk was dropped", round);
+      if (sent_cycle >= scope_cycle + 3) begin
+        held_rounds++;
+        if (rsp.epoch != scope_epoch) begin
+          $error("round %0d: result held across a scope that misses it carries epoch %0d, expected %0d",
+                 round, rsp.epoch, scope_epoch);
+        end
+      end else if (sent_cycle == scope_cycle + 2 && rsp.epoch != scope_epoch - 1) begin
+        $error("round %0d: result sent as the scope was applied carries epoch %0d, expected %0d",
+               round, rsp.epoch, scope_epoch - 1);
+      end
+      $display("round %0d: context %0d, result %0d cycles after the scope was queued, epoch %0d of %0d",
+               round, ctx, sent_cycle - scope_cycle, rsp.epoch, scope_epoch);
+      wait_result(0, 0, 2000);
+      if (sent_cycle >= scope_cycle + 3 && stale_results != stale_before) begin
+        $error("round %0d: a result held across the scope was taken as stale", round);
+      end
+      drain(3000);
+    end
+    if (held_rounds < 4) $error("only %0d of 8 results waited across the scope", held_rounds);
   endtask
 
   // A guest data page that is also the guest's own last-level table page.
@@ -3006,6 +3120,7 @@ module tb_walk;
     if (!$value$plusargs("AT_CLASH=%d", atomic_clash_rate)) atomic_clash_rate = 0;
     atomic_r_delay = 0;
     atomic_b_delay = 0;
+    flit_gaps      = 1;
     auto_requests = 0;
     auto_fences   = 0;
     retire_ptr    = '0;
@@ -3073,6 +3188,7 @@ module tb_walk;
       "rate":    test_rate();
       "gpa":     test_gpa();
       "fill_fence": test_fill_fence();
+      "held_result": test_held_result();
       "own_table": test_own_table();
       "gpa_mxr": test_gpa_mxr();
       "reset":   test_reset();
