@@ -72,8 +72,7 @@ module gdt_miss_entries
   output logic [Entries-1:0]      commit_o,      // walk request or walk is a commit walk
   output logic [WaiterIdWidth-1:0] commit_waiter_o [Entries],
 
-  output logic                    parity_o,      // parity of this cycle
-  output logic [Entries-1:0]      lookup_parity_o,
+  output logic [Entries-1:0]      due_o,         // a waiting lookup may present this cycle
   output logic [Entries-1:0]      poison_o,
   output logic [Entries-1:0]      older_than_o [Entries],   // [e][i]: i was allocated before e
 
@@ -103,11 +102,12 @@ module gdt_miss_entries
     EntPark    = 3'd6
   } entry_state_e;
 
-  logic               parity_q;
   entry_state_e       state_q  [Entries];
   entry_state_e       state_d  [Entries];
-  logic [Entries-1:0] lookup_parity_q;
-  logic [Entries-1:0] lookup_parity_d;
+  // An entry's due bit is cleared at allocation and toggles every cycle, so
+  // a lookup that waits presents again only on every second cycle from T+2.
+  logic [Entries-1:0] due_q;
+  logic [Entries-1:0] due_d;
   logic [Entries-1:0] poison_q;
   logic [Entries-1:0] poison_d;
   logic [Entries-1:0] older_q  [Entries];   // [i][j]: i was allocated before j
@@ -173,7 +173,7 @@ module gdt_miss_entries
     logic               withdrawn;
 
     state_d         = state_q;
-    lookup_parity_d    = lookup_parity_q;
+    due_d              = ~due_q;
     older_d         = older_q;
     pending_set_o   = '0;
     pending_clear_o = '0;
@@ -255,7 +255,7 @@ module gdt_miss_entries
         EntFree: begin
           if (alloc_i && alloc_index_i == entry_id_t'(e)) begin
             state_d[e]      = alloc_admit_i ? EntSlice : EntLookup;
-            lookup_parity_d[e] = parity_q;
+            due_d[e]        = 1'b0;
             for (int unsigned i = 0; i < Entries; i++) begin
               older_d[e][i] = 1'b0;
               older_d[i][e] = (i != e);
@@ -272,8 +272,7 @@ module gdt_miss_entries
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      parity_q     <= 1'b0;
-      lookup_parity_q <= '0;
+      due_q        <= '0;
       poison_q     <= '0;
       update_q     <= '0;
       commit_q     <= '0;
@@ -282,9 +281,8 @@ module gdt_miss_entries
         older_q[e] <= '0;
       end
     end else begin
-      parity_q     <= !parity_q;
       state_q      <= state_d;
-      lookup_parity_q <= lookup_parity_d;
+      due_q        <= due_d;
       poison_q     <= poison_d;
       older_q      <= older_d;
       if (slice_answer_i) update_q[slice_index_i] <= 1'b0;
@@ -319,8 +317,7 @@ module gdt_miss_entries
     end
   end
 
-  assign parity_o     = parity_q;
-  assign lookup_parity_o = lookup_parity_q;
+  assign due_o        = due_q;
   assign poison_o     = poison_q;
   assign vpn_o        = vpn_q;
   assign ctx_o        = ctx_q;

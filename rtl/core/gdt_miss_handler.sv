@@ -190,8 +190,7 @@ module gdt_miss_handler
   logic [Entries-1:0] ent_park;
   logic [Entries-1:0] ent_commit;
   waiter_id_t         ent_commit_waiter [Entries];
-  logic               parity;
-  logic [Entries-1:0] ent_parity;
+  logic [Entries-1:0] ent_due;
   logic [Entries-1:0] ent_poison;
   logic [Entries-1:0] ent_older_than [Entries];   // [e][i]: i was allocated before e
   vpn_t               ent_vpn      [Entries];
@@ -273,8 +272,7 @@ module gdt_miss_handler
     .park_o         (ent_park),
     .commit_o       (ent_commit),
     .commit_waiter_o(ent_commit_waiter),
-    .parity_o       (parity),
-    .lookup_parity_o(ent_parity),
+    .due_o          (ent_due),
     .poison_o       (ent_poison),
     .older_than_o   (ent_older_than),
     .vpn_o          (ent_vpn),
@@ -362,10 +360,9 @@ module gdt_miss_handler
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .ctrl_i          (ctrl_i),
-    .parity_i        (parity),
     .lookup_i        (ent_lookup),
     .slice_i         (ent_slice),
-    .lookup_parity_i (ent_parity),
+    .due_i           (ent_due),
     .poison_i        (ent_poison),
     .older_than_i    (ent_older_than),
     .vpn_i           (ent_vpn),

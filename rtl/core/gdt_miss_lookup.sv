@@ -16,10 +16,9 @@ module gdt_miss_lookup
   input  ctrl_t                           ctrl_i,
 
   // entries
-  input  logic                            parity_i,
   input  logic [Entries-1:0]              lookup_i,
   input  logic [Entries-1:0]              slice_i,
-  input  logic [Entries-1:0]              lookup_parity_i,
+  input  logic [Entries-1:0]              due_i,
   input  logic [Entries-1:0]              poison_i,
   input  logic [Entries-1:0]              older_than_i [Entries],
   input  vpn_t                            vpn_i        [Entries],
@@ -79,7 +78,7 @@ module gdt_miss_lookup
     retry_found = 1'b0;
     retry_index = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      retry_cand[e] = lookup_i[e] && (lookup_parity_i[e] == parity_i);
+      retry_cand[e] = lookup_i[e] && due_i[e];
     end
     for (int unsigned e = 0; e < Entries; e++) begin
       if (retry_cand[e] && !(|(retry_cand & older_than_i[e]))) begin
@@ -199,7 +198,7 @@ module gdt_miss_lookup
                         slc_rsp_i.core == core_id_t'(CoreId) &&
                         slice_i[slice_index_o]);
   a_lookup_parity : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slc_req_valid_o && retry_found |-> lookup_parity_i[retry_index] == parity_i);
+    slc_req_valid_o && retry_found |-> due_i[retry_index]);
   a_retry_has_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (retry_cand & ~has_waiter) == '0);
   a_slice_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
