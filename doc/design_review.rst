@@ -45,16 +45,20 @@ First review
        oldest load waits.
      - critical
      - One miss entry and one waiter slot are reserved for the request at
-       the retire pointer; contexts are granted by age. A/D parking comes in
-       release 2, and a D-clear store faults at the walker until then.
-     - ``miss_reserve_1``, ``miss_reserve_2``, ``top_dr04_1core``,
-       ``top_dr04_4core``
+       the retire pointer; contexts are granted by age. A walk that needs an
+       A/D update parks its waiters in the miss entry and frees its context.
+     - ``miss_reserve_1``, ``miss_reserve_2``, ``miss_ad_reserve_1``,
+       ``top_dr04_1core``, ``top_dr04_4core`` (A/D off),
+       ``top_dr04_ad_1core``, ``top_dr04_ad_4core`` (A/D on)
    * - DR-05
      - A wrong-path store merges with a load's walk and its D update survives
        the squash.
      - critical
-     - Need-D is part of the merge key, and a store that finds D clear walks.
-     - ``miss_dclear_1``, ``miss_dclear_2``, ``top_dr05``
+     - Need-D is part of the merge key, a store that finds D clear walks, and
+       an update is made only by a commit walk for the one waiter at the
+       retire pointer.
+     - ``miss_dclear_1``, ``miss_dclear_2``, ``top_dr05``,
+       ``top_squash_ad_dr05``
    * - DR-06
      - A wrong-path load hits a shadow entry owned by a correct-path fetch and
        adds the DTLB to its promotion.
@@ -306,4 +310,25 @@ protocol were planned and modelled, before their RTL was accepted.
        they count as acknowledged when the next SFENCE.W.INVAL or
        SFENCE.INVAL.IR is answered.
      - ``top_fence_stale``, ``top_shootdown_full_1``, ``top_fabric_order``
-
+   * - N-9
+     - The architecture parks the leaf's PTE address and old value in the
+       miss entry until the waiter retires. A fence that follows a change of
+       a non-leaf PTE can make that address stale, and if the page was
+       reused, an AtomicCompare that happens to match writes into it.
+     - critical
+     - Only the waiters are parked. At the retire pointer the entry asks for
+       a commit walk that reads every PTE again and updates as it goes. A
+       commit walk belongs to one waiter, takes no merges, and is withdrawn
+       or abandoned when that waiter is squashed.
+     - ``walk_ad_fence_1``, ``miss_ad_commit_squash_held_1``,
+       ``miss_ad_commit_reuse_1``, ``top_ad_compare_fail``,
+       ``top_squash_ad_head``
+   * - N-10
+     - The write of a VS-stage leaf is a store at the G-stage, so a commit
+       walk that updates one translates the leaf's table page again for a
+       write. Such a walk can make up to 29 reads between two updates, not
+       the 24 of a nested walk without updates.
+     - minor
+     - The bound of the read-count assertion is 29 for commit walks and 24
+       for every other walk, and the count starts again after each update.
+     - ``walk_ad_order_1``, ``walk_ad_gwrite_1``, ``top_ad_nested``

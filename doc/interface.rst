@@ -549,7 +549,8 @@ either order. The ID stays taken until both have arrived. A B beat whose ID
 has no AtomicCompare outstanding is dropped and sets the sticky error bit,
 as does an R beat with no read outstanding. An error in R or B gives an
 access fault to every request waiting on that walk and sets the sticky
-error bit.
+error bit. The cluster assumes nothing about the PTE after an error, because
+a later walk reads it again.
 
 Fabric port
 -----------

@@ -20,12 +20,6 @@ Missed targets
 Features not built
 ------------------
 
-- Hardware A/D update by AtomicCompare (release 2). With ``CTRL.AD_HARDWARE``
-  set or clear, a leaf with A clear, or D clear for a store, AMO or HSV, is a
-  page fault (a guest-page fault at the G-stage), and the AXI AW, W and B
-  channels are idle (valid low, B ready high). Review finding DR-04 is
-  therefore tested with faulting stores only, and the AtomicCompare corner
-  case of the requirements is not reached.
 - ``make pnr`` (release 3) has not been run: no layout, equivalence check or
   gate-level simulation exists yet.
 
@@ -61,18 +55,18 @@ Weaknesses
   scheduler proof replaces the walker by a harness model, and with two
   contexts it never reaches the sticky mark of a finished result, which only
   the top-level tests exercise. The proofs never let epochs wrap.
-- The clock is met by the layout estimate of synthesis only, by 19 ps (an
-  earlier run of nearly the same RTL gave 82 ps), and paths miss it before
-  buffering repair by up to 603 ps in the core TLB (the tree's leaf output
-  into the L1's same-cycle fence mask, and the retire pointer into the shadow
-  buffer's slice order), 241 ps in the walk scheduler (walk-cache lookups),
-  180 ps in the slices (admission) and 105 ps in the event counters. This is
-  the result of two rounds of timing work; registering the tree's leaf
-  outputs or pipelining the L1 compare would give margin, at a cost to the
-  fence bounds. No layout has been run.
-- ``gdt_miss_handler`` has about 794 lines since the timing work, past the
-  600-line split point of the requirements, and ``gdt_shadow_buffer`` is
-  near it.
+- The clock is met by the layout estimate of synthesis only, by 13 ps on
+  the RTL with A/D update (earlier runs of the RTL before it gave 19 and
+  82 ps), and paths miss it before buffering repair by up to 566 ps in the
+  core TLB (the shadow buffer's promotion order into the L1 insert, and the
+  squash index into the fill order), 221 ps in the walk scheduler
+  (walk-cache lookups), 127 ps in the event counters, 114 ps in the AXI
+  master (a miss entry's state through the walk request into the AR
+  register) and 106 ps in the slices. A register stage on the promotion
+  into the L1s would give margin, at one more cycle before a promoted
+  entry hits. No layout has been run.
+- ``gdt_shadow_buffer`` (about 820 lines with declarations and assertions)
+  is near the 600-line split point of the requirements.
 - A refill answer is counted as a walk answer, and so is not checked against
   8 + 2k, when another walk happens to read the same last PTE while it
   waits (cluster-wide IDs, or another 4 KiB page of the same superpage). A
@@ -104,8 +98,6 @@ Weaknesses
 - Slices pick their sets from VA bits only, so three or more cores that use
   the same VA offsets in different address spaces thrash the same sets and
   get no L2 hits. Only performance is lost.
-- A GPA-cache hit after mstatus.MXR is cleared can give an implicit
-  guest-page fault with no memory read. No test reaches it.
 - Walk-cache tags hold no satp or hgatp mode or root. The privileged
   specification requires a fence after such a change under one ASID or
   VMID, and the design relies on it.
@@ -123,4 +115,25 @@ Weaknesses
   stopped reaching every fence form or page-size pair after the timing work
   changed the schedule. Each now issues the forms or loads it missed once
   after its random phases, so the reach is by construction in those runs.
+- A commit walk that updates a VS-stage leaf translates the leaf's table
+  page again for the write, so it can make up to 29 reads between two
+  updates, more than the 24 of a nested walk (doc/design_review.rst, N-10).
+  Keeping the G-stage leaf of that page from the walk would remove the extra
+  reads, at about 120 bits per context.
+- Hardware A/D update is slow on the first touch of a clean page: the access
+  walks, parks until it is at the retire pointer, walks again, and makes one
+  AtomicCompare per PTE, one at a time in the cluster. A nested store to a
+  page that is clean at every place takes up to six AtomicCompares. Only
+  performance is lost, but the random A/D tests need longer runs than the
+  others (``top_ad_random_1core`` runs 12,000 cycles).
+- A walk request whose waiters are all squashed while the scheduler holds
+  it back is still taken and then abandoned at once. Only a commit request
+  is withdrawn. Both are safe, because an abandoned walk sends no
+  AtomicCompare.
+- In the random miss-handler bench, a few seeds of the guest configurations
+  do not reach the bench's own coverage goals (guest-page faults, G-stage
+  updates, a repeated scope). The rows use seeds that reach them.
+- Mutant rows 2, 4, 21, 40, 48 and 56 left the table because their lines
+  were rewritten by the A/D work. Row 40 had its own test,
+  ``walk_own_table_1``, which stays in the suite.
 

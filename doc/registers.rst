@@ -124,7 +124,7 @@ Control
      - ``AD_HARDWARE``
      - RW
      - 0
-     - the walker sets A and D (release 2). When clear, a clear A or D bit is a page fault
+     - the cluster sets A and D in memory by AtomicCompare. When clear, a clear A or D bit is a page fault. A walk follows the value it had when the walk started
    * - 2
      - ``BROADCAST``
      - RW
