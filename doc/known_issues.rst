@@ -55,14 +55,14 @@ Weaknesses
   scheduler proof replaces the walker by a harness model, and with two
   contexts it never reaches the sticky mark of a finished result, which only
   the top-level tests exercise. The proofs never let epochs wrap.
-- The clock is met by the layout estimate of synthesis only, by 13 ps on
-  the RTL with A/D update (earlier runs of the RTL before it gave 19 and
-  82 ps), and paths miss it before buffering repair by up to 566 ps in the
-  core TLB (the shadow buffer's promotion order into the L1 insert, and the
-  squash index into the fill order), 221 ps in the walk scheduler
-  (walk-cache lookups), 127 ps in the event counters, 114 ps in the AXI
-  master (a miss entry's state through the walk request into the AR
-  register) and 106 ps in the slices. A register stage on the promotion
+- The clock is met by the layout estimate of synthesis only, by 38 ps on
+  the RTL with A/D update (runs of nearly the same RTL gave 13, 19 and
+  82 ps), and paths miss it before buffering repair by up to 506 ps in the
+  core TLB (the shadow buffer's promotion order into the L1 insert), 236 ps
+  in the walk scheduler (walk-cache lookups), 218 ps in the event counters
+  and 185 ps in the slices (both from a miss entry's state through the
+  lookup presentation), 53 ps in the AXI master and 16 ps in the fabric
+  port. A register stage on the promotion
   into the L1s would give margin, at one more cycle before a promoted
   entry hits. No layout has been run.
 - ``gdt_shadow_buffer`` (about 820 lines with declarations and assertions)
