@@ -526,18 +526,21 @@
   // HLV, HLVX and HSV from a core with V = 0, translated through a guest
   // space with clean pages at both stages
   // ---------------------------------------------------------------------------
+  // declared here rather than in the task, which the coverage simulator
+  // cannot convert
+  typedef struct {
+    access_e  access;
+    int       level;
+    bit [7:0] vs_flags;
+    bit [7:0] g_flags;
+    bit       clean_table;
+    bit       refused;
+    string    what;
+  } hlv_case_t;
+
   task automatic test_ad_hlv();
     tb_core        cm = env.cores[0];
     tb_guest_space sp;
-    typedef struct {
-      access_e  access;
-      int       level;
-      bit [7:0] vs_flags;
-      bit [7:0] g_flags;
-      bit       clean_table;
-      bit       refused;
-      string    what;
-    } hlv_case_t;
     hlv_case_t cases [$];
     page_t     pages [$];
     paddr_t    gpas [$];
@@ -577,8 +580,8 @@
       ins.push_back(in);
       if (cases[i].refused) begin
         if (in.rsp.cause != CauseLoadPage)
-          fail($sformatf("%s: answered %s, expected %s", cases[i].what, in.rsp.cause.name(),
-                         CauseLoadPage.name()));
+          fail($sformatf("%s: answered %s, expected CauseLoadPage", cases[i].what,
+                         in.rsp.cause.name()));
       end else if (in.rsp.cause != CauseNone || in.rsp.pa != hpa) begin
         fail($sformatf("%s: answered %s pa %h, expected the translation pa %h", cases[i].what,
                        in.rsp.cause.name(), in.rsp.pa, hpa));

@@ -667,7 +667,7 @@ module tb_walk;
     logic   [63:0] pte;
     longint        ppn;
     bit            bad;
-    g         = '{cause_e: CauseNone, default: 0};
+    g         = '{default: 0};
     g.cause   = CauseLoadGuestPage;
     table_ppn = spaces[space].g_root >> 2 << 2;
     for (int l = 3; l >= 0; l--) begin
@@ -742,7 +742,7 @@ module tb_walk;
     bit            nested;
     int            level;
     int            entry_lvl;
-    res          = '{cause_e: CauseNone, level_e: Level4K, default: '0};
+    res          = '{default: '0};
     res.cause    = CauseLoadPage;
     path_global  = 0;
     nested       = two_stage(space);

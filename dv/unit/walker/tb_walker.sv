@@ -158,8 +158,9 @@ module tb_walker;
     ad_kind_e        ad_kind;
     perm_t           leaf_perm;
 
-    e            = '{stage_e: StageSingle, pte_kind_e: KindPointer, cause_e: CauseNone,
-                     level_e: Level4K, default: '0};
+    e            = '{default: '0};
+    e.stage      = StageSingle;
+    e.kind       = KindPointer;
     e.ctx        = ctx;
     e.next       = st;
     e.next.write_ok = 0;
