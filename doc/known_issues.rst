@@ -14,8 +14,8 @@ No test is known to fail.
 Missed targets
 --------------
 
-- Coverage: ``make coverage`` misses the 90% target because 105 of its
-  rows cannot run under Verilator (see Checks not in CI yet below).
+- Coverage: ``make coverage`` fails, although the line and branch totals of
+  what ran pass 90% (see Checks not in CI yet below).
 
 Features not built
 ------------------
@@ -29,20 +29,22 @@ Checks not in CI yet
 - ``make coverage``, ``make formal``, ``make model``, ``make xcheck`` and
   ``make synth`` run from make but not in CI, because of their run time (see
   the README for their figures). CI runs lint, elab, mutants and test.
-- ``make coverage`` fails as it stands. 105 of its 242 rows cannot run under
-  Verilator: the top-level testbench crashes Verilator's conversion since the
-  fabric model was added (the last call it handles is a queue push in
-  ``gdt_tb_fabric.svh``), the walk and walker benches use type-keyed
-  assignment patterns that Verilator rejects, and the C++ generated for a
-  two-index ``foreach`` of the fabric bench does not compile. Three rows
-  (``core_tlb_guest_2``, ``core_tlb_modes_2``, ``miss_guest_4``) fail under
-  Verilator only, because its random stream differs and their own
-  reach checks then miss a case. On what ran, rtl/ reaches 96.0% of lines
-  and 95.2% of branches, but ``gdt_walker`` (43%), ``gdt_miss_refill``
-  (72% of branches) and ``gdt_fence_slot`` (89% of branches) stay under 90%
-  because the rows that reach them are among those that cannot run, and 7 of
-  36 cover points of the formal harnesses are never hit in their simulation
-  rows (dv/coverage/README.rst).
+- ``make coverage`` fails. On the RTL with hardware A/D update it built 44
+  of its 46 models and ran 297 rows: 205 passed, 5 failed and 87 could not
+  run. The 87 are every ``top_*`` row of ``tb.f`` and ``tb_state.f``, whose
+  bench stopped in Verilator on two constructs of ``test_ad_hlv``. Both
+  were changed after that run (a scratch build with the change converted
+  and passed ``top_smoke`` and ``top_ad_hlv``), but the full run was not
+  repeated. The five failures (``core_tlb_guest_2``, ``core_tlb_modes_2``,
+  ``miss_guest_4``, ``miss_random_ad_3``, ``walk_ad_warm_3``) pass in the
+  simulator; under Verilator their random stream differs and their own
+  reach checks miss a case. On what ran, rtl/ reaches 99.0% of lines and
+  97.5% of branches. ``gdt_pkg`` (89.7% of lines, 50% of branches, mostly
+  because Verilator loses the counters of function arms that return) and
+  ``gdt_fence_slot`` (89.3% of branches, fence forms that no row that ran
+  issues) stay under 90%, and 6 of 36 cover points of the formal harnesses
+  are never hit in their simulation rows, which alone fails the target
+  (dv/coverage/README.rst).
 
 Weaknesses
 ----------
