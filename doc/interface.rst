@@ -116,8 +116,8 @@ a squash in the same cycle covers.
 Ready is low while reset is asserted and for two cycles after ``rst_ni``
 rises (the reset synchronizer), while this core has a fence pending other
 than a SINVAL form (from its acceptance until its acknowledgment), for a
-fence while the core's fence queue is full, and for single cycles in which
-the refill lane needs a free slot.
+fence while the core's fence queue is full, and in cycles in which the
+refill lane needs a free slot for an answer that waits.
 
 Answers
 -------

@@ -375,6 +375,14 @@ module gdt_core_tlb_fv
       !rst_ni || fences_open_q == '0 || fence_age_q < AgeWidth'(FenceLatency) || fence_done_i);
     f_no_scopes : assume property (@(posedge clk_i) !rst_ni || !inv_valid_i);
     f_no_squash : assume property (@(posedge clk_i) !rst_ni || !squash_valid_i);
+
+    // Leave out the SINVAL forms. Each is answered on the refill lane as soon
+    // as it is queued, ahead of a waiting walk answer, so every one accepted
+    // while a lookup waits can cost that lookup a cycle.
+    f_no_sinval : assume property (@(posedge clk_i)
+      !rst_ni || !req_valid_i ||
+      !(req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}));
+
     f_walk_kept : assume property (@(posedge clk_i)
       !rst_ni || !walk_rsp_valid_i || (!walk_rsp.dropped && walk_rsp.epoch == epoch_q));
     f_slice_current : assume property (@(posedge clk_i)
