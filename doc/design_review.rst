@@ -332,3 +332,13 @@ protocol were planned and modelled, before their RTL was accepted.
      - The bound of the read-count assertion is 29 for commit walks and 24
        for every other walk, and the count starts again after each update.
      - ``walk_ad_order_1``, ``walk_ad_gwrite_1``, ``top_ad_nested``
+   * - N-11
+     - During a sweep, a lookup to one slice can wait behind an older lookup
+       of its own core to another sweeping slice, because a core presents
+       its waiting lookups oldest first. The stated sweep bound counted only
+       the older lookups to the same slice, and answers came up to 86 cycles
+       past it.
+     - minor
+     - The bound counts every older waiting lookup of the core. The worst
+       case (n = 7, T+668) is unchanged.
+     - ``top_sweep_bound``

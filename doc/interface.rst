@@ -491,11 +491,13 @@ afterwards. A sweep takes the banks for sixteen cycles out of every twenty,
 so a sweeping slice admits one lookup per twenty-cycle window, shared fairly
 among the cores. A lookup to a sweeping slice loses the window it arrives
 in, then waits for at most four windows (one per core) for each lookup of
-its own core that is ahead of it for that slice, and for itself. With n
-older lookups of the same core waiting for that slice (n is at most 7), it is
-answered by T + 8 + 20 * (1 + 4 * (n + 1)), so k is at most 10 + 40 * (n + 1):
-T+108 and k = 50 when it is its core's only lookup to that slice, T+668 and
-k = 330 at worst.
+its own core that is ahead of it, and for itself. A core presents its
+waiting lookups oldest first, so an older lookup refused by any sweeping
+slice holds the younger ones back, whichever slice they go to. With n older
+lookups of the same core waiting for an L2 answer when the lookup begins
+(n is at most 7), it is answered by T + 8 + 20 * (1 + 4 * (n + 1)), so k is
+at most 10 + 40 * (n + 1): T+108 and k = 50 when it is its core's only
+waiting lookup, T+668 and k = 330 at worst.
 
 AXI5 master
 -----------
