@@ -98,6 +98,7 @@ module gdt_fabric_port
   // after it.
   cluster_t   cluster_q;
   peer_mask_t self_bit;
+  peer_mask_t present_d;
   peer_mask_t present;
   peer_mask_t present_q;
   peer_mask_t joined_q;
@@ -107,9 +108,11 @@ module gdt_fabric_port
 
   assign self_bit = peer_mask_t'(1) << cluster_id_i;
 
+  assign present_d = ctrl_i.cluster_mask & ~self_bit;
+
   always_ff @(posedge clk_i) begin
     cluster_q <= cluster_id_i;
-    present_q <= ctrl_i.cluster_mask & ~self_bit;
+    present_q <= present_d;
   end
 
   assign present = present_q;
@@ -435,10 +438,13 @@ module gdt_fabric_port
   peer_mask_t   request_peer_pick;
   entry_idx_t   request_entry;
   cluster_t     request_peer;
-  peer_mask_t   talk_ok;
 
   assign tx_load = !tx_valid_q || tx_ready_i;
-  assign talk_ok = synced_q & present & ~notice_due_q & ~answer_due_q;
+
+  // The peers a request header may go to are registered from the next state
+  // of the handshake flags, because the header pick is the longest path of
+  // the port and the present mask fans out widely.
+  peer_mask_t   talk_ok_q;
 
   // Each pick takes the lowest cluster, and requests the lowest entry first
   always_comb begin
@@ -466,7 +472,7 @@ module gdt_fabric_port
       for (int p = 0; p < NumClusters; p++) begin
         to_send[e][p] = entry_state_q[e][p] == PeerToSend;
       end
-      to_send[e]     = to_send[e] & talk_ok & {NumClusters{entry_valid_q[e]}};
+      to_send[e]     = to_send[e] & talk_ok_q & {NumClusters{entry_valid_q[e]}};
       entry_wants[e] = to_send[e] != '0;
     end
     request_any        = entry_wants != '0;
@@ -612,6 +618,7 @@ module gdt_fabric_port
       synced_q     <= '0;
       notice_due_q <= '0;
       answer_due_q <= '0;
+      talk_ok_q    <= '0;
     end else begin
       peer_mask_t synced_n;
       peer_mask_t notice_n;
@@ -633,6 +640,7 @@ module gdt_fabric_port
       synced_q     <= synced_n;
       notice_due_q <= notice_n;
       answer_due_q <= answer_n;
+      talk_ok_q    <= synced_n & present_d & ~notice_n & ~answer_n;
     end
   end
 
@@ -769,6 +777,8 @@ module gdt_fabric_port
     ring_applied_q <= 1);
   a_credit_in_use : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !credit_q |-> ring_queued);
+  a_talk_ok_current : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    talk_ok_q == (synced_q & present & ~notice_due_q & ~answer_due_q));
   a_synced_present : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (synced_q & ~joined_q) == '0);
   // a table entry waits only for present clusters, so its count of owed
