@@ -167,7 +167,9 @@ module gdt_l2_slice
   logic      [2:0]                   plru_d   [Sets];
 
   bank_mask_t [2:0]                  book_q;
-  lookup_t                           p2_q;
+  lookup_t   [NumCores-1:0]          presented_q;
+  logic      [NumCores-1:0]          grant_q;
+  lookup_t                           p2;
   lookup_t                           p3_q;
   lookup_t                           p4_q;
   lookup_t                           p5_q;
@@ -376,7 +378,6 @@ module gdt_l2_slice
   logic [NumCores-1:0] candidate;
   logic [NumCores-1:0] grant;
   logic                admit;
-  lookup_t             admitted;
   bank_mask_t [3:1]    lookup_book;
   logic                window_open;
   logic                window_first;
@@ -419,21 +420,33 @@ module gdt_l2_slice
   assign lk_ready_o = rst_ni ? grant : '0;
 
   always_comb begin
-    admitted = '0;
+    lookup_book = '0;
     for (int c = 0; c < NumCores; c++) begin
       if (grant[c]) begin
-        admitted.valid  = 1'b1;
-        admitted.req    = lk_req_i[c];
-        admitted.set_4k = req_set_4k[c];
-        admitted.set_2m = req_set_2m[c];
-        admitted.set_1g = req_set_1g[c];
+        lookup_book[1] = lookup_book[1] | bank_bit(req_set_4k[c]);
+        lookup_book[2] = lookup_book[2] | bank_bit(req_set_2m[c]);
+        lookup_book[3] = lookup_book[3] | bank_bit(req_set_1g[c]);
       end
     end
-    lookup_book = '0;
-    if (admit) begin
-      lookup_book[1] = bank_bit(admitted.set_4k);
-      lookup_book[2] = bank_bit(admitted.set_2m);
-      lookup_book[3] = bank_bit(admitted.set_1g);
+  end
+
+  // Every presented lookup is registered, and the admitted one is picked at
+  // P2 by the registered grant. The grant comes late in the cycle, and this
+  // way it drives four flops instead of the select of a whole lookup.
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCores; c++) begin
+      presented_q[c].valid  <= lk_valid_i[c];
+      presented_q[c].req    <= lk_req_i[c];
+      presented_q[c].set_4k <= req_set_4k[c];
+      presented_q[c].set_2m <= req_set_2m[c];
+      presented_q[c].set_1g <= req_set_1g[c];
+    end
+  end
+
+  always_comb begin
+    p2 = '0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (grant_q[c]) p2 = p2 | presented_q[c];
     end
   end
 
@@ -444,6 +457,7 @@ module gdt_l2_slice
       end
       refused_q  <= '0;
       admitted_q <= 1'b0;
+      grant_q    <= '0;
       book_q     <= '0;
     end else begin
       for (int c = 0; c < NumCores; c++) begin
@@ -458,6 +472,7 @@ module gdt_l2_slice
       end
       refused_q  <= lk_valid_i & ~grant;
       admitted_q <= admit;
+      grant_q    <= grant;
       book_q[0]  <= book_q[1] | maint_book[1] | lookup_book[1];
       book_q[1]  <= book_q[2] | maint_book[2] | lookup_book[2];
       book_q[2]  <= maint_book[3] | lookup_book[3];
@@ -489,8 +504,8 @@ module gdt_l2_slice
       inv_read[b]   = 1'b0;
 
       // lookup probe reads at P2, P3 and P4
-      if (p2_q.valid && bank_of(p2_q.set_4k) == bank_t'(b)) begin
-        bank_addr[b] = bank_addr[b] | row_of(p2_q.set_4k);
+      if (p2.valid && bank_of(p2.set_4k) == bank_t'(b)) begin
+        bank_addr[b] = bank_addr[b] | row_of(p2.set_4k);
         bank_users[b][0] = 1'b1;
       end
       if (p3_q.valid && bank_of(p3_q.set_2m) == bank_t'(b)) begin
@@ -573,8 +588,8 @@ module gdt_l2_slice
   end
 
   always_ff @(posedge clk_i) begin
-    p3_valid_4k_q <= valid_q[p2_q.set_4k] &
-                     ~clear_of(p2_q.set_4k, clear_pending_q, clear_row_q, clear_now);
+    p3_valid_4k_q <= valid_q[p2.set_4k] &
+                     ~clear_of(p2.set_4k, clear_pending_q, clear_row_q, clear_now);
     p4_valid_2m_q <= valid_q[p3_q.set_2m] &
                      ~clear_of(p3_q.set_2m, clear_pending_q, clear_row_q, clear_now);
     p5_valid_4k_q <= valid_q[p4_q.set_4k] & ~p4_clear[0];
@@ -669,14 +684,12 @@ module gdt_l2_slice
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p2_q        <= '0;
       p3_q        <= '0;
       p4_q        <= '0;
       p5_q        <= '0;
       rsp_valid_q <= 1'b0;
     end else begin
-      p2_q        <= admit ? admitted : '0;
-      p3_q        <= p2_q;
+      p3_q        <= p2;
       p4_q        <= p3_q;
       p5_q        <= p4_q;
       rsp_valid_q <= p5_q.valid;
@@ -685,7 +698,7 @@ module gdt_l2_slice
 
   // read data selects, one-hot from flops
   always_ff @(posedge clk_i) begin
-    p3_sel_q <= bank_bit(p2_q.set_4k);
+    p3_sel_q <= bank_bit(p2.set_4k);
     p4_sel_q <= bank_bit(p3_q.set_2m);
     p5_sel_q <= bank_bit(p4_q.set_1g);
   end
@@ -859,8 +872,8 @@ module gdt_l2_slice
 
   // an admitted lookup gets its three reads in its booked cycles
   a_p2_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    p2_q.valid |-> bank_ce[bank_of(p2_q.set_4k)] && !bank_we[bank_of(p2_q.set_4k)] &&
-                   bank_addr[bank_of(p2_q.set_4k)] == row_of(p2_q.set_4k));
+    p2.valid |-> bank_ce[bank_of(p2.set_4k)] && !bank_we[bank_of(p2.set_4k)] &&
+                   bank_addr[bank_of(p2.set_4k)] == row_of(p2.set_4k));
   a_p3_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
     p3_q.valid |-> bank_ce[bank_of(p3_q.set_2m)] && !bank_we[bank_of(p3_q.set_2m)] &&
                    bank_addr[bank_of(p3_q.set_2m)] == row_of(p3_q.set_2m));
