@@ -55,7 +55,11 @@ Units
    * - ``gdt_l2_slice``
      - 4
      - 1,024 entries in four banks, 6-cycle pipeline, filters, sweeps,
-       deferred LRU
+       deferred LRU, with its parts ``gdt_slice_book`` (bank reservation,
+       sweep windows and admission), ``gdt_slice_probe`` (probe, pick and
+       answer stages), ``gdt_slice_filter`` (filter slots, address probes
+       and the sweep), ``gdt_slice_promo`` (promotion intake) and
+       ``gdt_slice_fill`` (fills)
    * - ``gdt_walk_scheduler``
      - 1
      - 8 walk contexts, with its parts ``gdt_walk_contexts`` (context
@@ -235,6 +239,15 @@ cores, and reserves the three bank cycles it needs: the 4 KiB set at P2, the
 2 MiB set at P3 and the 1 GiB set at P4. A lookup whose bank cycles are taken
 is refused. P5 compares and picks, and P6 returns the entry with its set and
 way and the slice's epoch. Lookups change no state.
+
+The grant of P1 depends on the miss handler's presentation, which arrives
+late in the cycle. The slice therefore registers every presented lookup
+with its three set hashes, and P2 picks the admitted one with the
+registered grant. The bank reservation table, the sweep windows and the
+admission sit in ``gdt_slice_book``, the stages from P2 on in
+``gdt_slice_probe``, and the banks with the valid and PLRU bits in
+``gdt_l2_slice`` itself. The slice parts share their set and row helpers
+through ``gdt_slice_functions.svh``.
 
 Promotion records arrive as fills or touches. A fill reads its set, checks for
 a duplicate, picks the victim from the valid and PLRU bits and writes the

@@ -38,6 +38,8 @@ UNITS = {
     "gdt_miss_lookup": ("miss", "miss_random_1"),
     "gdt_miss_answer": ("miss", "miss_random_1"),
     "gdt_l2_slice": ("slice", "slice_random_3"),
+    "gdt_slice_book": ("slice", "slice_random_3"),
+    "gdt_slice_probe": ("slice", "slice_random_3"),
     "gdt_slice_fill": ("slice", "slice_random_3"),
     "gdt_slice_filter": ("slice", "slice_random_3"),
     "gdt_slice_promo": ("slice", "slice_random_3"),
