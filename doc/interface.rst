@@ -116,8 +116,8 @@ a squash in the same cycle covers.
 Ready is low while reset is asserted and for two cycles after ``rst_ni``
 rises (the reset synchronizer), while this core has a fence pending other
 than a SINVAL form (from its acceptance until its acknowledgment), for a
-fence while the core's fence queue is full, and in cycles in which the
-refill lane needs a free slot for an answer that waits.
+fence while the core's fence queue is full, and in every cycle that follows
+one which left an answer waiting for the refill lane.
 
 Answers
 -------
@@ -168,6 +168,20 @@ the refill lane when the walk returns, in a cycle that carries no L2-hit
 answer. A walk answer has no fixed latency, because it depends on the memory
 behind AXI and on the other walks. Waiters of one walk are answered one per cycle, in an order that is
 free.
+
+Once the walk has returned, the wait for the refill lane is bounded. Say the
+walk result reaches the core in cycle R. Ready stays low from R + 2 until no
+walk answer of the core waits, so only requests accepted up to R + 1 can
+still go ahead. In each cycle the refill lane carries an L2-hit answer
+first, then a fence acknowledgment, then a waiting walk answer, and it
+carries no walk answer in a cycle in which the core applies a scope. Every
+cycle that the answer loses goes to one of the other 15 waiter slots, to
+one of at most four fence acknowledgments (the depth of the fence queue,
+SINVAL forms included) or to a scope. The answer is therefore sent by
+R + 20 + s, where s counts the scopes the core applies from R + 1 on. For
+example, a walk that returns while three other waiters hold results, one
+L2 hit is due and four SINVAL forms are queued is answered no later than
+R + 9 when no scope arrives.
 
 Translation
 -----------

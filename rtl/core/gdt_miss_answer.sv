@@ -1,7 +1,7 @@
 // Answer selection of the miss handler. An L2 hit takes its fixed refill
 // cycle, a fence acknowledgment takes the next free one, and a pending waiter
-// of a held result takes any cycle left. When answers wait, the core port is
-// asked to withhold ready so that new lookups leave a cycle free.
+// of a held result takes any cycle left. While any answer waits, the core port
+// is asked to withhold ready, so only requests already taken can overtake it.
 module gdt_miss_answer
   import gdt_pkg::*;
 #(
@@ -92,6 +92,7 @@ module gdt_miss_answer
   waiter_id_t pick_index;
   logic       hold_q;
   logic       pending_take;
+  logic [Waiters-1:0] pending_left;
 
   always_comb begin
     first_found = 1'b0;
@@ -127,11 +128,20 @@ module gdt_miss_answer
   assign answer_valid_o    = slice_answer_i || pending_take;
   assign answer_index_o    = slice_answer_i ? slice_waiter_i : pick_index;
 
+  // Ready stays low while a live waiter is still pending after this cycle.
+  // Holding it only after a lost cycle let a new lookup in whenever another
+  // waiter took the lane, so a stream of lookups could delay one answer
+  // without limit.
+  always_comb begin
+    pending_left = pending_i & live_i;
+    if (pending_take) pending_left[pick_index] = 1'b0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= (pick_found && !pending_take) || (fence_ack_valid_i && slice_answer_i);
+      hold_q <= (pending_left != '0) || (fence_ack_valid_i && slice_answer_i);
     end
   end
 
@@ -232,6 +242,8 @@ module gdt_miss_answer
     pending_take |-> pending_i[pick_index] && !squash_i[pick_index]);
   a_slice_not_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
     slice_answer_i |-> !pending_i[slice_waiter_i]);
+  a_hold_while_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pending_left != '0 |=> hold_o);
 `endif
 
 endmodule
