@@ -3,12 +3,16 @@
 # scope covers from an older epoch, and a shadow insert that does still
 # carries its old epoch
 [tasks]
-bmc
-cover
+bmc base
+wrap bmc start250
+wrapcover start250
+cover base
 
 [options]
 bmc: mode bmc
 bmc: depth 16
+wrapcover: mode cover
+wrapcover: depth 20
 cover: mode cover
 cover: depth 20
 timeout 900
@@ -16,9 +20,11 @@ timeout 900
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+wrapcover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv
+base: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv
+start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv -G EpochStart=250
 prep -top gdt_fence_miss_fv
 memory_map
 opt -fast
@@ -37,3 +43,6 @@ opt -fast
 ../../rtl/core/gdt_miss_walk_req.sv
 ../../rtl/core/gdt_miss_handler.sv
 gdt_fence_miss_fv.sv
+gdt_fv_reset.svh
+gdt_fv_driver.svh
+gdt_fv_fence.svh

@@ -3,12 +3,16 @@
 # older epoch carries an epoch older than the scope's, and no answer carries
 # an epoch newer than the slice's own
 [tasks]
-bmc
-cover
+bmc base
+wrap bmc start250
+wrapcover start250
+cover base
 
 [options]
 bmc: mode bmc
 bmc: depth 14
+wrapcover: mode cover
+wrapcover: depth 20
 cover: mode cover
 cover: depth 20
 timeout 900
@@ -16,10 +20,13 @@ timeout 900
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+wrapcover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_ram_1p_fv.sv gdt_fifo.sv gdt_rr_arb.sv gdt_slice_filter.sv gdt_slice_promo.sv gdt_slice_fill.sv gdt_l2_slice.sv gdt_fence_slice_fv.sv --top gdt_fence_slice_fv
+base: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_ram_1p_fv.sv gdt_fifo.sv gdt_rr_arb.sv gdt_slice_filter.sv gdt_slice_promo.sv gdt_slice_fill.sv gdt_l2_slice.sv gdt_fence_slice_fv.sv --top gdt_fence_slice_fv
+start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_ram_1p_fv.sv gdt_fifo.sv gdt_rr_arb.sv gdt_slice_filter.sv gdt_slice_promo.sv gdt_slice_fill.sv gdt_l2_slice.sv gdt_fence_slice_fv.sv --top gdt_fence_slice_fv -G EpochStart=250
 prep -top gdt_fence_slice_fv
+start250: connect -port $driver$u_dut.u_filter.epoch_q AD 8'b11111010
 memory_map
 opt -fast
 
@@ -34,3 +41,6 @@ gdt_ram_1p_fv.sv
 ../../rtl/slice/gdt_slice_fill.sv
 ../../rtl/slice/gdt_l2_slice.sv
 gdt_fence_slice_fv.sv
+gdt_fv_reset.svh
+gdt_fv_driver.svh
+gdt_fv_fence.svh

@@ -3,12 +3,22 @@
 # holds data read before it carries an older epoch, and the walk caches
 # neither hold nor take such an entry
 [tasks]
-bmc
-cover
+bmc base deep
+sticky bmc ctx3
+stickycover ctx3
+wrap bmc start250
+wrapcover start250
+cover base
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+deep: depth 18
+sticky: depth 12
+wrap: depth 14
+wrapcover: mode cover
+stickycover: mode cover
+stickycover: depth 20
+wrapcover: depth 20
 cover: mode cover
 cover: depth 20
 timeout 900
@@ -16,10 +26,15 @@ timeout 900
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+stickycover: smtbmc yices
+wrapcover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv
+base: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv
+ctx3: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv -G Contexts=3
+start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv -G EpochStart=250
 prep -top gdt_fence_walk_fv
+start250: connect -port $driver$u_dut.u_fence.epoch_q AD 8'b11111010
 memory_map
 opt -fast
 # out-of-range selects leave x bits, which the proof takes as free values
@@ -41,3 +56,6 @@ setundef -anyseq
 ../../rtl/walk/gdt_walk_contexts.sv
 ../../rtl/walk/gdt_walk_scheduler.sv
 gdt_fence_walk_fv.sv
+gdt_fv_reset.svh
+gdt_fv_driver.svh
+gdt_fv_fence.svh

@@ -8,7 +8,8 @@
 module gdt_fence_miss_fv
   import gdt_pkg::*;
 #(
-  parameter gdt_cfg_t Cfg = FormalCfg
+  parameter gdt_cfg_t    Cfg        = FormalCfg,
+  parameter int unsigned EpochStart = 0      // leaf epoch after reset
 ) (
   input  logic        clk_i,
   input  logic        miss_valid_i,
@@ -44,21 +45,9 @@ module gdt_fence_miss_fv
   localparam int unsigned Entries      = Cfg.MissEntries;
   localparam int unsigned SliceLatency = 5;
   localparam int unsigned EpochSpread  = 16;
-  localparam int unsigned EpochLimit   = 100;
   localparam int unsigned Mark         = PpnWidth - 1;
 
-  logic rst_ni;
-
-`ifdef FORMAL
-  initial rst_ni = 1'b0;
-  always @(posedge clk_i) rst_ni <= 1'b1;
-`else
-  initial begin
-    rst_ni = 1'b0;
-    repeat (2) @(posedge clk_i);
-    rst_ni <= 1'b1;
-  end
-`endif
+  `include "gdt_fv_reset.svh"
 
   // ROB indices, as distances from the retire pointer
   rob_idx_t retire_q;
@@ -76,39 +65,14 @@ module gdt_fence_miss_fv
   assign squash_idx = rob_idx_t'(retire_ptr - 1 + squash_offset_i);
 
   // Leaf epoch and the symbolic fence
-  epoch_t epoch_q;
-  epoch_t flit_epoch;
-  logic   applied_q;
-  scope_t fence_scope;
+  `include "gdt_fv_fence.svh"
+
   scope_t inv_scope;
   logic   inv_apply;
 
-  function automatic scope_t make_scope(scope_kind_e kind, logic [2:0] page, logic [2:0] tags);
-    scope_t scope;
-    scope      = '0;
-    scope.kind = kind;
-    scope.vpn  = vpn_t'(page);
-    scope.virt = tags[2];
-    scope.asid = asid_t'(tags[1]);
-    scope.vmid = vmid_t'(tags[0]);
-    return scope;
-  endfunction
-
-  assign inv_apply   = inv_valid_i;
-  assign flit_epoch  = epoch_t'(epoch_q + 1);
-  assign fence_scope = make_scope(fence_kind_i, fence_page_i, fence_tags_i);
-  assign inv_scope   = (flit_epoch == fence_epoch_i) ? fence_scope :
-                       make_scope(inv_kind_i, inv_page_i, inv_tags_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q   <= '0;
-      applied_q <= 1'b0;
-    end else if (inv_apply) begin
-      epoch_q <= flit_epoch;
-      if (flit_epoch == fence_epoch_i) applied_q <= 1'b1;
-    end
-  end
+  assign inv_apply = inv_valid_i;
+  assign inv_scope = (flit_epoch == fence_epoch_i) ? fence_scope :
+                     make_scope(inv_kind_i, inv_page_i, inv_tags_i);
 
   // Narrowed translations: eight pages, two contexts, small PPNs, and the
   // mark when S covers the translation and its epoch is older than E
@@ -288,27 +252,6 @@ module gdt_fence_miss_fv
     end
   end
 
-  scope_kind_e fence_kind_q;
-  logic [2:0]  fence_page_q;
-  logic [2:0]  fence_tags_q;
-  epoch_t      fence_epoch_q;
-
-  always_ff @(posedge clk_i) begin
-    fence_kind_q  <= fence_kind_i;
-    fence_page_q  <= fence_page_i;
-    fence_tags_q  <= fence_tags_i;
-    fence_epoch_q <= fence_epoch_i;
-  end
-
-  f_fence_constant : assume property (@(posedge clk_i)
-    !rst_ni || (fence_kind_i == fence_kind_q && fence_page_i == fence_page_q &&
-                fence_tags_i == fence_tags_q && fence_epoch_i == fence_epoch_q));
-  f_fence_epoch : assume property (@(posedge clk_i)
-    fence_epoch_i != '0 && int'(fence_epoch_i) <= EpochLimit);
-  f_epoch_limit : assume property (@(posedge clk_i)
-    !rst_ni || !inv_valid_i || int'(flit_epoch) <= int'(fence_epoch_i) + EpochLimit);
-  f_scope_kind : assume property (@(posedge clk_i)
-    int'(inv_kind_i) <= int'(ScopeGpa) && int'(fence_kind_i) <= int'(ScopeGpa));
 `ifdef FORMAL
   f_one_lap : assume property (@(posedge clk_i)
     !rst_ni || !retire_ptr[RobIdxWidth-1]);
@@ -448,12 +391,7 @@ module tb_fence_miss_fv;
     .fence_epoch_i      (fence_epoch)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic logic chance(int unsigned pct);
-    return ($urandom_range(99) < pct);
-  endfunction
+  `include "gdt_fv_driver.svh"
 
   function automatic tlb_entry_t random_entry(logic [2:0] page, logic [1:0] ctx);
     tlb_entry_t entry;
@@ -500,6 +438,10 @@ module tb_fence_miss_fv;
     walk_epoch_offset = chance(50) ? 5'd16 : 5'($urandom_range(31));
     inv_valid         = chance(1) &&
                         int'(u_harness.flit_epoch) <= int'(fence_epoch) + 100;
+    // S waits for a marked entry that holds its answer, now and then
+    if (u_harness.flit_epoch == fence_epoch) begin
+      inv_valid = u_harness.entry_marked != '0 || chance(1);
+    end
     inv_kind          = scope_kind_e'($urandom_range(int'(ScopeGpa)));
     inv_page          = 3'($urandom);
     inv_tags          = 3'($urandom);

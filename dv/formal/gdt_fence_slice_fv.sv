@@ -7,7 +7,8 @@
 module gdt_fence_slice_fv
   import gdt_pkg::*;
 #(
-  parameter gdt_cfg_t Cfg = FormalCfg
+  parameter gdt_cfg_t    Cfg        = FormalCfg,
+  parameter int unsigned EpochStart = 0      // leaf epoch after reset
 ) (
   input  logic                        clk_i,
   input  logic [Cfg.NumCores-1:0]     lk_valid_i,
@@ -37,46 +38,18 @@ module gdt_fence_slice_fv
 
   localparam int unsigned NumCores    = Cfg.NumCores;
   localparam int unsigned EpochSpread = 16;
-  localparam int unsigned EpochLimit  = 100;
   localparam int unsigned Mark        = PpnWidth - 1;
 
-  logic rst_ni;
-
-`ifdef FORMAL
-  initial rst_ni = 1'b0;
-  always @(posedge clk_i) rst_ni <= 1'b1;
-`else
-  initial begin
-    rst_ni = 1'b0;
-    repeat (2) @(posedge clk_i);
-    rst_ni <= 1'b1;
-  end
-`endif
+  `include "gdt_fv_reset.svh"
 
   // Slice epoch and the symbolic fence
-  epoch_t    epoch_q;
-  epoch_t    flit_epoch;
-  logic      applied_q;
-  scope_t    fence_scope;
-  inv_flit_t inv_flit;
+  `include "gdt_fv_fence.svh"
 
-  function automatic scope_t make_scope(scope_kind_e kind, logic [2:0] page, logic [2:0] tags);
-    scope_t scope;
-    scope      = '0;
-    scope.kind = kind;
-    scope.vpn  = vpn_t'(page);
-    scope.virt = tags[2];
-    scope.asid = asid_t'(tags[1]);
-    scope.vmid = vmid_t'(tags[0]);
-    return scope;
-  endfunction
+  inv_flit_t inv_flit;
 
   function automatic logic marked(tlb_entry_t entry);
     return entry.ppn[Mark];
   endfunction
-
-  assign flit_epoch  = epoch_t'(epoch_q + 1);
-  assign fence_scope = make_scope(fence_kind_i, fence_page_i, fence_tags_i);
 
   always_comb begin
     inv_flit       = '0;
@@ -85,16 +58,6 @@ module gdt_fence_slice_fv
     inv_flit.epoch = flit_epoch;
     inv_flit.scope = (flit_epoch == fence_epoch_i) ? fence_scope :
                      make_scope(inv_kind_i, inv_page_i, inv_tags_i);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q   <= '0;
-      applied_q <= 1'b0;
-    end else if (inv_valid_i) begin
-      epoch_q <= flit_epoch;
-      if (flit_epoch == fence_epoch_i) applied_q <= 1'b1;
-    end
   end
 
   // Narrowed lookups and records. A record the slice has not taken is held
@@ -186,18 +149,7 @@ module gdt_fence_slice_fv
   // ---------------------------------------------------------------------------
   // A group's last scope comes only once the previous acknowledgment has
   // gone, as the engine keeps one group in the tree.
-  scope_kind_e fence_kind_q;
-  logic [2:0]  fence_page_q;
-  logic [2:0]  fence_tags_q;
-  epoch_t      fence_epoch_q;
   logic        ack_open_q;
-
-  always_ff @(posedge clk_i) begin
-    fence_kind_q  <= fence_kind_i;
-    fence_page_q  <= fence_page_i;
-    fence_tags_q  <= fence_tags_i;
-    fence_epoch_q <= fence_epoch_i;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni)                        ack_open_q <= 1'b0;
@@ -205,15 +157,6 @@ module gdt_fence_slice_fv
     else if (ack_valid && ack_ready_i)  ack_open_q <= 1'b0;
   end
 
-  f_fence_constant : assume property (@(posedge clk_i)
-    !rst_ni || (fence_kind_i == fence_kind_q && fence_page_i == fence_page_q &&
-                fence_tags_i == fence_tags_q && fence_epoch_i == fence_epoch_q));
-  f_fence_epoch : assume property (@(posedge clk_i)
-    fence_epoch_i != '0 && int'(fence_epoch_i) <= EpochLimit);
-  f_epoch_limit : assume property (@(posedge clk_i)
-    !rst_ni || !inv_valid_i || int'(flit_epoch) <= int'(fence_epoch_i) + EpochLimit);
-  f_scope_kind : assume property (@(posedge clk_i)
-    int'(inv_kind_i) <= int'(ScopeGpa) && int'(fence_kind_i) <= int'(ScopeGpa));
   f_one_group : assume property (@(posedge clk_i)
     !rst_ni || !inv_valid_i || !inv_last_i || !ack_open_q);
 
@@ -324,12 +267,7 @@ module tb_fence_slice_fv;
     .fence_epoch_i     (fence_epoch)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic logic chance(int unsigned pct);
-    return ($urandom_range(99) < pct);
-  endfunction
+  `include "gdt_fv_driver.svh"
 
   int unsigned cycle;
   int unsigned marked_before;
@@ -339,13 +277,13 @@ module tb_fence_slice_fv;
   always @(negedge clk) begin
     for (int c = 0; c < NumCores; c++) begin
       lk_valid[c] = chance(40);
-      lk_page[c]  = 3'($urandom);
+      lk_page[c]  = chance(50) ? fence_page : 3'($urandom);
       lk_ctx[c]   = 2'($urandom);
       lk_miss[c]  = miss_id_t'($urandom);
       begin
         prm_valid[c]        = chance(30);
         prm_touch[c]        = chance(30);
-        prm_page[c]         = 3'($urandom);
+        prm_page[c]         = chance(50) ? fence_page : 3'($urandom);
         prm_level[c]        = chance(70) ? Level4K : (chance(50) ? Level2M : Level1G);
         prm_tags[c]         = 3'($urandom);
         prm_ppn[c]          = 2'($urandom);
@@ -355,6 +293,8 @@ module tb_fence_slice_fv;
       end
     end
     inv_valid = chance(1) && int'(u_harness.flit_epoch) <= int'(fence_epoch) + 100;
+    // S goes down while lookups are in the pipeline, now and then
+    if (u_harness.flit_epoch == fence_epoch) inv_valid = (lk_valid != '0) && chance(20);
     inv_last  = chance(50) && !u_harness.ack_open_q;
     inv_kind  = scope_kind_e'($urandom_range(int'(ScopeGpa)));
     inv_page  = 3'($urandom);

@@ -12,7 +12,9 @@
 module gdt_fence_walk_fv
   import gdt_pkg::*;
 #(
-  parameter gdt_cfg_t Cfg = FormalCfg
+  parameter gdt_cfg_t    Cfg        = FormalCfg,
+  parameter int unsigned EpochStart = 0,     // leaf epoch after reset
+  parameter int unsigned Contexts   = Cfg.WalkContexts
 ) (
   input  logic                    clk_i,
   // walk requests, one per core
@@ -46,7 +48,7 @@ module gdt_fence_walk_fv
   // memory
   input  logic                    rd_req_ready_i,
   input  logic                    rd_rsp_valid_i,
-  input  logic                    rd_rsp_ctx_i,
+  input  logic [((Contexts > 1) ? $clog2(Contexts) : 1)-1:0] rd_rsp_ctx_i,
   input  logic                    rd_rsp_error_i,
   // step unit
   input  logic                    pte_leaf_i,
@@ -62,10 +64,19 @@ module gdt_fence_walk_fv
   input  epoch_t                  fence_epoch_i
 );
 
+  // Three contexts let a finished result wait two cycles for the result
+  // port, so a scope that misses it can follow one that covered it
+  function automatic gdt_cfg_t with_contexts(gdt_cfg_t cfg, int unsigned contexts);
+    gdt_cfg_t result;
+    result              = cfg;
+    result.WalkContexts = contexts;
+    return result;
+  endfunction
+
+  localparam gdt_cfg_t    WalkCfg     = with_contexts(Cfg, Contexts);
   localparam int unsigned NumCores    = Cfg.NumCores;
-  localparam int unsigned NumCtx      = Cfg.WalkContexts;
+  localparam int unsigned NumCtx      = WalkCfg.WalkContexts;
   localparam int unsigned EpochSpread = 16;
-  localparam int unsigned EpochLimit  = 100;
   localparam int unsigned VsMark      = PpnWidth - 1;
   localparam int unsigned GMark       = PpnWidth - 2;
   localparam int unsigned GpaMark     = PpnWidth - 3;
@@ -73,43 +84,17 @@ module gdt_fence_walk_fv
   localparam int unsigned GAddr       = PaWidth - 2;
   localparam int unsigned GpaAddr     = PaWidth - 3;
 
-  logic rst_ni;
-
-`ifdef FORMAL
-  initial rst_ni = 1'b0;
-  always @(posedge clk_i) rst_ni <= 1'b1;
-`else
-  initial begin
-    rst_ni = 1'b0;
-    repeat (2) @(posedge clk_i);
-    rst_ni <= 1'b1;
-  end
-`endif
+  `include "gdt_fv_reset.svh"
 
   // ---------------------------------------------------------------------------
   // Leaf epoch and the symbolic fence
   // ---------------------------------------------------------------------------
-  epoch_t    epoch_q;
-  epoch_t    flit_epoch;
-  logic      applied_q;
+  `include "gdt_fv_fence.svh"
+
   logic      apply_fence;
   logic      before_q;
-  scope_t    fence_scope;
   inv_flit_t inv_flit;
 
-  function automatic scope_t make_scope(scope_kind_e kind, logic [2:0] page, logic [2:0] tags);
-    scope_t scope;
-    scope      = '0;
-    scope.kind = kind;
-    scope.vpn  = vpn_t'(page);
-    scope.virt = tags[2];
-    scope.asid = asid_t'(tags[1]);
-    scope.vmid = vmid_t'(tags[0]);
-    return scope;
-  endfunction
-
-  assign flit_epoch  = epoch_t'(epoch_q + 1);
-  assign fence_scope = make_scope(fence_kind_i, fence_page_i, fence_tags_i);
   assign apply_fence = inv_valid_i && (flit_epoch == fence_epoch_i);
   // data read in this cycle or earlier still counts as read before S
   assign before_q    = !applied_q;
@@ -122,15 +107,6 @@ module gdt_fence_walk_fv
     inv_flit.scope = apply_fence ? fence_scope : make_scope(inv_kind_i, inv_page_i, inv_tags_i);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q   <= '0;
-      applied_q <= 1'b0;
-    end else if (inv_valid_i) begin
-      epoch_q <= flit_epoch;
-      if (apply_fence) applied_q <= 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Requests and fills
@@ -241,7 +217,7 @@ module gdt_fence_walk_fv
   end
 
   gdt_walk_scheduler #(
-    .Cfg(Cfg)
+    .Cfg(WalkCfg)
   ) u_dut (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -320,7 +296,7 @@ module gdt_fence_walk_fv
         if (issue && rd_req_ctx == ctx_id_t'(c)) begin
           read_q[c]        <= 1'b1;
           read_before_q[c] <= before_q;
-        end else if (rd_rsp_valid_i && rd_rsp_ctx_i == 1'(c)) begin
+        end else if (rd_rsp_valid_i && int'(rd_rsp_ctx_i) == c) begin
           read_q[c] <= 1'b0;
         end
       end
@@ -371,7 +347,7 @@ module gdt_fence_walk_fv
 
   always_comb begin
     marks    = step_state.addr[VsAddr:GpaAddr] | step_state.gpa[VsAddr:GpaAddr];
-    if (read_before_q[step_ctx[0]]) begin
+    if (read_before_q[step_ctx]) begin
       marks[2] = marks[2] || !step_state.g_stage;
       marks[1] = marks[1] || step_state.g_stage;
       marks[0] = marks[0] || (step_gleaf &&
@@ -516,27 +492,6 @@ module gdt_fence_walk_fv
     fill_q <= wc_fill;
   end
 
-  scope_kind_e fence_kind_q;
-  logic [2:0]  fence_page_q;
-  logic [2:0]  fence_tags_q;
-  epoch_t      fence_epoch_q;
-
-  always_ff @(posedge clk_i) begin
-    fence_kind_q  <= fence_kind_i;
-    fence_page_q  <= fence_page_i;
-    fence_tags_q  <= fence_tags_i;
-    fence_epoch_q <= fence_epoch_i;
-  end
-
-  f_fence_constant : assume property (@(posedge clk_i)
-    !rst_ni || (fence_kind_i == fence_kind_q && fence_page_i == fence_page_q &&
-                fence_tags_i == fence_tags_q && fence_epoch_i == fence_epoch_q));
-  f_fence_epoch : assume property (@(posedge clk_i)
-    fence_epoch_i != '0 && int'(fence_epoch_i) <= EpochLimit);
-  f_epoch_limit : assume property (@(posedge clk_i)
-    !rst_ni || !inv_valid_i || int'(flit_epoch) <= int'(fence_epoch_i) + EpochLimit);
-  f_scope_kind : assume property (@(posedge clk_i)
-    int'(inv_kind_i) <= int'(ScopeGpa) && int'(fence_kind_i) <= int'(ScopeGpa));
   // the next group ends only after the previous acknowledgment has gone
   f_ack_order : assume property (@(posedge clk_i)
     !rst_ni || !(inv_valid_i && inv_last_i && ack_valid));
@@ -652,6 +607,25 @@ module gdt_fence_walk_fv
     rst_ni && apply_fence && (u_dut.in_scope & ~u_dut.ctx_free) != '0);
   c_gpa_record : cover property (@(posedge clk_i)
     rst_ni && apply_fence && fence_kind_i == ScopeGpa && (u_dut.u_fence.record_hit != '0));
+  // A finished result that S covered stays marked while a later scope
+  // misses it
+  logic sticky_held;
+
+  always_comb begin
+    sticky_held = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (u_dut.u_contexts.ctrl_q[c].state == 3'd3 && u_dut.u_contexts.ctrl_q[c].fenced &&
+          u_dut.u_contexts.apply_i && !u_dut.u_contexts.in_scope_i[c]) begin
+        sticky_held = 1'b1;
+      end
+    end
+  end
+
+  if (Contexts > 2) begin : g_sticky
+    c_sticky_mark : cover property (@(posedge clk_i)
+      rst_ni && applied_q && sticky_held);
+  end
+
   c_cache_cleaned : cover property (@(posedge clk_i)
     rst_ni && apply_fence && cache_held);
 
@@ -659,8 +633,12 @@ endmodule
 
 `ifndef FORMAL
 // Random driver for the walk scheduler harness in the simulator
-module tb_fence_walk_fv;
+module tb_fence_walk_fv
   import gdt_pkg::*;
+#(
+  parameter int          FenceKind = -1,  // scope kind of S, random when negative
+  parameter int unsigned Contexts  = FormalCfg.WalkContexts
+);
 
   localparam int unsigned SimCycles = 20000;
 
@@ -692,7 +670,7 @@ module tb_fence_walk_fv;
   logic                          ack_ready;
   logic                          rd_req_ready;
   logic                          rd_rsp_valid;
-  logic                          rd_rsp_ctx;
+  logic [((Contexts > 1) ? $clog2(Contexts) : 1)-1:0] rd_rsp_ctx;
   logic                          rd_rsp_error;
   logic                          pte_leaf;
   logic                          pte_fault;
@@ -705,7 +683,9 @@ module tb_fence_walk_fv;
   logic        [2:0]             fence_tags;
   epoch_t                        fence_epoch;
 
-  gdt_fence_walk_fv u_harness (
+  gdt_fence_walk_fv #(
+    .Contexts(Contexts)
+  ) u_harness (
     .clk_i              (clk),
     .req_valid_i        (req_valid),
     .req_page_i         (req_page),
@@ -748,12 +728,7 @@ module tb_fence_walk_fv;
     .fence_epoch_i      (fence_epoch)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic logic chance(int unsigned pct);
-    return ($urandom_range(99) < pct);
-  endfunction
+  `include "gdt_fv_driver.svh"
 
   int unsigned cycle;
   int unsigned results_after;
@@ -790,13 +765,14 @@ module tb_fence_walk_fv;
       miss_live[k] = chance(97) ? '1 : MaxMissEntries'($urandom);
     end
     inv_valid    = chance(3) && int'(u_harness.flit_epoch) <= int'(fence_epoch) + 100;
+    if (u_harness.flit_epoch == fence_epoch) inv_valid = 1'b1;
     inv_last     = chance(50) && !u_harness.ack_valid;
     inv_kind     = scope_kind_e'($urandom_range(int'(ScopeGpa)));
     inv_page     = 3'($urandom);
     inv_tags     = 3'($urandom);
     ack_ready    = chance(70);
     rd_req_ready = chance(70);
-    rd_rsp_ctx   = 1'($urandom);
+    rd_rsp_ctx   = $urandom_range(Contexts - 1);
     rd_rsp_valid = chance(40) && u_harness.read_q[rd_rsp_ctx];
     rd_rsp_error = chance(3);
     pte_leaf     = chance(35);
@@ -828,6 +804,17 @@ module tb_fence_walk_fv;
     end
   end
 
+  // S goes down when it meets two finished results or a walk's GPA record,
+  // and only now and then otherwise, so that the rare cases are reached
+  always @(negedge clk) begin
+    #1;
+    if (u_harness.flit_epoch == fence_epoch && inv_valid &&
+        $countones(u_harness.u_dut.u_contexts.ctx_send_o) < 2 &&
+        u_harness.u_dut.u_fence.record_hit == '0) begin
+      inv_valid = chance(2);
+    end
+  end
+
   initial begin
     cycle         = 0;
     results_after = 0;
@@ -836,7 +823,8 @@ module tb_fence_walk_fv;
     restarts      = 0;
     req_valid     = '0;
     fill_valid    = '0;
-    fence_kind    = scope_kind_e'($urandom_range(int'(ScopeGpa)));
+    fence_kind    = (FenceKind < 0) ? scope_kind_e'($urandom_range(int'(ScopeGpa))) :
+                                      scope_kind_e'(FenceKind);
     fence_page    = 3'($urandom);
     fence_tags    = 3'($urandom);
     fence_epoch   = epoch_t'($urandom_range(40, 20));
