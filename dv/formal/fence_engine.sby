@@ -8,7 +8,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 24
+cover: depth 40
 timeout 600
 
 [engines]
@@ -24,3 +24,5 @@ prep -top gdt_fence_engine_fv
 ../../rtl/pkg/gdt_tree_table.svh
 ../../rtl/shootdown/gdt_shootdown_engine.sv
 gdt_fence_engine_fv.sv
+gdt_fv_reset.svh
+gdt_fv_driver.svh

@@ -4,7 +4,11 @@
 module gdt_fence_engine_fv
   import gdt_pkg::*;
 #(
-  parameter gdt_cfg_t Cfg = FormalCfg
+  parameter gdt_cfg_t    Cfg       = FormalCfg,
+  parameter int unsigned DownWait  = 2,   // root refuses a flit at most this many cycles in a row
+  parameter int unsigned AckWait   = 12,  // every leaf acknowledges within this many cycles of a group's last scope
+  parameter int unsigned RoomWait  = 2,   // fabric port lacks broadcast room at most this many cycles in a row
+  parameter int unsigned DoneBound = 2 * AckWait + 3 * DownWait + RoomWait + 3
 ) (
   input  logic                     clk_i,
   input  logic [Cfg.NumCores-1:0]  fence_valid_i,
@@ -19,18 +23,7 @@ module gdt_fence_engine_fv
   localparam int unsigned NumCores  = Cfg.NumCores;
   localparam int unsigned NumLeaves = Cfg.NumLeaves;
 
-  logic rst_ni;
-
-`ifdef FORMAL
-  initial rst_ni = 1'b0;
-  always @(posedge clk_i) rst_ni <= 1'b1;
-`else
-  initial begin
-    rst_ni = 1'b0;
-    repeat (2) @(posedge clk_i);
-    rst_ni <= 1'b1;
-  end
-`endif
+  `include "gdt_fv_reset.svh"
 
   // Core tags
   // Every fence carries the number of its core in asid[0]. The engine never
@@ -159,6 +152,37 @@ module gdt_fence_engine_fv
   f_ack_owed : assume property (@(posedge clk_i)
     !rst_ni || !up_valid_i || ((int'(up_leaf_i) < NumLeaves) && owed_q[up_leaf_i]));
 
+  // Bounded environment
+  // The root takes a flit after at most DownWait refusals, each leaf's
+  // acknowledgment is up within AckWait cycles of the group's last scope
+  // (the leaves' own bounds and the switch counters' bound on the way up),
+  // and the fabric port has room again after at most RoomWait cycles.
+  localparam int unsigned WaitWidth = 6;
+
+  logic [WaitWidth-1:0] down_wait_q;
+  logic [WaitWidth-1:0] ack_wait_q;
+  logic [WaitWidth-1:0] room_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_wait_q <= '0;
+      ack_wait_q  <= '0;
+      room_wait_q <= '0;
+    end else begin
+      down_wait_q <= (down_valid && !down_ready_i && down_wait_q != '1) ? down_wait_q + 1'b1 : '0;
+      ack_wait_q  <= (last_fire || owed_q == '0) ? '0 :
+                     (ack_wait_q != '1) ? ack_wait_q + 1'b1 : ack_wait_q;
+      room_wait_q <= (!bcast_room_i && room_wait_q != '1) ? room_wait_q + 1'b1 : '0;
+    end
+  end
+
+  f_down_wait : assume property (@(posedge clk_i)
+    !rst_ni || !down_valid || down_ready_i || down_wait_q < WaitWidth'(DownWait));
+  f_ack_wait : assume property (@(posedge clk_i)
+    !rst_ni || owed_q == '0 || ack_wait_q < WaitWidth'(AckWait));
+  f_room_wait : assume property (@(posedge clk_i)
+    !rst_ni || bcast_room_i || room_wait_q < WaitWidth'(RoomWait));
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -186,6 +210,34 @@ module gdt_fence_engine_fv
   f_epoch_step : assert property (@(posedge clk_i)
     !rst_ni || !down_fire || down_flit.epoch == epoch_t'(epoch_q + 1));
 
+  // Every fence is done within DoneBound cycles of its acceptance (the
+  // cycle after acceptance counts as one). With the
+  // done-after-leaves property and the open flag, which only a new
+  // acceptance sets again, each fence gets exactly one answer.
+  logic [NumCores-1:0][WaitWidth-1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCores; c++) begin
+        if (accept[c])                             age_q[c] <= '0;
+        else if (open_q[c] && age_q[c] != '1)      age_q[c] <= age_q[c] + 1'b1;
+      end
+    end
+  end
+
+  logic [NumCores-1:0] done_late;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      done_late[c] = open_q[c] && age_q[c] >= WaitWidth'(DoneBound);
+    end
+  end
+
+  f_done_bound : assert property (@(posedge clk_i)
+    !rst_ni || done_late == '0);
+
   // One group in the tree at a time
   f_one_group : assert property (@(posedge clk_i)
     !rst_ni || !last_fire || owed_q == '0);
@@ -205,6 +257,8 @@ module gdt_fence_engine_fv
     rst_ni && fence_done == '1);
   c_next_group_waits : cover property (@(posedge clk_i)
     rst_ni && fence_done[0] && open_q[1] && !sent_q[1]);
+  c_done_at_bound : cover property (@(posedge clk_i)
+    rst_ni && fence_done[0] && age_q[0] == WaitWidth'(DoneBound - 1));
 
 endmodule
 
@@ -236,12 +290,7 @@ module tb_fence_engine_fv;
     .up_leaf_i    (up_leaf)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic logic chance(int unsigned pct);
-    return ($urandom_range(99) < pct);
-  endfunction
+  `include "gdt_fv_driver.svh"
 
   int unsigned         cycle;
   int unsigned         done_count;
@@ -258,12 +307,21 @@ module tb_fence_engine_fv;
         scope[c]       = scope_t'({$urandom, $urandom, $urandom});
       end
     end
-    bcast_room    = chance(80);
+    bcast_room    = chance(80) || u_harness.room_wait_q >= 6'(u_harness.RoomWait);
     bcast_pending = Cfg.NumCores'($urandom) & Cfg.NumCores'($urandom);
-    down_ready    = chance(60);
+    down_ready    = chance(60) || u_harness.down_wait_q >= 6'(u_harness.DownWait);
     up_valid   = 1'b0;
     up_leaf    = leaf_id_t'($urandom_range(Cfg.NumLeaves - 1));
     if (u_harness.owed_q[up_leaf] && chance(40)) up_valid = 1'b1;
+
+    // the last owed leaves answer in time for the bound
+    if (!up_valid && u_harness.owed_q != '0 &&
+        int'(u_harness.ack_wait_q) + $countones(u_harness.owed_q) >= int'(u_harness.AckWait)) begin
+      for (int l = Cfg.NumLeaves - 1; l >= 0; l--) begin
+        if (u_harness.owed_q[l]) up_leaf = leaf_id_t'(l);
+      end
+      up_valid = 1'b1;
+    end
   end
 
   always @(posedge clk) begin
