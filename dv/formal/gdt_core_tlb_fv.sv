@@ -8,7 +8,7 @@ module gdt_core_tlb_fv
   parameter int unsigned RetireWidth = 3,    // most instructions retired per cycle
   parameter int unsigned WalkLatency = 4,    // prompt environment: walk answered by then
   parameter int unsigned FenceLatency = 4,   // prompt environment: fence done by then
-  parameter int unsigned AnswerBound = 18,   // prompt environment: lookup answered by T+AnswerBound
+  parameter int unsigned AnswerBound = 22,   // prompt environment: lookup answered by T+AnswerBound
   parameter bit          Prompt      = 1'b0, // environment answers promptly, no scopes
   parameter int unsigned Window      = 16    // requests at most this far ahead of the retire pointer
 ) (
@@ -40,8 +40,7 @@ module gdt_core_tlb_fv
   localparam int unsigned ShadowEntries = Cfg.ShadowEntries;
   localparam int unsigned WindowBits    = $clog2(Window);
   localparam int unsigned PageBits      = 3;
-
-  logic rst_ni;
+  localparam int unsigned FenceQueue    = 4;  // fence queue entries per core
 
   // Narrowed inputs
   // Addresses and translations vary over eight pages, two ASIDs and small
@@ -97,16 +96,7 @@ module gdt_core_tlb_fv
     inv_flit.scope.virt = 1'b0;
   end
 
-`ifdef FORMAL
-  initial rst_ni = 1'b0;
-  always @(posedge clk_i) rst_ni <= 1'b1;
-`else
-  initial begin
-    rst_ni = 1'b0;
-    repeat (2) @(posedge clk_i);
-    rst_ni <= 1'b1;
-  end
-`endif
+  `include "gdt_fv_reset.svh"
 
   // Design outputs
   logic                      req_ready;
@@ -317,6 +307,11 @@ module gdt_core_tlb_fv
   f_track_constant : assume property (@(posedge clk_i)
     !rst_ni || track_rob_i == track_q);
 
+  // The design compares ROB indices only by their distance, so the retire
+  // pointer may start at zero without loss of generality
+  f_retire_start : assume property (@(posedge clk_i)
+    rst_ni || retire_ptr_i == '0);
+
   // Retire pointer moves forward by at most RetireWidth and never past a
   // request still waiting for its answer
   f_retire_step : assume property (@(posedge clk_i)
@@ -375,13 +370,6 @@ module gdt_core_tlb_fv
       !rst_ni || fences_open_q == '0 || fence_age_q < AgeWidth'(FenceLatency) || fence_done_i);
     f_no_scopes : assume property (@(posedge clk_i) !rst_ni || !inv_valid_i);
     f_no_squash : assume property (@(posedge clk_i) !rst_ni || !squash_valid_i);
-
-    // Leave out the SINVAL forms. Each is answered on the refill lane as soon
-    // as it is queued, ahead of a waiting walk answer, so every one accepted
-    // while a lookup waits can cost that lookup a cycle.
-    f_no_sinval : assume property (@(posedge clk_i)
-      !rst_ni || !req_valid_i ||
-      !(req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}));
 
     f_walk_kept : assume property (@(posedge clk_i)
       !rst_ni || !walk_rsp_valid_i || (!walk_rsp.dropped && walk_rsp.epoch == epoch_q));
@@ -443,6 +431,50 @@ module gdt_core_tlb_fv
   f_ack_kind : assert property (@(posedge clk_i)
     !rst_ni || !track_refill_answer || refill.fence_ack == track_fence_q);
 
+  // Walk answer waiting on the refill lane
+  // From the cycle the tracked lookup's waiter holds a result, ready stays
+  // low, so only answers owed to requests already taken can go first: the
+  // other waiters, at most one fence acknowledgment per fence queue entry,
+  // and the cycles in which a scope is applied.
+  logic                track_pending;
+  logic [AgeWidth-1:0] wait_lost_q;
+  logic [AgeWidth-1:0] wait_scopes_q;
+  logic [AgeWidth-1:0] wait_acks_q;
+
+  always_comb begin
+    track_pending = 1'b0;
+    for (int w = 0; w < Cfg.WaiterSlots; w++) begin
+      if (u_dut.u_miss.u_answer.pending_i[w] && u_dut.u_miss.u_answer.live_i[w] &&
+          u_dut.u_miss.u_answer.rob_i[w] == track_q) begin
+        track_pending = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_lost_q   <= '0;
+      wait_scopes_q <= '0;
+      wait_acks_q   <= '0;
+    end else if (!track_pending || track_answer) begin
+      wait_lost_q   <= '0;
+      wait_scopes_q <= '0;
+      wait_acks_q   <= '0;
+    end else begin
+      if (wait_lost_q != '1) wait_lost_q <= wait_lost_q + 1'b1;
+      if (u_dut.inv_apply && wait_scopes_q != '1) wait_scopes_q <= wait_scopes_q + 1'b1;
+      if (refill_valid && refill.fence_ack && wait_acks_q != '1) begin
+        wait_acks_q <= wait_acks_q + 1'b1;
+      end
+    end
+  end
+
+  f_pending_bound : assert property (@(posedge clk_i)
+    !rst_ni || !track_pending ||
+    wait_lost_q <= AgeWidth'(Cfg.WaiterSlots - 1 + FenceQueue) + wait_scopes_q);
+  f_pending_acks : assert property (@(posedge clk_i)
+    !rst_ni || wait_acks_q <= AgeWidth'(FenceQueue));
+
   // Prompt environment: every lookup is answered within its bound
   if (Prompt) begin : g_bound
     f_answer_bound : assert property (@(posedge clk_i)
@@ -485,6 +517,19 @@ module gdt_core_tlb_fv
       squashed_track_q <= 1'b1;
     end
   end
+
+  // The miss handler never names the index as an owner once its squash has
+  // been presented, unless it came back as a new request. An insert in the
+  // squash cycle itself is dropped by the shadow buffer.
+  logic insert_names_track;
+
+  assign insert_names_track =
+    u_dut.shadow_ins_valid &&
+    ((u_dut.shadow_ins.itlb_owner_valid && u_dut.shadow_ins.itlb_owner == track_q) ||
+     (u_dut.shadow_ins.dtlb_owner_valid && u_dut.shadow_ins.dtlb_owner == track_q));
+
+  f_no_squashed_owner : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_track_q || !insert_names_track);
 
   // The promotion of each shadow entry and the owners it is made for. An L1
   // insert is made for the owner of that L1, and a slice record for the
@@ -621,12 +666,7 @@ module tb_core_tlb_fv
     .track_rob_i     (track_rob)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic logic chance(int unsigned pct);
-    return ($urandom_range(99) < pct);
-  endfunction
+  `include "gdt_fv_driver.svh"
 
   // A few pages, so that lookups hit, merge and collide
   function automatic logic [XLEN-1:0] random_va();
@@ -643,7 +683,9 @@ module tb_core_tlb_fv
     pick = $urandom_range(99);
     if (pick < 30) return AccFetch;
     if (pick < 65) return AccLoad;
-    if (pick < 95) return AccStore;
+    if (pick < 93) return AccStore;
+    if (pick < 95) return AccSinvalVma;
+    if (pick < 97) return AccHinvalGvma;
     return AccSfenceVma;
   endfunction
 
@@ -698,7 +740,7 @@ module tb_core_tlb_fv
     req.spec      = chance(50);
     req.rs1_zero  = chance(50);
     req.rs2_zero  = chance(50);
-    if (Prompt && is_fence(req.access)) req.access = AccLoad;
+    if (Prompt && req.access == AccSfenceVma) req.access = AccLoad;
     req_valid = chance(60) && age < 16 && !u_harness.outstanding_q[age + step];
 
     // Slice answers exactly five cycles after each admit
