@@ -102,7 +102,6 @@ module gdt_inv_switch_fv
     return dests;
   endfunction
 
-  logic rst_ni;
   logic active_q;
 
   logic      [NumPorts-1:0]        in_valid;
@@ -114,16 +113,7 @@ module gdt_inv_switch_fv
   logic      [2:0][CountWidth-1:0] count_load;
 
   // Reset for the first cycles, ready expected from the next
-`ifdef FORMAL
-  initial rst_ni = 1'b0;
-  always @(posedge clk_i) rst_ni <= 1'b1;
-`else
-  initial begin
-    rst_ni = 1'b0;
-    repeat (2) @(posedge clk_i);
-    rst_ni <= 1'b1;
-  end
-`endif
+  `include "gdt_fv_reset.svh"
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) active_q <= 1'b0;
@@ -418,12 +408,7 @@ module tb_inv_switch_fv
   int unsigned weak_full [NumPorts];
   int unsigned marked;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic logic chance(int unsigned pct);
-    return ($urandom_range(99) < pct);
-  endfunction
+  `include "gdt_fv_driver.svh"
 
   always @(negedge clk) begin
     if (cycle % 500 == 0) begin

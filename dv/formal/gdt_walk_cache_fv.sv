@@ -37,18 +37,7 @@ module gdt_walk_cache_fv
   localparam int unsigned EpochSpread = 16;
   localparam int unsigned IdxWidth    = (Entries > 1) ? $clog2(Entries) : 1;
 
-  logic rst_ni;
-
-`ifdef FORMAL
-  initial rst_ni = 1'b0;
-  always @(posedge clk_i) rst_ni <= 1'b1;
-`else
-  initial begin
-    rst_ni = 1'b0;
-    repeat (2) @(posedge clk_i);
-    rst_ni <= 1'b1;
-  end
-`endif
+  `include "gdt_fv_reset.svh"
 
   function automatic wc_entry_t make_entry(logic [1:0] kind, logic [1:0] level, logic [2:0] page,
                                            logic [2:0] tags, logic core, logic g,
@@ -246,12 +235,7 @@ module tb_walk_cache_fv;
     .scope_tags_i       (scope_tags)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic logic chance(int unsigned pct);
-    return ($urandom_range(99) < pct);
-  endfunction
+  `include "gdt_fv_driver.svh"
 
   int unsigned cycle;
   int unsigned hits;

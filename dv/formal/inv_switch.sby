@@ -67,3 +67,5 @@ prep -top gdt_inv_switch_fv
 ../../rtl/pkg/gdt_tree_table.svh
 ../../rtl/shootdown/gdt_inv_switch.sv
 gdt_inv_switch_fv.sv
+gdt_fv_reset.svh
+gdt_fv_driver.svh

@@ -1,3 +1,4 @@
++incdir+dv/formal
 -f rtl/gdt_common.f
 -f rtl/gdt_walk.f
 dv/formal/gdt_walk_cache_fv.sv

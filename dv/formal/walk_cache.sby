@@ -25,3 +25,5 @@ opt -fast
 ../../rtl/pkg/gdt_tree_table.svh
 ../../rtl/walk/gdt_walk_cache.sv
 gdt_walk_cache_fv.sv
+gdt_fv_reset.svh
+gdt_fv_driver.svh
