@@ -11,6 +11,7 @@ bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 16
+timeout 900
 
 [engines]
 prove: abc pdr
