@@ -1,11 +1,12 @@
 # Synthesis of one top at the ASAP7 slow corner, with reports for tools/synth_report.py.
-# gatesyn tools/synth.tcl OUT_DIR TOP FILE_LIST SDC PLATFORM_DIR THREADS [KEEP_MODULES]
+# gatesyn tools/synth.tcl OUT_DIR TOP FILE_LIST SDC PLATFORM_DIR THREADS [KEEP_MODULES [STAGES_DIR]]
+# STAGES_DIR receives the inner stages that guide eqcheck.
 
 if {[llength $argv] < 6} {
-  puts stderr "usage: gatesyn tools/synth.tcl OUT_DIR TOP FILE_LIST SDC PLATFORM_DIR THREADS \[KEEP_MODULES\]"
+  puts stderr "usage: gatesyn tools/synth.tcl OUT_DIR TOP FILE_LIST SDC PLATFORM_DIR THREADS \[KEEP_MODULES \[STAGES_DIR\]\]"
   exit 2
 }
-lassign $argv out_dir top file_list sdc platform_dir threads keep_modules
+lassign $argv out_dir top file_list sdc platform_dir threads keep_modules stages_dir
 
 # File lists: one word a line, -f nesting, +incdir+ and comments
 proc read_file_list {path sources_var includes_var} {
@@ -86,7 +87,12 @@ if {[llength $keep_modules] > 0} {
 }
 
 read_sdc $sdc
-synthesize -effort medium
+if {$stages_dir ne ""} {
+  file delete -force $stages_dir
+  synthesize -effort medium -stages $stages_dir
+} else {
+  synthesize -effort medium
+}
 
 file mkdir $out_dir
 report_results > $out_dir/results.txt
