@@ -56,11 +56,16 @@ module tb_cluster;
     assign core_if[c].refill       = core_refill[c];
   end
 
+  // The synthesized netlist takes no parameters and has flat ports.
+`ifdef GDT_GATE_LEVEL
+  gdt_cluster u_dut (
+`else
   gdt_cluster #(
     .Cfg  (ReleaseCfg),
     .req_t(core_req_t),
     .rsp_t(core_rsp_t)
   ) u_dut (
+`endif
     .clk_i              (clk),
     .rst_ni             (rst_ni),
     .cluster_id_i       (ClusterIdWidth'(ClusterId)),

@@ -154,6 +154,31 @@ package gdt_pkg;
     Tree:               ReleaseTree
   };
 
+  // Layout build: the release cluster with 16-entry ITLBs and DTLBs, so that
+  // each core TLB fits a unit layout. Slices, walk caches and the tree are
+  // full size.
+  localparam gdt_cfg_t LayoutCfg = '{
+    NumCores:           4,
+    ItlbEntries:        16,
+    DtlbEntries:        16,
+    ShadowEntries:      16,
+    MissEntries:        8,
+    WaiterSlots:        16,
+    NumSlices:          4,
+    SliceSets:          256,
+    SliceWays:          4,
+    SliceBanks:         4,
+    WalkContexts:       8,
+    VsWalkCacheEntries: 32,
+    GWalkCacheEntries:  32,
+    GpaCacheEntries:    64,
+    RobIdxBits:         RobIdxWidth,
+    EpochBits:          EpochWidth,
+    NumLeaves:          10,
+    NumSwitches:        9,
+    Tree:               ReleaseTree
+  };
+
   // Two cores, one eight-entry slice (two sets of four ways) and two walk
   // contexts, with five leaves and a tree table of its own
   localparam gdt_cfg_t FormalCfg = '{

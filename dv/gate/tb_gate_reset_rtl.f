@@ -1,0 +1,2 @@
+-f rtl/gdt_cluster.f
+dv/gate/tb_gate_reset.sv
