@@ -28,5 +28,6 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include syn/synth.mk
+include syn/pnr.mk
 include model/model.mk
 include dv/xcheck/xcheck.mk

@@ -1,12 +1,13 @@
-# Layout of the cluster on ASAP7 with the flow scripts of OpenROAD
+# Layout on ASAP7 with the flow scripts of OpenROAD, for the cluster or one
+# unit top of syn/units (make pnr names it)
 SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 
-export DESIGN_NAME     = gdt_cluster
-export DESIGN_NICKNAME = gdt_cluster
+export DESIGN_NAME     ?= gdt_cluster
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLATFORM        = asap7
 
-# The flow starts from the netlist of make synth
+# The flow starts from a netlist of our own synthesis
 export SYNTH_NETLIST_FILES ?= $(REPO_DIR)/build/synth/gdt_cluster.v
 export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
 export SDC_FILE             = $(SYN_DIR)/gdt_cluster.sdc
@@ -30,3 +31,6 @@ export PLACE_DENSITY    = 0.60
 export PRE_FLOORPLAN_TCL             = $(SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL  = $(SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL          = $(SYN_DIR)/data_pins_only.tcl
+
+# Sign-off figures per corner for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff_report.tcl

@@ -1,0 +1,96 @@
+# Layout of each unit at the layout configuration: synthesis, then the router
+# under OpenROAD-flow-scripts, the equivalence check of the routed netlist
+# and the sign-off figures. Results land in $(BUILD_DIR)/pnr/UNIT.
+PNR_DIR     ?= $(BUILD_DIR)/pnr
+PNR_UNITS   ?= core_tlb slice walk shootdown
+PNR_LIST    ?= syn/units/layout_units.f
+PNR_SDC     ?= syn/gdt_cluster.sdc
+PNR_CORES   ?= 3
+PNR_THREADS ?= 3
+PNR_ABS     := $(abspath $(PNR_DIR))
+
+.PHONY: pnr pnr-units pnr-gate
+.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: $(addprefix pnr-synth-,$(PNR_UNITS)) $(addprefix pnr-flow-,$(PNR_UNITS))
+.PHONY: $(addprefix pnr-equiv-,$(PNR_UNITS)) $(addprefix pnr-report-,$(PNR_UNITS))
+
+# Units run one after another, so the machine keeps cores for others. Every
+# unit runs to its end, and the run fails if any of them failed.
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-gate || status=1; \
+	$(MAKE) --no-print-directory pnr-summary || status=1; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(MAKE) --no-print-directory pnr-synth-$*
+	$(MAKE) --no-print-directory pnr-flow-$*
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-equiv-$* || status=1; \
+	$(MAKE) --no-print-directory pnr-report-$* || status=1; \
+	exit $$status
+
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	@test -f "$(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib" || \
+	  { echo "pnr: no ASAP7 platform in '$(PLATFORM_DIR)'"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*/synth
+	@mkdir -p $(PNR_DIR)/$*/synth
+	$(SYNTH_CMD) $(PNR_ABS)/$*/synth gdt_layout_$* $(PNR_LIST) $(PNR_SDC) $(PLATFORM_DIR) \
+	  $(PNR_THREADS) "" $(PNR_ABS)/$*/synth/stages > $(PNR_DIR)/$*/synth/synth.log 2>&1 || \
+	  { tail -n 30 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+	@# A miss by the layout estimate (exit 1) is left to the router to repair.
+	$(SYNTH_REPORT) $(PNR_DIR)/$*/synth || test $$? -eq 1
+
+# The flow starts from the netlist above and redoes every stage.
+$(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*/flow
+	@mkdir -p $(PNR_DIR)/$*/flow
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile finish \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  DESIGN_NAME=gdt_layout_$* \
+	  WORK_HOME=$(PNR_ABS)/$*/flow \
+	  SYNTH_NETLIST_FILES=$(PNR_ABS)/$*/synth/gdt_layout_$*.v \
+	  OPENROAD_EXE=$(PNR_EXE) \
+	  SIGNOFF_WIRING_TCL=$(PNR_WIRING_HOOK) \
+	  NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+$(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
+	$(EQUIV_CMD) $(PNR_ABS)/$*/equiv gdt_layout_$* $(PNR_LIST) $(PNR_ABS)/$*/synth/stages \
+	  $(PNR_ABS)/$*/flow/results/asap7/gdt_layout_$*/base/6_final.v $(PLATFORM_DIR)
+
+$(addprefix pnr-report-,$(PNR_UNITS)): pnr-report-%:
+	python3 syn/pnr_report.py $(PNR_DIR)/$*/flow/reports/asap7/gdt_layout_$*/base \
+	  --unit $*
+
+.PHONY: pnr-summary
+pnr-summary:
+	python3 syn/pnr_report.py --summary $(foreach unit,$(PNR_UNITS),\
+	  $(PNR_DIR)/$(unit)/flow/reports/asap7/gdt_layout_$(unit)/base)
+
+# Gate level: the synthesized cluster at full size runs one top-level test,
+# and leaves reset from an unknown state with every control output known.
+GATE_NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
+GATE_TESTS   ?= top_smoke:tb_cluster:+TEST=smoke reset_from_x:tb_gate_reset:
+GATE_DIR     := $(PNR_DIR)/gate
+
+$(GATE_NETLIST): $(shell find rtl -name '*.sv' -o -name '*.svh') $(SYNTH_SDC) tools/synth.tcl
+	$(MAKE) --no-print-directory synth
+
+pnr-gate: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	@status=0; \
+	for test in $(GATE_TESTS); do \
+	  name=$${test%%:*}; rest=$${test#*:}; top=$${rest%%:*}; args=$${rest#*:}; \
+	  start=$$(date +%s); \
+	  $(GATE_SIM_CMD) -f dv/gate/tb_gate.f $(GATE_CELLS) $(GATE_NETLIST) --top $$top --seed 1 \
+	    $$args > $(GATE_DIR)/$$name.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && tail -n 5 $(GATE_DIR)/$$name.log | grep -q '^TEST PASSED'; then \
+	    result=pass; else result=fail; status=1; fi; \
+	  echo "gate $$name: $$result (exit $$rc, $$(( $$(date +%s) - start )) s)"; \
+	done; \
+	exit $$status
