@@ -194,6 +194,23 @@ overlapping slot, else the first invalid slot, else the round-robin pointer,
 which advances only when its slot is used. An insert that a fence covers in
 the same cycle is dropped.
 
+The head of each L1 stream is copied into a stage register, and the L1 writes
+it in the next cycle. The head pick and the L1's slot choice would not fit in
+one cycle together. The shadow entry stays valid through the write cycle, so
+a lookup compared in that cycle still hits it, and from the cycle after the
+write the L1 answers. For example, a head picked in cycle N is written at the
+end of N+1, the shadow buffer answers a lookup compared in N or N+1, and the
+L1 answers one compared in N+2. A fence that covers the entry in N cleans it
+and keeps it out of the stage register. A fence in N+1 cleans the shadow entry,
+and the L1 drops the staged write by its own same-cycle rule. The squash does
+not touch the stage register, because a staged entry's owner has retired.
+
+Each stream is kept in an age matrix. Slots pushed in one cycle are ordered
+by the ROB index of the owner that pushed them, which is either a registered
+owner that retires in that cycle or a retired owner of a new translation.
+A retired owner cannot be squashed, so neither the pushes nor their order
+depend on the squash of the cycle, which arrives late.
+
 The walk-cache fills of an entry join their stream when the first owner
 retires, in the same order as the slice record. The head entry sends its
 valid fills lowest index first, one per cycle, into a register that holds the

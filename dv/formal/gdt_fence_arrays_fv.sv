@@ -4,7 +4,8 @@
 // that S covers and that carries an epoch older than E is marked in the top
 // PPN bit, and from the cycle after the leaf applies S no array may hold,
 // answer or promote a marked translation, except as a slice record that
-// still carries its old epoch.
+// still carries its old epoch. A promotion into an L1 is read where it
+// leaves the shadow buffer's stage register.
 module gdt_fence_arrays_fv
   import gdt_pkg::*;
 #(
@@ -381,6 +382,13 @@ module gdt_fence_arrays_fv
     rst_ni && !applied_q && hit_marked && inv_valid_i && flit_epoch == fence_epoch_i);
   c_marked_record_after : cover property (@(posedge clk_i)
     rst_ni && applied_q && prm_valid && marked(prm.entry));
+
+  // S meets a marked L1 promotion at its head and in the stage register
+  c_marked_head_at_fence : cover property (@(posedge clk_i)
+    rst_ni && !applied_q && inv_valid_i && flit_epoch == fence_epoch_i &&
+    ((u_shadow.itlb_head & shadow_marked) != '0 || (u_shadow.dtlb_head & shadow_marked) != '0));
+  c_marked_stage_at_fence : cover property (@(posedge clk_i)
+    rst_ni && !applied_q && inv_valid_i && flit_epoch == fence_epoch_i && insert_marked);
 
 endmodule
 

@@ -220,9 +220,31 @@ module gdt_shadow_buffer_fv
   f_promote_retired : assert property (@(posedge clk_i)
     !rst_ni || unretired == '0);
 
+  // The L1 insert of a head leaves from the stage register in the next cycle,
+  // and no squash may reach it there.
+  logic itlb_stage_track_q;
+  logic dtlb_stage_track_q;
+  logic stage_track;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itlb_stage_track_q <= 1'b0;
+      dtlb_stage_track_q <= 1'b0;
+    end else begin
+      itlb_stage_track_q <= itlb_track != '0;
+      dtlb_stage_track_q <= dtlb_track != '0;
+    end
+  end
+
+  assign stage_track = (itlb_ins_valid && itlb_stage_track_q) ||
+                       (dtlb_ins_valid && dtlb_stage_track_q);
+
+  f_no_squashed_stage : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_q || !stage_track);
+
 `ifndef FORMAL
   a_no_squashed_promotion : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    squashed_q |-> (itlb_track | dtlb_track | slice_track) == '0);
+    squashed_q |-> (itlb_track | dtlb_track | slice_track) == '0 && !stage_track);
   a_promote_retired : assert property (@(posedge clk_i) disable iff (!rst_ni)
     itlb_ins_valid || dtlb_ins_valid || u_shadow.prm_load |-> unretired == '0);
 `endif
@@ -233,6 +255,8 @@ module gdt_shadow_buffer_fv
     rst_ni && squashed_q && (itlb_ins_valid || dtlb_ins_valid || u_shadow.prm_load));
   c_track_promoted : cover property (@(posedge clk_i)
     rst_ni && (itlb_track != '0 || slice_track != '0));
+  c_track_staged_squash : cover property (@(posedge clk_i)
+    rst_ni && stage_track && squash_valid_i);
 
 endmodule
 

@@ -126,31 +126,40 @@ module gdt_shadow_buffer
     end
   end
 
-  // owners of a new translation
+  // Owners of a new translation. The squash of this cycle arrives late, so
+  // everything but the final owner states and ins_live is judged on the
+  // owners before the squash.
+  logic     ins_itlb_retired;
+  logic     ins_dtlb_retired;
+  logic     ins_itlb_spec;
+  logic     ins_dtlb_spec;
+  logic     ins_itlb_squashed;
+  logic     ins_dtlb_squashed;
   owner_t   ins_itlb;
   owner_t   ins_dtlb;
   logic     ins_live;
   logic     ins_any_retired;
 
   always_comb begin
-    ins_itlb       = '{state: ins_i.itlb_owner_valid ? OwnerSpec : OwnerNone,
-                       rob:   ins_i.itlb_owner};
-    ins_dtlb       = '{state: ins_i.dtlb_owner_valid ? OwnerSpec : OwnerNone,
-                       rob:   ins_i.dtlb_owner};
-    if (ins_itlb.state == OwnerSpec && rob_retired(ins_itlb.rob, retire_ptr_i)) begin
-      ins_itlb.state = OwnerRetired;
-    end else if (ins_itlb.state == OwnerSpec && squash_valid_i &&
-                 rob_squashed(ins_itlb.rob, squash_idx_i, retire_ptr_i)) begin
-      ins_itlb.state = OwnerNone;
-    end
-    if (ins_dtlb.state == OwnerSpec && rob_retired(ins_dtlb.rob, retire_ptr_i)) begin
-      ins_dtlb.state = OwnerRetired;
-    end else if (ins_dtlb.state == OwnerSpec && squash_valid_i &&
-                 rob_squashed(ins_dtlb.rob, squash_idx_i, retire_ptr_i)) begin
-      ins_dtlb.state = OwnerNone;
-    end
-    ins_live        = owner_live(ins_itlb.state) || owner_live(ins_dtlb.state);
-    ins_any_retired = owner_retired(ins_itlb.state) || owner_retired(ins_dtlb.state);
+    ins_itlb_retired  = ins_i.itlb_owner_valid && rob_retired(ins_i.itlb_owner, retire_ptr_i);
+    ins_dtlb_retired  = ins_i.dtlb_owner_valid && rob_retired(ins_i.dtlb_owner, retire_ptr_i);
+    ins_itlb_spec     = ins_i.itlb_owner_valid && !ins_itlb_retired;
+    ins_dtlb_spec     = ins_i.dtlb_owner_valid && !ins_dtlb_retired;
+    ins_itlb_squashed = squash_valid_i && rob_squashed(ins_i.itlb_owner, squash_idx_i,
+                                                       retire_ptr_i);
+    ins_dtlb_squashed = squash_valid_i && rob_squashed(ins_i.dtlb_owner, squash_idx_i,
+                                                       retire_ptr_i);
+
+    ins_itlb.rob   = ins_i.itlb_owner;
+    ins_dtlb.rob   = ins_i.dtlb_owner;
+    ins_itlb.state = ins_itlb_retired ? OwnerRetired :
+                     (ins_itlb_spec && !ins_itlb_squashed) ? OwnerSpec : OwnerNone;
+    ins_dtlb.state = ins_dtlb_retired ? OwnerRetired :
+                     (ins_dtlb_spec && !ins_dtlb_squashed) ? OwnerSpec : OwnerNone;
+
+    ins_any_retired = ins_itlb_retired || ins_dtlb_retired;
+    ins_live        = ins_any_retired || (ins_itlb_spec && !ins_itlb_squashed) ||
+                      (ins_dtlb_spec && !ins_dtlb_squashed);
   end
 
   // Pairwise order of every owner index and of the two owners of the insert.
@@ -262,8 +271,8 @@ module gdt_shadow_buffer
                             (dtlb_owner_q[i].state inside {OwnerSpec, OwnerNone});
     end
 
-    ins_age_by_dtlb = (ins_dtlb.state == OwnerSpec) &&
-                      ((ins_itlb.state != OwnerSpec) || rob_first[InsDtlbSlot][InsItlbSlot]);
+    ins_age_by_dtlb = ins_dtlb_spec &&
+                      (!ins_itlb_spec || rob_first[InsDtlbSlot][InsItlbSlot]);
 
     for (int i = 0; i < Entries; i++) begin
       held_youngest[i] = held_replaceable[i];
@@ -273,8 +282,7 @@ module gdt_shadow_buffer
         end
       end
       youngest[i]  = held_youngest[i] && replaceable[i];
-      ins_beats[i] = ((ins_itlb.state == OwnerSpec) || (ins_dtlb.state == OwnerSpec)) &&
-                     ins_first[i][ins_age_by_dtlb];
+      ins_beats[i] = (ins_itlb_spec || ins_dtlb_spec) && ins_first[i][ins_age_by_dtlb];
     end
 
     any_free = 1'b0;
@@ -286,11 +294,16 @@ module gdt_shadow_buffer
     victim_beaten = |(youngest & ins_beats);
   end
 
+  // The victim is judged on the owners before the squash. Where a squash
+  // leaves an owner of the insert, it leaves the older one, so the verdict
+  // is the same. Where it leaves none, ins_live refuses the insert.
+  logic               ins_base;
   logic               ins_ok;
   logic [Entries-1:0] ins_slot;
 
-  assign ins_ok   = ins_valid_i && ins_live && !epoch_stale(ins_i.epoch, epoch_i) &&
-                    !(inv_valid_i && scope_match(inv_scope_i, ins_i.entry)) &&
+  assign ins_base = ins_valid_i && !epoch_stale(ins_i.epoch, epoch_i) &&
+                    !(inv_valid_i && scope_match(inv_scope_i, ins_i.entry));
+  assign ins_ok   = ins_base && ins_live &&
                     (any_free || (any_victim && (ins_any_retired || victim_beaten)));
   assign ins_slot = any_free ? first_free : youngest;
 
@@ -333,7 +346,14 @@ module gdt_shadow_buffer
   epoch_t                            epoch_d      [Entries];
   logic [Entries-1:0]                ins_here;
 
-  assign ins_here = ins_ok ? ins_slot : '0;
+  // ins_ok and ins_slot slot by slot, so the enables skip the victim's OR
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      ins_here[i] = ins_base && ins_live &&
+                    (any_free ? first_free[i] :
+                                (youngest[i] && (ins_any_retired || ins_beats[i])));
+    end
+  end
 
   // A claim needs the lookup to be older than a speculative owner. Both lie
   // within the ROB window then, so the sign of their difference orders them
@@ -391,16 +411,19 @@ module gdt_shadow_buffer
         dtlb.state = OwnerNone;
       end
 
-      if (itlb_head[i]) itlb.state = OwnerDone;
-      if (dtlb_head[i]) dtlb.state = OwnerDone;
       slice_done_d[i] = slice_done_q[i] || (slice_head[i] && prm_load);
       fill_valid_d[i] = fill_valid_q[i] & ~fill_clean[i] &
                         ~((fill_head[i] && fill_load) ? fill_sent : '0);
 
+      // An owner promoted in this cycle still counts as retired here. The
+      // entry stays one more cycle and answers lookups until its staged L1
+      // insert is written.
       valid_d[i]      = valid_q[i] && !inv_hit[i] &&
                         entry_needed(itlb.state, dtlb.state, slice_done_d[i],
                                      |fill_valid_d[i]);
       if (!valid_d[i]) fill_valid_d[i] = '0;
+      if (itlb_head[i]) itlb.state = OwnerDone;
+      if (dtlb_head[i]) dtlb.state = OwnerDone;
       epoch_d[i]      = inv_valid_i ? inv_epoch_i : epoch_q[i];
       itlb_owner_d[i] = itlb;
       dtlb_owner_d[i] = dtlb;
@@ -416,9 +439,38 @@ module gdt_shadow_buffer
     end
   end
 
-  // Stream triggers and the order of slots pushed together. A pushed slot is
-  // ordered by the owner that retired in this cycle, which is a registered
-  // owner or an owner of the insert, never a claim.
+  // Stream triggers. A slot is pushed by an owner that retires in this cycle,
+  // which is a registered owner, or by an insert with a retired owner, whose
+  // slot was free or replaceable and so has no registered owner retiring.
+  // An insert with a retired owner is live whatever the squash and needs
+  // no victim's age, so the pushes and their order need neither. A slot
+  // that a scope cleans in the same cycle may still be pushed, because it is
+  // not pending afterwards and its next push rewrites its order.
+  logic [Entries-1:0] itlb_retires;
+  logic [Entries-1:0] dtlb_retires;
+  logic [Entries-1:0] held_push;
+  logic [Entries-1:0] ins_push;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      itlb_retires[i]  = (itlb_owner_q[i].state == OwnerSpec) && !itlb_spec[i];
+      dtlb_retires[i]  = (dtlb_owner_q[i].state == OwnerSpec) && !dtlb_spec[i];
+      held_push[i]     = valid_q[i] && (itlb_retires[i] || dtlb_retires[i]);
+      ins_push[i]      = ins_slot[i] && ins_base && ins_any_retired;
+      itlb_push[i]     = (ins_push[i] && ins_itlb_retired) || (valid_q[i] && itlb_retires[i]);
+      dtlb_push[i]     = (ins_push[i] && ins_dtlb_retired) || (valid_q[i] && dtlb_retires[i]);
+      slice_push[i]    = (ins_push[i] && ins_any_retired) ||
+                         (held_push[i] && !slice_done_q[i] && !slice_pending[i]);
+      fill_push[i]     = (ins_push[i] && ins_any_retired && (|ins_fill_keep)) ||
+                         (held_push[i] && (|fill_valid_q[i]) && !fill_pending[i]);
+    end
+  end
+
+  // Order of slots pushed together, by the owner that pushed them: a
+  // registered owner or an owner of the insert. Those owners lie within the
+  // ROB window, so the pairwise order table serves, and the retire pointer
+  // only picks each slot's source. A slot that is not pushed takes the
+  // insert's owner, unread.
   typedef enum logic [1:0] {
     KeyItlb    = 2'd0,
     KeyDtlb    = 2'd1,
@@ -429,6 +481,7 @@ module gdt_shadow_buffer
   key_source_e [Entries-1:0]                         itlb_key;
   key_source_e [Entries-1:0]                         dtlb_key;
   key_source_e [Entries-1:0]                         slice_key;
+  key_source_e                                       ins_slice_key;
   logic        [Entries-1:0][Entries-1:0][3:0][3:0] key_first;
   logic        [Entries-1:0][Entries-1:0]           itlb_order;
   logic        [Entries-1:0][Entries-1:0]           dtlb_order;
@@ -458,48 +511,17 @@ module gdt_shadow_buffer
     end
   end
 
-  // A push needs only the owner that retires in this cycle. A slot that a
-  // scope cleans in the same cycle may still be pushed, because it is not
-  // pending afterwards and its next push rewrites its order.
-  logic [Entries-1:0] itlb_retired_d;
-  logic [Entries-1:0] dtlb_retired_d;
-  logic [Entries-1:0] itlb_retires;
-  logic [Entries-1:0] dtlb_retires;
-
   always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      itlb_retires[i]   = (itlb_owner_q[i].state == OwnerSpec) && !itlb_spec[i];
-      dtlb_retires[i]   = (dtlb_owner_q[i].state == OwnerSpec) && !dtlb_spec[i];
-      itlb_retired_d[i] = ins_here[i] ? (ins_itlb.state == OwnerRetired) :
-                                        (owner_retired(itlb_owner_q[i].state) || itlb_retires[i]);
-      dtlb_retired_d[i] = ins_here[i] ? (ins_dtlb.state == OwnerRetired) :
-                                        (owner_retired(dtlb_owner_q[i].state) || dtlb_retires[i]);
-    end
-  end
-
-  always_comb begin
+    ins_slice_key = (ins_itlb_retired &&
+                     (!ins_dtlb_retired || rob_first[InsItlbSlot][InsDtlbSlot])) ?
+                    KeyInsItlb : KeyInsDtlb;
     for (int i = 0; i < Entries; i++) begin
       logic itlb_first;
-      if (ins_here[i]) begin
-        itlb_push[i]  = ins_itlb.state == OwnerRetired;
-        dtlb_push[i]  = ins_dtlb.state == OwnerRetired;
-        slice_push[i] = ins_any_retired;
-        fill_push[i]  = ins_any_retired && (|ins_fill_keep);
-      end else begin
-        itlb_push[i]  = valid_q[i] && itlb_retires[i];
-        dtlb_push[i]  = valid_q[i] && dtlb_retires[i];
-        slice_push[i] = valid_q[i] && !slice_done_q[i] && !slice_pending[i] &&
-                        (itlb_retired_d[i] || dtlb_retired_d[i]);
-        fill_push[i]  = valid_q[i] && (|fill_valid_q[i]) && !fill_pending[i] &&
-                        (itlb_retired_d[i] || dtlb_retired_d[i]);
-      end
-      itlb_first    = itlb_retired_d[i] &&
-                      (!dtlb_retired_d[i] ||
-                       (ins_here[i] ? rob_first[InsItlbSlot][InsDtlbSlot] :
-                                      rob_first[i][Entries + i]));
-      itlb_key[i]   = ins_here[i] ? KeyInsItlb : KeyItlb;
-      dtlb_key[i]   = ins_here[i] ? KeyInsDtlb : KeyDtlb;
-      slice_key[i]  = itlb_first ? itlb_key[i] : dtlb_key[i];
+      itlb_first   = itlb_retires[i] && (!dtlb_retires[i] || rob_first[i][Entries + i]);
+      itlb_key[i]  = (valid_q[i] && itlb_retires[i]) ? KeyItlb : KeyInsItlb;
+      dtlb_key[i]  = (valid_q[i] && dtlb_retires[i]) ? KeyDtlb : KeyInsDtlb;
+      slice_key[i] = !held_push[i] ? ins_slice_key :
+                     itlb_first    ? KeyItlb : KeyDtlb;
     end
     for (int i = 0; i < Entries; i++) begin
       for (int j = 0; j < Entries; j++) begin
@@ -556,18 +578,47 @@ module gdt_shadow_buffer
     .head_o   (fill_head)
   );
 
-  // L1 inserts, never refused
+  // L1 insert stage. The head entry is registered here and written into its
+  // L1 in the next cycle, which the L1 never refuses. A head that a fence
+  // cleans is not staged, and the L1 itself drops a staged entry that a fence
+  // covers in the cycle of the write. The squash plays no part, because the
+  // owner of a staged insert has retired.
+  logic       itlb_stage_valid_q;
+  logic       dtlb_stage_valid_q;
+  tlb_entry_t itlb_stage_q;
+  tlb_entry_t dtlb_stage_q;
+  tlb_entry_t itlb_stage_next;
+  tlb_entry_t dtlb_stage_next;
+
   always_comb begin
-    itlb_ins_entry_o = '0;
-    dtlb_ins_entry_o = '0;
+    itlb_stage_next = '0;
+    dtlb_stage_next = '0;
     for (int i = 0; i < Entries; i++) begin
-      itlb_ins_entry_o = itlb_ins_entry_o | (itlb_head[i] ? entry_q[i] : '0);
-      dtlb_ins_entry_o = dtlb_ins_entry_o | (dtlb_head[i] ? entry_q[i] : '0);
+      itlb_stage_next = itlb_stage_next | (itlb_head[i] ? entry_q[i] : '0);
+      dtlb_stage_next = dtlb_stage_next | (dtlb_head[i] ? entry_q[i] : '0);
     end
   end
 
-  assign itlb_ins_valid_o = |itlb_head;
-  assign dtlb_ins_valid_o = |dtlb_head;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itlb_stage_valid_q <= 1'b0;
+      dtlb_stage_valid_q <= 1'b0;
+    end else begin
+      itlb_stage_valid_q <= (itlb_head & ~inv_hit) != '0;
+      dtlb_stage_valid_q <= (dtlb_head & ~inv_hit) != '0;
+    end
+  end
+
+  // only read under the valid bits
+  always_ff @(posedge clk_i) begin
+    itlb_stage_q <= itlb_stage_next;
+    dtlb_stage_q <= dtlb_stage_next;
+  end
+
+  assign itlb_ins_valid_o = itlb_stage_valid_q;
+  assign itlb_ins_entry_o = itlb_stage_q;
+  assign dtlb_ins_valid_o = dtlb_stage_valid_q;
+  assign dtlb_ins_entry_o = dtlb_stage_q;
 
   // Slice record register. A record already in it keeps the epoch it was
   // loaded with when a fence is applied, so a slice that has applied the
@@ -728,6 +779,13 @@ module gdt_shadow_buffer
   logic [Entries-1:0] promote_unretired;
   logic [Entries-1:0] stale_entry;
   logic [Entries-1:0] fills_not_walk;
+  logic [Entries-1:0] promoted_q;
+
+  // an entry may outlive its owners by the cycle of its staged L1 insert
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) promoted_q <= '0;
+    else         promoted_q <= itlb_head | dtlb_head;
+  end
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -736,7 +794,7 @@ module gdt_shadow_buffer
                              ((slice_head[i] || fill_head[i]) &&
                               !owner_retired(itlb_owner_q[i].state) &&
                               !owner_retired(dtlb_owner_q[i].state));
-      stale_entry[i]       = valid_q[i] &&
+      stale_entry[i]       = valid_q[i] && !promoted_q[i] &&
                              !entry_needed(itlb_owner_q[i].state, dtlb_owner_q[i].state,
                                           slice_done_q[i], |fill_valid_q[i]);
       fills_not_walk[i]    = valid_q[i] && (|fill_valid_q[i]) && !from_walk_q[i];
@@ -749,6 +807,12 @@ module gdt_shadow_buffer
     stale_entry == '0);
   a_insert_slot_free_or_speculative : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ins_ok |-> $onehot(ins_slot) && ((ins_slot & valid_q & ~replaceable) == '0));
+  a_insert_here : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ins_here == (ins_ok ? ins_slot : '0));
+  a_fill_sent_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_load |-> $onehot(fill_sent));
+  a_fill_stream_follows_slice : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_push & ~slice_push) == '0);
   a_prm_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(prm_o));
   a_wc_fill_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -757,10 +821,6 @@ module gdt_shadow_buffer
     fills_not_walk == '0);
   a_insert_fills_from_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ins_valid_i && !ins_i.from_walk |-> ins_i.fills.valid == '0);
-  a_fill_sent_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_load |-> $onehot(fill_sent));
-  a_fill_stream_follows_slice : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fill_push & ~slice_push) == '0);
 
   // the victim picked before retirement is the youngest of what is left
   logic [Entries-1:0] youngest_now;

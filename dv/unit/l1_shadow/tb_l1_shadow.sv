@@ -195,6 +195,8 @@ module tb_l1_shadow;
   bit         m_wc_valid;
   wc_fill_t   m_wc;
   rob_idx_t   m_prev_ptr;
+  bit         m_stage_valid [2];
+  tlb_entry_t m_stage_entry [2];
 
   // what the last model step decided, for directed checks
   bit         m_ins_done;
@@ -224,7 +226,8 @@ module tb_l1_shadow;
   function automatic void model_reset();
     m_l1_size = '{ItlbEntries, DtlbEntries};
     for (int l = 0; l < 2; l++) begin
-      m_l1_rr[l] = 0;
+      m_l1_rr[l]       = 0;
+      m_stage_valid[l] = 1'b0;
       for (int i = 0; i < MaxL1; i++) m_l1_valid[l][i] = 1'b0;
       m_q_l1[l].delete();
     end
@@ -419,9 +422,13 @@ module tb_l1_shadow;
     head_l1[0] = (m_q_l1[0].size() != 0) ? m_q_l1[0][0] : -1;
     head_l1[1] = (m_q_l1[1].size() != 0) ? m_q_l1[1][0] : -1;
     head_slice = (m_q_slice.size() != 0) ? m_q_slice[0] : -1;
+    // The L1s write what was staged in the last cycle, and the heads of this
+    // cycle are staged unless a fence cleans them now.
     for (int l = 0; l < 2; l++) begin
-      l1_ins_valid[l] = head_l1[l] >= 0;
-      l1_ins_entry[l] = l1_ins_valid[l] ? m_se[head_l1[l]] : '0;
+      l1_ins_valid[l]     = m_stage_valid[l];
+      l1_ins_entry[l]     = m_stage_entry[l];
+      m_stage_valid[l]    = (head_l1[l] >= 0) && !sinv[head_l1[l]];
+      m_stage_entry[l]    = (head_l1[l] >= 0) ? m_se[head_l1[l]] : '0;
     end
     prm_load = (head_slice >= 0) && !sinv[head_slice] && (!m_prm_valid || prm_ready);
     prm_next = '0;
@@ -472,7 +479,9 @@ module tb_l1_shadow;
         n_fill_sent += (head_fill == i) && fill_load;
         if (head_fill == i && fill_load) m_sfv[i][fill_pick] = 1'b0;
         if (sinv[i]) m_sv[i] = 1'b0;
+        // a head stays one more cycle, until its staged L1 insert is written
         if (!(owner_live(m_own[0][i]) || owner_live(m_own[1][i]) ||
+              head_l1[0] == i || head_l1[1] == i ||
               ((!m_sdone[i] || any_fill(i)) &&
                (owner_retired(m_own[0][i]) || owner_retired(m_own[1][i])))))
           m_sv[i] = 1'b0;
@@ -642,13 +651,13 @@ module tb_l1_shadow;
     check_hit(UnitItlb, itlb_hit, itlb_perm_ok, itlb_entry);
     check_hit(UnitDtlb, dtlb_hit, dtlb_perm_ok, dtlb_entry);
     check_hit(UnitShadow, shadow_hit, shadow_perm_ok, shadow_entry);
-    if (itlb_ins_valid !== (m_q_l1[0].size() != 0))
-      fail($sformatf("ITLB promotion %b, model %0d queued", itlb_ins_valid, m_q_l1[0].size()));
-    else if (itlb_ins_valid && itlb_ins_entry !== m_se[m_q_l1[0][0]])
+    if (itlb_ins_valid !== m_stage_valid[0])
+      fail($sformatf("ITLB promotion %b, model %b", itlb_ins_valid, m_stage_valid[0]));
+    else if (itlb_ins_valid && itlb_ins_entry !== m_stage_entry[0])
       fail("ITLB promotion entry differs");
-    if (dtlb_ins_valid !== (m_q_l1[1].size() != 0))
-      fail($sformatf("DTLB promotion %b, model %0d queued", dtlb_ins_valid, m_q_l1[1].size()));
-    else if (dtlb_ins_valid && dtlb_ins_entry !== m_se[m_q_l1[1][0]])
+    if (dtlb_ins_valid !== m_stage_valid[1])
+      fail($sformatf("DTLB promotion %b, model %b", dtlb_ins_valid, m_stage_valid[1]));
+    else if (dtlb_ins_valid && dtlb_ins_entry !== m_stage_entry[1])
       fail("DTLB promotion entry differs");
     if (prm_valid !== m_prm_valid)
       fail($sformatf("prm_valid %b, model %b", prm_valid, m_prm_valid));
@@ -924,9 +933,10 @@ module tb_l1_shadow;
   endfunction
 
   // Promotes an entry into one L1: inserted with an owner that has already
-  // retired, so it is promoted in the next cycle.
+  // retired, staged in the next cycle and written in the one after.
   task automatic promote(int l1, tlb_entry_t entry);
     drive_insert(entry, l1 == UnitItlb, retire_ptr - 1'b1, l1 == UnitDtlb, retire_ptr - 1'b1);
+    step();
     step();
     step();
   endtask

@@ -154,9 +154,9 @@ task automatic test_inv_port();
 endtask
 
 // ---------------------------------------------------------------------------
-// DR-01 in the L1: a promotion writes the slot that a lookup matches in the
-// same cycle. The victim is the replacement pointer, whatever the lookup
-// matched, and the lookup answers with the old entry.
+// DR-01 in the L1: a staged promotion writes the slot that a lookup matches
+// in the same cycle. The victim is the replacement pointer, whatever the
+// lookup matched, and the lookup answers with the old entry.
 task automatic test_dr01_l1();
   tlb_ctx_t   ctx;
   tlb_entry_t old_page;
@@ -173,6 +173,8 @@ task automatic test_dr01_l1();
     new_page = make_entry(pool[round], Level4K, 1, 1'b0, 1'b0, '0);
     drive_insert(new_page, 1'b0, '0, 1'b1, retire_ptr - 1'b1);
     step();
+    step();
+    expect_true(dtlb_ins_valid && dtlb_ins_entry == new_page, "promotion not staged");
     drive_lookup(old_page.vpn, ctx, AccLoad, retire_ptr);
     step();
     expect_true(dtlb_hit && dtlb_entry == old_page, "lookup lost the entry it matched");
@@ -186,6 +188,7 @@ task automatic test_dr01_l1();
   promote(UnitDtlb, old_page);
   covering = make_entry(pool[5], Level2M, 2, 1'b0, 1'b0, '0);
   drive_insert(covering, 1'b0, '0, 1'b1, retire_ptr - 1'b1);
+  step();
   step();
   drive_lookup(pool[5], make_ctx(2, 1'b0, '0), AccLoad, retire_ptr);
   step();
@@ -305,6 +308,7 @@ task automatic test_dr02();
     if (variant < 2) begin
       expect_true(count_valid(UnitShadow) == 1, "entry dropped although an older load used it");
       retire_to(older + 1'b1);
+      step();
       step();
       step();
       expect_true(count_valid(UnitDtlb) == variant + 1, "no promotion after the older load");
