@@ -37,7 +37,8 @@ Units
    * - ``gdt_shadow_buffer``
      - 4
      - 16 owned speculative entries, looked up beside the L1, promoted in
-       retire order
+       retire order, with its part ``gdt_shadow_promote`` (the four stream
+       orders, the L1 insert stage and the slice and walk-cache registers)
    * - ``gdt_miss_handler``
      - 4
      - 8 outstanding misses, merging, slice choice, the refill lane, with its

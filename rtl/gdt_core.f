@@ -1,6 +1,7 @@
 rtl/core/gdt_order_matrix.sv
 rtl/core/gdt_hit_pick.sv
 rtl/core/gdt_l1_tlb.sv
+rtl/core/gdt_shadow_promote.sv
 rtl/core/gdt_shadow_buffer.sv
 rtl/core/gdt_fence_slot.sv
 rtl/core/gdt_miss_oldest.sv

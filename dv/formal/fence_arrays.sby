@@ -18,7 +18,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_buffer.sv gdt_fence_arrays_fv.sv --top gdt_fence_arrays_fv
+read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_arrays_fv.sv --top gdt_fence_arrays_fv
 prep -top gdt_fence_arrays_fv
 memory_map
 opt -fast
@@ -29,5 +29,6 @@ opt -fast
 ../../rtl/core/gdt_order_matrix.sv
 ../../rtl/core/gdt_hit_pick.sv
 ../../rtl/core/gdt_l1_tlb.sv
+../../rtl/core/gdt_shadow_promote.sv
 ../../rtl/core/gdt_shadow_buffer.sv
 gdt_fence_arrays_fv.sv

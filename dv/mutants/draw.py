@@ -23,6 +23,7 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status",
 UNITS = {
     "gdt_l1_tlb": ("l1_shadow", "l1_shadow_random_12"),
     "gdt_shadow_buffer": ("l1_shadow", "l1_shadow_random_12"),
+    "gdt_shadow_promote": ("l1_shadow", "l1_shadow_random_12"),
     "gdt_order_matrix": ("l1_shadow", "l1_shadow_random_12"),
     "gdt_hit_pick": ("l1_shadow", "l1_shadow_random_12"),
     "gdt_core_tlb": ("core_tlb", "core_tlb_random_1"),

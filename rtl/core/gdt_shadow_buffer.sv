@@ -3,7 +3,8 @@
 // retires. Lookups compare and select beside the L1 in T+1 and read out in T+2.
 // Promotion then writes the L1 of each retired owner and sends one slice
 // fill or LRU touch and the walk-cache fills of each entry, each of the four
-// streams in retire order.
+// streams in retire order. This module keeps the entries and their owners and
+// decides what joins each stream; gdt_shadow_promote orders and sends them.
 module gdt_shadow_buffer
   import gdt_pkg::*;
 #(
@@ -532,193 +533,53 @@ module gdt_shadow_buffer
     end
   end
 
-  gdt_order_matrix #(
-    .Entries(Entries)
-  ) u_itlb_order (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .pending_i(itlb_pending),
-    .push_i   (itlb_push),
-    .order_i  (itlb_order),
-    .head_o   (itlb_head)
+  gdt_shadow_promote #(
+    .Entries(Entries),
+    .CoreId (CoreId)
+  ) u_promote (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .itlb_pending_i  (itlb_pending),
+    .dtlb_pending_i  (dtlb_pending),
+    .slice_pending_i (slice_pending),
+    .fill_pending_i  (fill_pending),
+    .itlb_push_i     (itlb_push),
+    .dtlb_push_i     (dtlb_push),
+    .slice_push_i    (slice_push),
+    .fill_push_i     (fill_push),
+    .itlb_order_i    (itlb_order),
+    .dtlb_order_i    (dtlb_order),
+    .slice_order_i   (slice_order),
+    .itlb_head_o     (itlb_head),
+    .dtlb_head_o     (dtlb_head),
+    .slice_head_o    (slice_head),
+    .fill_head_o     (fill_head),
+    .prm_load_o      (prm_load),
+    .fill_load_o     (fill_load),
+    .fill_sent_o     (fill_sent),
+    .entry_i         (entry_q),
+    .epoch_i         (epoch_q),
+    .from_walk_i     (from_walk_q),
+    .slice_i         (slice_q),
+    .set_i           (set_q),
+    .way_i           (way_q),
+    .fill_valid_i    (fill_valid_q),
+    .fill_entry_i    (fill_entry_q),
+    .inv_hit_i       (inv_hit),
+    .fill_clean_i    (fill_clean),
+    .inv_valid_i     (inv_valid_i),
+    .inv_epoch_i     (inv_epoch_i),
+    .itlb_ins_valid_o(itlb_ins_valid_o),
+    .itlb_ins_entry_o(itlb_ins_entry_o),
+    .dtlb_ins_valid_o(dtlb_ins_valid_o),
+    .dtlb_ins_entry_o(dtlb_ins_entry_o),
+    .prm_valid_o     (prm_valid_o),
+    .prm_ready_i     (prm_ready_i),
+    .prm_o           (prm_o),
+    .wc_fill_valid_o (wc_fill_valid_o),
+    .wc_fill_ready_i (wc_fill_ready_i),
+    .wc_fill_o       (wc_fill_o)
   );
-
-  gdt_order_matrix #(
-    .Entries(Entries)
-  ) u_dtlb_order (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .pending_i(dtlb_pending),
-    .push_i   (dtlb_push),
-    .order_i  (dtlb_order),
-    .head_o   (dtlb_head)
-  );
-
-  gdt_order_matrix #(
-    .Entries(Entries)
-  ) u_slice_order (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .pending_i(slice_pending),
-    .push_i   (slice_push),
-    .order_i  (slice_order),
-    .head_o   (slice_head)
-  );
-
-  // An entry joins the fill stream when it joins the slice stream, so the
-  // slice order serves both.
-  gdt_order_matrix #(
-    .Entries(Entries)
-  ) u_fill_order (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .pending_i(fill_pending),
-    .push_i   (fill_push),
-    .order_i  (slice_order),
-    .head_o   (fill_head)
-  );
-
-  // L1 insert stage. The head entry is registered here and written into its
-  // L1 in the next cycle, which the L1 never refuses. A head that a fence
-  // cleans is not staged, and the L1 itself drops a staged entry that a fence
-  // covers in the cycle of the write. The squash plays no part, because the
-  // owner of a staged insert has retired.
-  logic       itlb_stage_valid_q;
-  logic       dtlb_stage_valid_q;
-  tlb_entry_t itlb_stage_q;
-  tlb_entry_t dtlb_stage_q;
-  tlb_entry_t itlb_stage_next;
-  tlb_entry_t dtlb_stage_next;
-
-  always_comb begin
-    itlb_stage_next = '0;
-    dtlb_stage_next = '0;
-    for (int i = 0; i < Entries; i++) begin
-      itlb_stage_next = itlb_stage_next | (itlb_head[i] ? entry_q[i] : '0);
-      dtlb_stage_next = dtlb_stage_next | (dtlb_head[i] ? entry_q[i] : '0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      itlb_stage_valid_q <= 1'b0;
-      dtlb_stage_valid_q <= 1'b0;
-    end else begin
-      itlb_stage_valid_q <= (itlb_head & ~inv_hit) != '0;
-      dtlb_stage_valid_q <= (dtlb_head & ~inv_hit) != '0;
-    end
-  end
-
-  // only read under the valid bits
-  always_ff @(posedge clk_i) begin
-    itlb_stage_q <= itlb_stage_next;
-    dtlb_stage_q <= dtlb_stage_next;
-  end
-
-  assign itlb_ins_valid_o = itlb_stage_valid_q;
-  assign itlb_ins_entry_o = itlb_stage_q;
-  assign dtlb_ins_valid_o = dtlb_stage_valid_q;
-  assign dtlb_ins_entry_o = dtlb_stage_q;
-
-  // Slice record register. A record already in it keeps the epoch it was
-  // loaded with when a fence is applied, so a slice that has applied the
-  // fence drops it as stale.
-  logic   prm_valid_q;
-  promo_t prm_q;
-  promo_t prm_next;
-  logic   slice_head_clean;
-
-  always_comb begin
-    prm_next         = '0;
-    slice_head_clean = 1'b0;
-    for (int i = 0; i < Entries; i++) begin
-      if (slice_head[i]) begin
-        prm_next.slice   = slice_q[i];
-        prm_next.core    = core_id_t'(CoreId);
-        prm_next.kind    = from_walk_q[i] ? PromoFill : PromoTouch;
-        prm_next.entry   = entry_q[i];
-        prm_next.set     = set_q[i];
-        prm_next.way     = way_q[i];
-        prm_next.epoch   = inv_valid_i ? inv_epoch_i : epoch_q[i];
-        slice_head_clean = inv_hit[i];
-      end
-    end
-  end
-
-  assign prm_load = (|slice_head) && !slice_head_clean && (!prm_valid_q || prm_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prm_valid_q <= 1'b0;
-    end else if (prm_load) begin
-      prm_valid_q <= 1'b1;
-    end else if (prm_ready_i) begin
-      prm_valid_q <= 1'b0;
-    end
-  end
-
-  // The data is taken whenever the register is free, so a fence that cleans
-  // the head drives no enable. Only the valid bit depends on it.
-  always_ff @(posedge clk_i) begin
-    if (!prm_valid_q || prm_ready_i) prm_q <= prm_next;
-  end
-
-  assign prm_valid_o = prm_valid_q;
-  assign prm_o       = prm_q;
-
-  // Walk-cache fill register. The head entry sends its fills lowest first,
-  // one per cycle, and a fill that a scope drops in the cycle it would be
-  // sent is skipped, like a cleaned slice record.
-  logic                 wc_valid_q;
-  wc_fill_t             wc_q;
-  wc_fill_t             wc_next;
-  logic [WalkFills-1:0] head_fills;
-  logic [WalkFills-1:0] head_fills_clean;
-  logic                 fill_head_clean;
-
-  always_comb begin
-    wc_next          = '0;
-    head_fills       = '0;
-    head_fills_clean = '0;
-    fill_head_clean  = 1'b0;
-    for (int i = 0; i < Entries; i++) begin
-      if (fill_head[i]) begin
-        head_fills       = fill_valid_q[i];
-        head_fills_clean = fill_clean[i];
-        fill_head_clean  = inv_hit[i];
-        wc_next.epoch    = inv_valid_i ? inv_epoch_i : epoch_q[i];
-      end
-    end
-    fill_sent = '0;
-    for (int k = WalkFills - 1; k >= 0; k--) begin
-      if (head_fills[k]) fill_sent = WalkFills'(1) << k;
-    end
-    for (int i = 0; i < Entries; i++) begin
-      for (int k = 0; k < WalkFills; k++) begin
-        if (fill_head[i] && fill_sent[k]) wc_next.entry = fill_entry_q[i][k];
-      end
-    end
-    fill_head_clean = fill_head_clean || ((fill_sent & head_fills_clean) != '0);
-  end
-
-  assign fill_load = (|fill_head) && !fill_head_clean && (!wc_valid_q || wc_fill_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wc_valid_q <= 1'b0;
-    end else if (fill_load) begin
-      wc_valid_q <= 1'b1;
-    end else if (wc_fill_ready_i) begin
-      wc_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!wc_valid_q || wc_fill_ready_i) wc_q <= wc_next;
-  end
-
-  assign wc_fill_valid_o = wc_valid_q;
-  assign wc_fill_o       = wc_q;
 
   // entry registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -809,14 +670,6 @@ module gdt_shadow_buffer
     ins_ok |-> $onehot(ins_slot) && ((ins_slot & valid_q & ~replaceable) == '0));
   a_insert_here : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ins_here == (ins_ok ? ins_slot : '0));
-  a_fill_sent_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_load |-> $onehot(fill_sent));
-  a_fill_stream_follows_slice : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fill_push & ~slice_push) == '0);
-  a_prm_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(prm_o));
-  a_wc_fill_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wc_fill_valid_o && !wc_fill_ready_i |=> wc_fill_valid_o && $stable(wc_fill_o));
   a_fills_from_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fills_not_walk == '0);
   a_insert_fills_from_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
