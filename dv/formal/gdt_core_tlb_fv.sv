@@ -560,6 +560,28 @@ module gdt_core_tlb_fv
   f_no_squashed_slice : assert property (@(posedge clk_i)
     !rst_ni || !squashed_track_q || slice_record_track == '0);
 
+  // The L1 insert of a head leaves from the stage register in the next
+  // cycle, and no squash of its owner may reach it there
+  logic itlb_stage_track_q;
+  logic dtlb_stage_track_q;
+  logic stage_track;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itlb_stage_track_q <= 1'b0;
+      dtlb_stage_track_q <= 1'b0;
+    end else begin
+      itlb_stage_track_q <= itlb_insert_track != '0;
+      dtlb_stage_track_q <= dtlb_insert_track != '0;
+    end
+  end
+
+  assign stage_track = (u_dut.itlb_ins_valid && itlb_stage_track_q) ||
+                       (u_dut.dtlb_ins_valid && dtlb_stage_track_q);
+
+  f_no_squashed_stage : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_track_q || !stage_track);
+
   // Every L1 insert and slice record is triggered by an owner that has retired
   logic [ShadowEntries-1:0] promote_unretired;
 
