@@ -26,6 +26,24 @@ class tb_env;
   tb_instr       recent_walks [NumCores][$];
   bit            trace;
 
+  // Slice answers into each core's miss handler, from the probe on the
+  // crossbar's core side. A refill answer in the cycle after a slice hit for
+  // its page is an L2 hit, whatever else read its PTEs.
+  bit            probe_on;
+  slice_rsp_t    slice_hits [NumCores][longint];
+  int unsigned   probe_l2;          // refill answers the probe tied to a slice hit
+  int unsigned   probe_l2_walked;   // of those, answers a walk read would also explain
+  int unsigned   probe_hits;        // slice hits seen
+  int unsigned   probe_unused;      // slice hits with no refill answer of theirs next cycle
+
+  // Slice of every 4 KiB VPN a core has presented, every slice answer with
+  // the VPN of its lookup, and the cycles in which a slice began a sweep
+  vpn_t          lookup_vpn [NumCores][int];
+  int            vpn_slice [NumCores][vpn_t];
+  slice_answer_t slice_answers [NumCores][$];
+  longint        sweep_starts [NumSlices][$];
+  bit            sweep_busy_q [NumSlices];
+
   // CTRL.AD_HARDWARE as written, with the cycle of every change
   bit            ad_hardware;
   longint        ad_change_cycles [$];
@@ -518,6 +536,15 @@ class tb_env;
     if (port_decided(in))
       fail($sformatf("core %0d: ROB %0d %s va %h priv %s is decided at the port but came on the refill lane",
                      core.id, in.rob, in.req.access.name(), in.req.va, in.req.priv.name()));
+    // A slice hit for the page in the cycle before makes it an L2 hit,
+    // whatever else read its PTEs. An answer that neither the probe nor a
+    // walk read explains is still held to 8 + 2k below, so an L2 hit that
+    // comes a cycle late cannot pass as a walk answer.
+    if (probe_on && probe_explains(core, in)) begin
+      probe_l2++;
+      if (walked) probe_l2_walked++;
+      return check_l2_latency(core, in, latency);
+    end
     // A walk that faults before its first read leaves no read to find, and
     // nothing of it can be cached, so its answer is a walk answer too.
     if (!walked && merge_explains(core, in)) begin
@@ -529,6 +556,10 @@ class tb_env;
       note_walk(core, in);
       return PathWalk;
     end
+    return check_l2_latency(core, in, latency);
+  endfunction
+
+  function path_e check_l2_latency(tb_core core, tb_instr in, int latency);
     if (latency < 8 || latency % 2 != 0) begin
       l2_violations++;
       fail($sformatf("core %0d: ROB %0d %s va %h answered from L2 after %0d cycles, not 8 + 2k",
@@ -540,6 +571,69 @@ class tb_env;
                      core.id, in.rob, in.req.access.name(), in.req.va, latency,
                      (latency - 8) / 2, l2_k_limit));
     return PathL2;
+  endfunction
+
+  // One cycle of the slice probe: the lookup presented by each core and the
+  // slice answer it receives
+  function void probe_slice(int core, bit rst_active, bit req_valid, slice_req_t req,
+                            bit rsp_valid, slice_rsp_t rsp);
+    probe_on = 1;
+    if (rst_active) begin
+      slice_hits[core].delete();
+      lookup_vpn[core].delete();
+      return;
+    end
+    if (slice_hits[core].exists(cycle - 2)) begin
+      probe_unused++;
+      slice_hits[core].delete(cycle - 2);
+    end
+    if (req_valid) begin
+      lookup_vpn[core][int'(req.miss)] = req.vpn;
+      vpn_slice[core][req.vpn]         = int'(req.slice);
+    end
+    if (rsp_valid) begin
+      slice_answer_t seen;
+      seen.vpn   = lookup_vpn[core].exists(int'(rsp.miss)) ? lookup_vpn[core][int'(rsp.miss)] : '0;
+      seen.cycle = cycle;
+      seen.hit   = rsp.hit;
+      if (keep_slice_answers) slice_answers[core].push_back(seen);
+      if (rsp.hit) begin
+        slice_hits[core][cycle] = rsp;
+        probe_hits++;
+      end
+    end
+  endfunction
+
+  bit keep_slice_answers;
+
+  function void probe_sweep(int slice, bit rst_active, bit busy);
+    if (!rst_active && busy && !sweep_busy_q[slice]) sweep_starts[slice].push_back(cycle);
+    sweep_busy_q[slice] = !rst_active && busy;
+  endfunction
+
+  static function vaddr_t page_mask(level_e level);
+    return (64'd1 << (12 + 9 * int'(level))) - 1;
+  endfunction
+
+  // The slice hit of the cycle before, when it is the one that answered
+  function bit probe_explains(tb_core core, tb_instr in);
+    slice_rsp_t rsp;
+    vaddr_t     mask;
+    paddr_t     pa;
+    if (!slice_hits[core.id].exists(cycle - 1)) return 0;
+    rsp  = slice_hits[core.id][cycle - 1];
+    mask = page_mask(rsp.entry.level);
+    if ((vaddr_t'({rsp.entry.vpn, 12'h000}) & ~mask) != (vaddr_t'({in.req.va[49:12], 12'h000}) & ~mask))
+      return 0;
+    if (rsp.entry.virt != in.req.virt) return 0;
+    if (in.rsp.cause == CauseNone) begin
+      pa = (paddr_t'({rsp.entry.ppn, 12'h000}) & ~paddr_t'(mask)) | (paddr_t'(in.req.va) & paddr_t'(mask));
+      if (pa != in.rsp.pa) return 0;
+    end else if (!(in.rsp.cause inside {CauseFetchPage, CauseLoadPage, CauseStorePage})) begin
+      return 0;
+    end
+    slice_hits[core.id].delete(cycle - 1);
+    return 1;
   endfunction
 
   function void sample(bit rst_active);
@@ -674,6 +768,9 @@ class tb_env;
              axi.reads, axi.reads_spec, axi.max_outstanding, answers_checked);
     $display("  walk answers at a latency of 8 + 2k: %0d; walk answers merged after the last read: %0d",
              walk_or_l2, merged_late);
+    if (probe_on)
+      $display("  slice answer probe: %0d slice hits, %0d answered as L2 hits in the next cycle (%0d of them also explained by a walk read), %0d not answered",
+               probe_hits, probe_l2, probe_l2_walked, probe_unused);
     if (axi.atomics > 0 || ad_change_cycles.size() > 0 || ad_hardware) ad_report();
   endfunction
 endclass

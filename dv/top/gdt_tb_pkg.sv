@@ -3,6 +3,7 @@ package gdt_tb_pkg;
   import gdt_pkg::*;
 
   localparam int unsigned NumCores  = 4;
+  localparam int unsigned NumSlices = 4;
   localparam int unsigned RobSize   = 128;
   localparam int unsigned WalkSlack = 32;
   localparam int unsigned HeadWaitLimit = 24;
@@ -35,6 +36,13 @@ package gdt_tb_pkg;
   localparam bit [7:0] PteD = 8'h80;
   localparam bit [7:0] PteLeafRw  = PteV | PteR | PteW | PteA | PteD;
   localparam bit [7:0] PteLeafRwx = PteLeafRw | PteX;
+
+  // A slice answer seen by the probe, with the VPN its lookup presented
+  typedef struct {
+    vpn_t   vpn;
+    longint cycle;
+    bit     hit;
+  } slice_answer_t;
 
   // A page of a core's pool for random traffic
   typedef struct {

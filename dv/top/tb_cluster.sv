@@ -147,6 +147,7 @@ module tb_cluster;
       @(posedge clk);
       cycle++;
       if (loop_on) begin
+        probe_slices();
         env.sample(!rst_ni);
         fabric.sample_port(ClusterId, !rst_ni, fabric_tx_valid, fabric_tx_data, fabric_rx_ready);
         fabric.step();
@@ -159,6 +160,16 @@ module tb_cluster;
         fabric.drive_port(ClusterId, !rst_ni, fabric_tx_ready, fabric_rx_valid, fabric_rx_data);
       end
     end
+  endtask
+
+  // Lookups and slice answers at the crossbar's core side, and the slices'
+  // sweep state, so every L2 answer is classified by the path that served it
+  task automatic probe_slices();
+    for (int c = 0; c < Cores; c++)
+      env.probe_slice(c, !rst_ni, u_dut.slc_req_valid[c], u_dut.slc_req[c],
+                      u_dut.slc_rsp_valid[c], u_dut.slc_rsp[c]);
+    for (int s = 0; s < ReleaseCfg.NumSlices; s++)
+      env.probe_sweep(s, !rst_ni, u_dut.sweep_busy[s]);
   endtask
 
   task automatic check_idle_ports();
