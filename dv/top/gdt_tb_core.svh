@@ -15,6 +15,7 @@ class tb_instr;
   int unsigned accept_version;
   bit          missed;
   bit          squashed;
+  longint      squash_cycle;
   longint      head_cycle = -1;  // first cycle with the retire pointer on it
   bit          overlapped;       // another fence was in flight when it started
   bit          answered;
@@ -58,6 +59,9 @@ class tb_core;
   // accepted memory accesses that reached the retire pointer, kept across
   // resets because an A/D update they made stays in memory
   tb_instr     head_log [$];
+  // every accepted memory access, while a test asks for it
+  bit          keep_log;
+  tb_instr     mem_log [$];
 
   // random traffic knobs
   bit          random_on;
@@ -254,6 +258,7 @@ class tb_core;
         present.accept_cycle   = cycle;
         present.accept_version = env.mem.version;
         present.csr            = vif.csr;
+        if (keep_log && present.kind == KindMem) mem_log.push_back(present);
         accepted_count++;
         if (env.trace)
           $display("%0d core %0d accept ROB %0d %s va %h priv %s", cycle, id, present.rob,
@@ -443,6 +448,7 @@ class tb_core;
       void'(rob_q.pop_back());
       by_rob.delete(last.rob);
       last.squashed         = 1;
+      last.squash_cycle     = cycle + 1;
       squashed[last.rob]    = last;
       squashed_at[last.rob] = cycle + 1;
       squashed_count++;
