@@ -170,7 +170,8 @@ Second review
        applies the flit.
      - ``engine_random_5`` (epoch per flit), ``make model``
        (fence_epoch_path fails with one epoch per group and holds with one
-       per flit), ``miss_fence_1``, ``walk_fence_1``
+       per flit), ``miss_fence_1``, ``walk_fence_1``, ``top_group_epoch``
+       (both counterexamples of the model at the top level)
    * - R2-3
      - Two cores that use one ASID for different address spaces share slice
        entries and walks.

@@ -1018,6 +1018,7 @@
   endtask
 
 `include "tb_cluster_tests_review.svh"
+`include "tb_cluster_tests_epoch.svh"
 `include "tb_cluster_tests_ad.svh"
 `include "tb_cluster_tests_atomic.svh"
 
@@ -1061,6 +1062,7 @@
       "withdraw":           test_withdraw();
       "sweep_bound":        test_sweep_bound();
       "epoch_window":       test_epoch_window();
+      "group_epoch":        test_group_epoch();
       "dr04_ad_1core":      test_dr04_ad(1);
       "dr04_ad_4core":      test_dr04_ad(4);
       "ad_random_1core":    test_ad_random(1, 12000);
