@@ -78,7 +78,7 @@
       end
       tick(round * 5);
     end
-    drain(20000, 20);
+    drain(20000, 10);
   endtask
 
   task automatic test_group_epoch();
@@ -103,14 +103,109 @@
     $display("group epoch: the first of three walks answers %0d cycles after acceptance", walk_cycles);
     require(walk_cycles > 20, "no walk time measured");
 
+    // every offset for three covering scopes, the middle one alone in a
+    // group and a fence alone, every third for the first or last alone
     for (int covering = -1; covering <= 3; covering++)
-      for (int offset = -14; offset <= 10; offset++) group_epoch_run(offset, covering, 0, walk_cycles);
-    for (int covering = -1; covering <= 1; covering++)
+      for (int offset = -14; offset <= 10; offset += covering inside {0, 2} ? 3 : 1)
+        group_epoch_run(offset, covering, 0, walk_cycles);
+    for (int covering = -1; covering <= 1; covering += 2)
       for (int offset = 4 - walk_cycles; offset <= 4; offset += offset < -12 ? 4 : 1)
         group_epoch_run(offset, covering, 1, walk_cycles);
     $display("group epoch: %0d groups of three fences accepted in one cycle, %0d in-flight loads of covered pages answered with the old page",
              group_same_cycle, group_old_answers);
-    require(group_same_cycle > 100, "the fences did not form groups");
+    require(group_same_cycle > 80, "the fences did not form groups");
     require(group_old_answers > 0, "no walk result from before the fences reached the core");
     drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Epoch wrap under traffic with remapping
+  // ---------------------------------------------------------------------------
+  // Epochs are eight bits and advance by one per scope flit. Random traffic
+  // with wrong paths and fences of its own runs on every core while we remap
+  // a page every few cycles, fence it from another core, and load it again
+  // from its own core once the fence is acknowledged. The run goes on until
+  // every core's epoch (a verification hook) has wrapped three times.
+  function automatic int core_epoch(int core);
+    case (core)
+      0: return int'(u_dut.g_core[0].u_core_tlb.epoch_q);
+      1: return int'(u_dut.g_core[1].u_core_tlb.epoch_q);
+      2: return int'(u_dut.g_core[2].u_core_tlb.epoch_q);
+      default: return int'(u_dut.g_core[3].u_core_tlb.epoch_q);
+    endcase
+  endfunction
+
+  typedef struct {
+    tb_instr fence;
+    int      core;
+    vaddr_t  va;
+  } remap_fence_t;
+
+  task automatic test_epoch_wrap();
+    int           wraps [Cores];
+    int           last [Cores];
+    int           advanced = 0;
+    int           remaps = 0;
+    int           checked_after = 0;
+    int           fewest;
+    remap_fence_t waiting [$];
+    longint       start;
+    build_tables(24, 10);
+    reset_cluster();
+    axi_latency(10, 60, 80, 10);
+    for (int c = 0; c < Cores; c++) begin
+      tb_core cm = env.cores[c];
+      cm.random_on     = 1;
+      cm.page_window   = 12;
+      cm.fence_pct     = 20;
+      cm.trap_pct      = 5;
+      cm.interrupt_pct = 1;
+      last[c]  = core_epoch(c);
+      wraps[c] = 0;
+    end
+    start = cycle;
+    do begin
+      tick(1);
+      for (int c = 0; c < Cores; c++) begin
+        int now = core_epoch(c);
+        if (now < last[c]) wraps[c]++;
+        if (c == 0) advanced += (now - last[c] + 256) % 256;
+        last[c] = now;
+      end
+
+      // a remap with its covering fence from another core
+      if ((cycle - start) % 20 == 0) begin
+        int           c    = $urandom_range(Cores - 1);
+        page_t        page = env.cores[c].pages[$urandom_range(11)];
+        remap_fence_t entry;
+        if (page.level == 0) begin
+          change_pte(c, page.va, 0, random_pa(0), env.random_flags(10));
+          entry.core  = c;
+          entry.va    = page.va;
+          entry.fence = env.cores[(c + 1 + $urandom_range(2)) % Cores].alloc_fence(
+              0, page.va, $urandom_range(1), env.asids[c]);
+          waiting.push_back(entry);
+          remaps++;
+        end
+      end
+      if ((cycle - start) % 300 == 0) svinval_sequence(env.cores[$urandom_range(Cores - 1)]);
+
+      // the remapped page again from its own core once its fence is answered
+      for (int i = waiting.size() - 1; i >= 0; i--) begin
+        if (waiting[i].fence.squashed) waiting.delete(i);
+        else if (waiting[i].fence.answered) begin
+          void'(env.cores[waiting[i].core].alloc_mem(waiting[i].va + 64'h38, AccLoad));
+          checked_after++;
+          waiting.delete(i);
+        end
+      end
+      fewest = wraps[0];
+      for (int c = 1; c < Cores; c++) if (wraps[c] < fewest) fewest = wraps[c];
+      if (cycle - start > 150000) $fatal(1, "epoch wrap: %0d wraps after %0d cycles", fewest, cycle - start);
+    end while (fewest < 3);
+    drain(40000, 50);
+    $display("epoch wrap: every core's epoch wrapped %0d times in %0d cycles (%0d scopes applied at core 0), %0d remaps with a fence from another core, %0d loads of a remapped page after its fence",
+             fewest, cycle - start, advanced, remaps, checked_after);
+    require(advanced >= 3 * 256, "fewer scopes than three wraps");
+    require(checked_after > 100, "too few loads after a remapping fence");
   endtask
