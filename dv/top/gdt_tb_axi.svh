@@ -66,6 +66,9 @@ class tb_axi_memory;
   // per PTE address: last AR issue and last R beat, reads outstanding, and
   // the values returned
   longint         last_ar [paddr_t];
+  // AR addresses in issue order, while a test asks for them
+  bit             keep_ar_log;
+  paddr_t         ar_log [$];
   longint         last_r [paddr_t];
   int             in_flight [paddr_t];
   tb_read_value_t read_values [paddr_t][$];
@@ -200,6 +203,7 @@ class tb_axi_memory;
       pending.push_back(rd);
       id_busy[rd.id] = 1;
       last_ar[rd.addr] = cycle;
+      if (keep_ar_log) ar_log.push_back(rd.addr);
       in_flight[rd.addr] = in_flight.exists(rd.addr) ? in_flight[rd.addr] + 1 : 1;
       reads++;
       if (env != null && env.trace)

@@ -606,6 +606,20 @@ class tb_env;
 
   bit keep_slice_answers;
 
+  // Walk requests of each core as the scheduler sees them, while a test asks
+  bit            keep_walk_requests;
+  walk_seen_t    walk_requests [NumCores][$];
+
+  function void probe_walk_request(int core, bit rst_active, bit valid, bit ready, walk_req_t req);
+    walk_seen_t seen;
+    if (rst_active || !keep_walk_requests || !valid) return;
+    seen.vpn    = req.vpn;
+    seen.commit = req.commit;
+    seen.taken  = ready;
+    seen.cycle  = cycle;
+    walk_requests[core].push_back(seen);
+  endfunction
+
   function void probe_sweep(int slice, bit rst_active, bit busy);
     if (!rst_active && busy && !sweep_busy_q[slice]) sweep_starts[slice].push_back(cycle);
     sweep_busy_q[slice] = !rst_active && busy;

@@ -44,6 +44,14 @@ package gdt_tb_pkg;
     bit     hit;
   } slice_answer_t;
 
+  // A walk request presented to the scheduler in one cycle, taken or held
+  typedef struct {
+    vpn_t   vpn;
+    bit     commit;
+    bit     taken;
+    longint cycle;
+  } walk_seen_t;
+
   // A page of a core's pool for random traffic
   typedef struct {
     vaddr_t va;

@@ -163,11 +163,15 @@ module tb_cluster;
   endtask
 
   // Lookups and slice answers at the crossbar's core side, and the slices'
-  // sweep state, so every L2 answer is classified by the path that served it
+  // sweep state, so every L2 answer is classified by the path that served
+  // it, and the walk requests of each core at the scheduler
   task automatic probe_slices();
-    for (int c = 0; c < Cores; c++)
+    for (int c = 0; c < Cores; c++) begin
       env.probe_slice(c, !rst_ni, u_dut.slc_req_valid[c], u_dut.slc_req[c],
                       u_dut.slc_rsp_valid[c], u_dut.slc_rsp[c]);
+      env.probe_walk_request(c, !rst_ni, u_dut.walk_req_valid[c], u_dut.walk_req_ready[c],
+                             u_dut.walk_req[c]);
+    end
     for (int s = 0; s < ReleaseCfg.NumSlices; s++)
       env.probe_sweep(s, !rst_ni, u_dut.sweep_busy[s]);
   endtask

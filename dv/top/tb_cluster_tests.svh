@@ -1019,6 +1019,7 @@
 
 `include "tb_cluster_tests_review.svh"
 `include "tb_cluster_tests_epoch.svh"
+`include "tb_cluster_tests_held.svh"
 `include "tb_cluster_tests_ad.svh"
 `include "tb_cluster_tests_atomic.svh"
 
@@ -1063,6 +1064,9 @@
       "sweep_bound":        test_sweep_bound();
       "epoch_window":       test_epoch_window();
       "group_epoch":        test_group_epoch();
+      "epoch_wrap":         test_epoch_wrap();
+      "squash_held_walk":   test_squash_held(0);
+      "squash_held_commit": test_squash_held(1);
       "dr04_ad_1core":      test_dr04_ad(1);
       "dr04_ad_4core":      test_dr04_ad(4);
       "ad_random_1core":    test_ad_random(1, 12000);

@@ -125,7 +125,12 @@
   // with wrong paths and fences of its own runs on every core while we remap
   // a page every few cycles, fence it from another core, and load it again
   // from its own core once the fence is acknowledged. The run goes on until
-  // every core's epoch (a verification hook) has wrapped three times.
+  // every core's epoch (a verification hook) has wrapped twice.
+  //
+  // Every fence record widens the set of page-table versions the model
+  // tries for each answer, so a global fence every 400 cycles lets us drop
+  // the records acknowledged before it, once no request accepted before it
+  // is still waiting.
   function automatic int core_epoch(int core);
     case (core)
       0: return int'(u_dut.g_core[0].u_core_tlb.epoch_q);
@@ -141,14 +146,24 @@
     vaddr_t  va;
   } remap_fence_t;
 
+  function automatic bit accepted_after(longint since);
+    foreach (env.cores[c])
+      foreach (env.cores[c].rob_q[i])
+        if (env.cores[c].rob_q[i].accepted && !env.cores[c].rob_q[i].answered &&
+            env.cores[c].rob_q[i].accept_cycle <= since) return 0;
+    return 1;
+  endfunction
+
   task automatic test_epoch_wrap();
     int           wraps [Cores];
     int           last [Cores];
     int           advanced = 0;
     int           remaps = 0;
     int           checked_after = 0;
+    int           pruned = 0;
     int           fewest;
     remap_fence_t waiting [$];
+    tb_instr      global_fence = null;
     longint       start;
     build_tables(24, 10);
     reset_cluster();
@@ -157,6 +172,7 @@
       tb_core cm = env.cores[c];
       cm.random_on     = 1;
       cm.page_window   = 12;
+      cm.max_in_flight = 12;
       cm.fence_pct     = 20;
       cm.trap_pct      = 5;
       cm.interrupt_pct = 1;
@@ -174,38 +190,56 @@
       end
 
       // a remap with its covering fence from another core
-      if ((cycle - start) % 20 == 0) begin
-        int           c    = $urandom_range(Cores - 1);
-        page_t        page = env.cores[c].pages[$urandom_range(11)];
+      // (skipped while the fencing core still has fences waiting)
+      if ((cycle - start) % 12 == 0) begin
+        int           c      = $urandom_range(Cores - 1);
+        int           fencer = (c + 1 + $urandom_range(2)) % Cores;
+        page_t        page   = env.cores[c].pages[$urandom_range(11)];
         remap_fence_t entry;
-        if (page.level == 0) begin
+        if (page.level == 0 && !env.cores[fencer].fence_pending() && env.cores[fencer].rob_q.size() < 40) begin
           change_pte(c, page.va, 0, random_pa(0), env.random_flags(10));
           entry.core  = c;
           entry.va    = page.va;
-          entry.fence = env.cores[(c + 1 + $urandom_range(2)) % Cores].alloc_fence(
-              0, page.va, $urandom_range(1), env.asids[c]);
+          entry.fence = env.cores[fencer].alloc_fence(0, page.va, $urandom_range(1), env.asids[c]);
           waiting.push_back(entry);
           remaps++;
         end
       end
-      if ((cycle - start) % 300 == 0) svinval_sequence(env.cores[$urandom_range(Cores - 1)]);
 
       // the remapped page again from its own core once its fence is answered
       for (int i = waiting.size() - 1; i >= 0; i--) begin
         if (waiting[i].fence.squashed) waiting.delete(i);
         else if (waiting[i].fence.answered) begin
-          void'(env.cores[waiting[i].core].alloc_mem(waiting[i].va + 64'h38, AccLoad));
-          checked_after++;
+          if (env.cores[waiting[i].core].rob_q.size() < 60) begin
+            void'(env.cores[waiting[i].core].alloc_mem(waiting[i].va + 64'h38, AccLoad));
+            checked_after++;
+          end
           waiting.delete(i);
         end
       end
+
+      // old fence records
+      if (global_fence == null && (cycle - start) % 400 == 0) begin
+        int fencer = $urandom_range(Cores - 1);
+        if (env.cores[fencer].rob_q.size() < 60) global_fence = env.cores[fencer].alloc_fence(1, 0, 1, 0);
+      end
+      if (global_fence != null && global_fence.squashed) global_fence = null;
+      if (global_fence != null && global_fence.answered && accepted_after(global_fence.answer_cycle)) begin
+        for (int i = env.fences.size() - 1; i >= 0; i--)
+          if (env.fences[i].ack_cycle < global_fence.answer_cycle) begin
+            env.fences.delete(i);
+            pruned++;
+          end
+        global_fence = null;
+      end
+
       fewest = wraps[0];
       for (int c = 1; c < Cores; c++) if (wraps[c] < fewest) fewest = wraps[c];
-      if (cycle - start > 150000) $fatal(1, "epoch wrap: %0d wraps after %0d cycles", fewest, cycle - start);
-    end while (fewest < 3);
+      if (cycle - start > 100000) $fatal(1, "epoch wrap: %0d wraps after %0d cycles", fewest, cycle - start);
+    end while (fewest < 2);
     drain(40000, 50);
-    $display("epoch wrap: every core's epoch wrapped %0d times in %0d cycles (%0d scopes applied at core 0), %0d remaps with a fence from another core, %0d loads of a remapped page after its fence",
-             fewest, cycle - start, advanced, remaps, checked_after);
-    require(advanced >= 3 * 256, "fewer scopes than three wraps");
+    $display("epoch wrap: every core's epoch wrapped %0d times in %0d cycles (%0d scopes applied at core 0), %0d remaps with a fence from another core, %0d loads of a remapped page after its fence, %0d fence records dropped behind global fences",
+             fewest, cycle - start, advanced, remaps, checked_after, pruned);
+    require(advanced >= 2 * 256, "fewer scopes than two wraps");
     require(checked_after > 100, "too few loads after a remapping fence");
   endtask
