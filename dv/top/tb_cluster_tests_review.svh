@@ -276,8 +276,8 @@
     return -1;
   endfunction
 
-  // n of each L2 answer of a core: the older lookups of that core to the
-  // same slice still waiting when its own lookup began, two cycles after
+  // n of each L2 answer of a core: the older lookups of that core, to any
+  // slice, still waiting when its own lookup began, two cycles after
   // acceptance. A request squashed by then may still have looked up, so it
   // counts too, which only loosens the bound.
   task automatic sweep_check_core(int core, longint from);
@@ -300,7 +300,7 @@
       vpn_t    rv = rq.req.va[49:12];
       int      slice;
       int      n = 0;
-      int      n_any = 0;
+      int      same_slice = 0;
       longint  bound;
       if (rq.accept_cycle < from || !rq.answered || rq.path != PathL2) continue;
       if (!env.vpn_slice[core].exists(rv)) begin
@@ -314,8 +314,8 @@
         if (older.accept_cycle >= rq.accept_cycle) continue;
         if (!older.missed && !(older.squashed && older.squash_cycle <= older.accept_cycle + 2)) continue;
         if (!env.vpn_slice[core].exists(qv) || ends[q] < rq.accept_cycle + 2) continue;
-        n_any++;
-        if (env.vpn_slice[core][qv] == slice) n++;
+        n++;
+        if (env.vpn_slice[core][qv] == slice) same_slice++;
       end
       if (n > 7) begin
         sweep_over_seven++;
@@ -336,8 +336,8 @@
               env.slice_answers[core][i].cycle < rq.answer_cycle && seen.len() < 200)
             seen = {seen, $sformatf(" %0d%s", env.slice_answers[core][i].cycle,
                                     env.slice_answers[core][i].hit ? "" : " (miss)")};
-        fail($sformatf("sweep bound: core %0d ROB %0d va %h (slice %0d, %0d older lookups of the core waiting for it, %0d for any slice) accepted at %0d answered from L2 at %0d, bound %0d; slice answers for its page at:%s",
-                       core, rq.rob, rq.req.va, slice, n, n_any, rq.accept_cycle, rq.answer_cycle, bound, seen));
+        fail($sformatf("sweep bound: core %0d ROB %0d va %h (slice %0d, %0d older lookups of the core waiting, %0d of them for that slice) accepted at %0d answered from L2 at %0d, bound %0d; slice answers for its page at:%s",
+                       core, rq.rob, rq.req.va, slice, n, same_slice, rq.accept_cycle, rq.answer_cycle, bound, seen));
       end
     end
   endtask
