@@ -37,7 +37,8 @@ Units
    * - ``gdt_shadow_buffer``
      - 4
      - 16 owned speculative entries, looked up beside the L1, promoted in
-       retire order
+       retire order, with its part ``gdt_shadow_promote`` (the four stream
+       orders, the L1 insert stage and the slice and walk-cache registers)
    * - ``gdt_miss_handler``
      - 4
      - 8 outstanding misses, merging, slice choice, the refill lane, with its
@@ -55,7 +56,11 @@ Units
    * - ``gdt_l2_slice``
      - 4
      - 1,024 entries in four banks, 6-cycle pipeline, filters, sweeps,
-       deferred LRU
+       deferred LRU, with its parts ``gdt_slice_book`` (bank reservation,
+       sweep windows and admission), ``gdt_slice_probe`` (probe, pick and
+       answer stages), ``gdt_slice_filter`` (filter slots, address probes
+       and the sweep), ``gdt_slice_promo`` (promotion intake) and
+       ``gdt_slice_fill`` (fills)
    * - ``gdt_walk_scheduler``
      - 1
      - 8 walk contexts, with its parts ``gdt_walk_contexts`` (context
@@ -194,6 +199,23 @@ overlapping slot, else the first invalid slot, else the round-robin pointer,
 which advances only when its slot is used. An insert that a fence covers in
 the same cycle is dropped.
 
+The head of each L1 stream is copied into a stage register, and the L1 writes
+it in the next cycle. The head pick and the L1's slot choice would not fit in
+one cycle together. The shadow entry stays valid through the write cycle, so
+a lookup compared in that cycle still hits it, and from the cycle after the
+write the L1 answers. For example, a head picked in cycle N is written at the
+end of N+1, the shadow buffer answers a lookup compared in N or N+1, and the
+L1 answers one compared in N+2. A fence that covers the entry in N cleans it
+and keeps it out of the stage register. A fence in N+1 cleans the shadow entry,
+and the L1 drops the staged write by its own same-cycle rule. The squash does
+not touch the stage register, because a staged entry's owner has retired.
+
+Each stream is kept in an age matrix. Slots pushed in one cycle are ordered
+by the ROB index of the owner that pushed them, which is either a registered
+owner that retires in that cycle or a retired owner of a new translation.
+A retired owner cannot be squashed, so neither the pushes nor their order
+depend on the squash of the cycle, which arrives late.
+
 The walk-cache fills of an entry join their stream when the first owner
 retires, in the same order as the slice record. The head entry sends its
 valid fills lowest index first, one per cycle, into a register that holds the
@@ -235,6 +257,15 @@ cores, and reserves the three bank cycles it needs: the 4 KiB set at P2, the
 2 MiB set at P3 and the 1 GiB set at P4. A lookup whose bank cycles are taken
 is refused. P5 compares and picks, and P6 returns the entry with its set and
 way and the slice's epoch. Lookups change no state.
+
+The grant of P1 depends on the miss handler's presentation, which arrives
+late in the cycle. The slice therefore registers every presented lookup
+with its three set hashes, and P2 picks the admitted one with the
+registered grant. The bank reservation table, the sweep windows and the
+admission sit in ``gdt_slice_book``, the stages from P2 on in
+``gdt_slice_probe``, and the banks with the valid and PLRU bits in
+``gdt_l2_slice`` itself. The slice parts share their set and row helpers
+through ``gdt_slice_functions.svh``.
 
 Promotion records arrive as fills or touches. A fill reads its set, checks for
 a duplicate, picks the victim from the valid and PLRU bits and writes the

@@ -3,7 +3,8 @@
 // retires. Lookups compare and select beside the L1 in T+1 and read out in T+2.
 // Promotion then writes the L1 of each retired owner and sends one slice
 // fill or LRU touch and the walk-cache fills of each entry, each of the four
-// streams in retire order.
+// streams in retire order. This module keeps the entries and their owners and
+// decides what joins each stream; gdt_shadow_promote orders and sends them.
 module gdt_shadow_buffer
   import gdt_pkg::*;
 #(
@@ -126,31 +127,40 @@ module gdt_shadow_buffer
     end
   end
 
-  // owners of a new translation
+  // Owners of a new translation. The squash of this cycle arrives late, so
+  // everything but the final owner states and ins_live is judged on the
+  // owners before the squash.
+  logic     ins_itlb_retired;
+  logic     ins_dtlb_retired;
+  logic     ins_itlb_spec;
+  logic     ins_dtlb_spec;
+  logic     ins_itlb_squashed;
+  logic     ins_dtlb_squashed;
   owner_t   ins_itlb;
   owner_t   ins_dtlb;
   logic     ins_live;
   logic     ins_any_retired;
 
   always_comb begin
-    ins_itlb       = '{state: ins_i.itlb_owner_valid ? OwnerSpec : OwnerNone,
-                       rob:   ins_i.itlb_owner};
-    ins_dtlb       = '{state: ins_i.dtlb_owner_valid ? OwnerSpec : OwnerNone,
-                       rob:   ins_i.dtlb_owner};
-    if (ins_itlb.state == OwnerSpec && rob_retired(ins_itlb.rob, retire_ptr_i)) begin
-      ins_itlb.state = OwnerRetired;
-    end else if (ins_itlb.state == OwnerSpec && squash_valid_i &&
-                 rob_squashed(ins_itlb.rob, squash_idx_i, retire_ptr_i)) begin
-      ins_itlb.state = OwnerNone;
-    end
-    if (ins_dtlb.state == OwnerSpec && rob_retired(ins_dtlb.rob, retire_ptr_i)) begin
-      ins_dtlb.state = OwnerRetired;
-    end else if (ins_dtlb.state == OwnerSpec && squash_valid_i &&
-                 rob_squashed(ins_dtlb.rob, squash_idx_i, retire_ptr_i)) begin
-      ins_dtlb.state = OwnerNone;
-    end
-    ins_live        = owner_live(ins_itlb.state) || owner_live(ins_dtlb.state);
-    ins_any_retired = owner_retired(ins_itlb.state) || owner_retired(ins_dtlb.state);
+    ins_itlb_retired  = ins_i.itlb_owner_valid && rob_retired(ins_i.itlb_owner, retire_ptr_i);
+    ins_dtlb_retired  = ins_i.dtlb_owner_valid && rob_retired(ins_i.dtlb_owner, retire_ptr_i);
+    ins_itlb_spec     = ins_i.itlb_owner_valid && !ins_itlb_retired;
+    ins_dtlb_spec     = ins_i.dtlb_owner_valid && !ins_dtlb_retired;
+    ins_itlb_squashed = squash_valid_i && rob_squashed(ins_i.itlb_owner, squash_idx_i,
+                                                       retire_ptr_i);
+    ins_dtlb_squashed = squash_valid_i && rob_squashed(ins_i.dtlb_owner, squash_idx_i,
+                                                       retire_ptr_i);
+
+    ins_itlb.rob   = ins_i.itlb_owner;
+    ins_dtlb.rob   = ins_i.dtlb_owner;
+    ins_itlb.state = ins_itlb_retired ? OwnerRetired :
+                     (ins_itlb_spec && !ins_itlb_squashed) ? OwnerSpec : OwnerNone;
+    ins_dtlb.state = ins_dtlb_retired ? OwnerRetired :
+                     (ins_dtlb_spec && !ins_dtlb_squashed) ? OwnerSpec : OwnerNone;
+
+    ins_any_retired = ins_itlb_retired || ins_dtlb_retired;
+    ins_live        = ins_any_retired || (ins_itlb_spec && !ins_itlb_squashed) ||
+                      (ins_dtlb_spec && !ins_dtlb_squashed);
   end
 
   // Pairwise order of every owner index and of the two owners of the insert.
@@ -262,8 +272,8 @@ module gdt_shadow_buffer
                             (dtlb_owner_q[i].state inside {OwnerSpec, OwnerNone});
     end
 
-    ins_age_by_dtlb = (ins_dtlb.state == OwnerSpec) &&
-                      ((ins_itlb.state != OwnerSpec) || rob_first[InsDtlbSlot][InsItlbSlot]);
+    ins_age_by_dtlb = ins_dtlb_spec &&
+                      (!ins_itlb_spec || rob_first[InsDtlbSlot][InsItlbSlot]);
 
     for (int i = 0; i < Entries; i++) begin
       held_youngest[i] = held_replaceable[i];
@@ -273,8 +283,7 @@ module gdt_shadow_buffer
         end
       end
       youngest[i]  = held_youngest[i] && replaceable[i];
-      ins_beats[i] = ((ins_itlb.state == OwnerSpec) || (ins_dtlb.state == OwnerSpec)) &&
-                     ins_first[i][ins_age_by_dtlb];
+      ins_beats[i] = (ins_itlb_spec || ins_dtlb_spec) && ins_first[i][ins_age_by_dtlb];
     end
 
     any_free = 1'b0;
@@ -286,11 +295,16 @@ module gdt_shadow_buffer
     victim_beaten = |(youngest & ins_beats);
   end
 
+  // The victim is judged on the owners before the squash. Where a squash
+  // leaves an owner of the insert, it leaves the older one, so the verdict
+  // is the same. Where it leaves none, ins_live refuses the insert.
+  logic               ins_base;
   logic               ins_ok;
   logic [Entries-1:0] ins_slot;
 
-  assign ins_ok   = ins_valid_i && ins_live && !epoch_stale(ins_i.epoch, epoch_i) &&
-                    !(inv_valid_i && scope_match(inv_scope_i, ins_i.entry)) &&
+  assign ins_base = ins_valid_i && !epoch_stale(ins_i.epoch, epoch_i) &&
+                    !(inv_valid_i && scope_match(inv_scope_i, ins_i.entry));
+  assign ins_ok   = ins_base && ins_live &&
                     (any_free || (any_victim && (ins_any_retired || victim_beaten)));
   assign ins_slot = any_free ? first_free : youngest;
 
@@ -333,7 +347,14 @@ module gdt_shadow_buffer
   epoch_t                            epoch_d      [Entries];
   logic [Entries-1:0]                ins_here;
 
-  assign ins_here = ins_ok ? ins_slot : '0;
+  // ins_ok and ins_slot slot by slot, so the enables skip the victim's OR
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      ins_here[i] = ins_base && ins_live &&
+                    (any_free ? first_free[i] :
+                                (youngest[i] && (ins_any_retired || ins_beats[i])));
+    end
+  end
 
   // A claim needs the lookup to be older than a speculative owner. Both lie
   // within the ROB window then, so the sign of their difference orders them
@@ -391,16 +412,19 @@ module gdt_shadow_buffer
         dtlb.state = OwnerNone;
       end
 
-      if (itlb_head[i]) itlb.state = OwnerDone;
-      if (dtlb_head[i]) dtlb.state = OwnerDone;
       slice_done_d[i] = slice_done_q[i] || (slice_head[i] && prm_load);
       fill_valid_d[i] = fill_valid_q[i] & ~fill_clean[i] &
                         ~((fill_head[i] && fill_load) ? fill_sent : '0);
 
+      // An owner promoted in this cycle still counts as retired here. The
+      // entry stays one more cycle and answers lookups until its staged L1
+      // insert is written.
       valid_d[i]      = valid_q[i] && !inv_hit[i] &&
                         entry_needed(itlb.state, dtlb.state, slice_done_d[i],
                                      |fill_valid_d[i]);
       if (!valid_d[i]) fill_valid_d[i] = '0;
+      if (itlb_head[i]) itlb.state = OwnerDone;
+      if (dtlb_head[i]) dtlb.state = OwnerDone;
       epoch_d[i]      = inv_valid_i ? inv_epoch_i : epoch_q[i];
       itlb_owner_d[i] = itlb;
       dtlb_owner_d[i] = dtlb;
@@ -416,9 +440,38 @@ module gdt_shadow_buffer
     end
   end
 
-  // Stream triggers and the order of slots pushed together. A pushed slot is
-  // ordered by the owner that retired in this cycle, which is a registered
-  // owner or an owner of the insert, never a claim.
+  // Stream triggers. A slot is pushed by an owner that retires in this cycle,
+  // which is a registered owner, or by an insert with a retired owner, whose
+  // slot was free or replaceable and so has no registered owner retiring.
+  // An insert with a retired owner is live whatever the squash and needs
+  // no victim's age, so the pushes and their order need neither. A slot
+  // that a scope cleans in the same cycle may still be pushed, because it is
+  // not pending afterwards and its next push rewrites its order.
+  logic [Entries-1:0] itlb_retires;
+  logic [Entries-1:0] dtlb_retires;
+  logic [Entries-1:0] held_push;
+  logic [Entries-1:0] ins_push;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      itlb_retires[i]  = (itlb_owner_q[i].state == OwnerSpec) && !itlb_spec[i];
+      dtlb_retires[i]  = (dtlb_owner_q[i].state == OwnerSpec) && !dtlb_spec[i];
+      held_push[i]     = valid_q[i] && (itlb_retires[i] || dtlb_retires[i]);
+      ins_push[i]      = ins_slot[i] && ins_base && ins_any_retired;
+      itlb_push[i]     = (ins_push[i] && ins_itlb_retired) || (valid_q[i] && itlb_retires[i]);
+      dtlb_push[i]     = (ins_push[i] && ins_dtlb_retired) || (valid_q[i] && dtlb_retires[i]);
+      slice_push[i]    = (ins_push[i] && ins_any_retired) ||
+                         (held_push[i] && !slice_done_q[i] && !slice_pending[i]);
+      fill_push[i]     = (ins_push[i] && ins_any_retired && (|ins_fill_keep)) ||
+                         (held_push[i] && (|fill_valid_q[i]) && !fill_pending[i]);
+    end
+  end
+
+  // Order of slots pushed together, by the owner that pushed them: a
+  // registered owner or an owner of the insert. Those owners lie within the
+  // ROB window, so the pairwise order table serves, and the retire pointer
+  // only picks each slot's source. A slot that is not pushed takes the
+  // insert's owner, unread.
   typedef enum logic [1:0] {
     KeyItlb    = 2'd0,
     KeyDtlb    = 2'd1,
@@ -429,6 +482,7 @@ module gdt_shadow_buffer
   key_source_e [Entries-1:0]                         itlb_key;
   key_source_e [Entries-1:0]                         dtlb_key;
   key_source_e [Entries-1:0]                         slice_key;
+  key_source_e                                       ins_slice_key;
   logic        [Entries-1:0][Entries-1:0][3:0][3:0] key_first;
   logic        [Entries-1:0][Entries-1:0]           itlb_order;
   logic        [Entries-1:0][Entries-1:0]           dtlb_order;
@@ -458,48 +512,17 @@ module gdt_shadow_buffer
     end
   end
 
-  // A push needs only the owner that retires in this cycle. A slot that a
-  // scope cleans in the same cycle may still be pushed, because it is not
-  // pending afterwards and its next push rewrites its order.
-  logic [Entries-1:0] itlb_retired_d;
-  logic [Entries-1:0] dtlb_retired_d;
-  logic [Entries-1:0] itlb_retires;
-  logic [Entries-1:0] dtlb_retires;
-
   always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      itlb_retires[i]   = (itlb_owner_q[i].state == OwnerSpec) && !itlb_spec[i];
-      dtlb_retires[i]   = (dtlb_owner_q[i].state == OwnerSpec) && !dtlb_spec[i];
-      itlb_retired_d[i] = ins_here[i] ? (ins_itlb.state == OwnerRetired) :
-                                        (owner_retired(itlb_owner_q[i].state) || itlb_retires[i]);
-      dtlb_retired_d[i] = ins_here[i] ? (ins_dtlb.state == OwnerRetired) :
-                                        (owner_retired(dtlb_owner_q[i].state) || dtlb_retires[i]);
-    end
-  end
-
-  always_comb begin
+    ins_slice_key = (ins_itlb_retired &&
+                     (!ins_dtlb_retired || rob_first[InsItlbSlot][InsDtlbSlot])) ?
+                    KeyInsItlb : KeyInsDtlb;
     for (int i = 0; i < Entries; i++) begin
       logic itlb_first;
-      if (ins_here[i]) begin
-        itlb_push[i]  = ins_itlb.state == OwnerRetired;
-        dtlb_push[i]  = ins_dtlb.state == OwnerRetired;
-        slice_push[i] = ins_any_retired;
-        fill_push[i]  = ins_any_retired && (|ins_fill_keep);
-      end else begin
-        itlb_push[i]  = valid_q[i] && itlb_retires[i];
-        dtlb_push[i]  = valid_q[i] && dtlb_retires[i];
-        slice_push[i] = valid_q[i] && !slice_done_q[i] && !slice_pending[i] &&
-                        (itlb_retired_d[i] || dtlb_retired_d[i]);
-        fill_push[i]  = valid_q[i] && (|fill_valid_q[i]) && !fill_pending[i] &&
-                        (itlb_retired_d[i] || dtlb_retired_d[i]);
-      end
-      itlb_first    = itlb_retired_d[i] &&
-                      (!dtlb_retired_d[i] ||
-                       (ins_here[i] ? rob_first[InsItlbSlot][InsDtlbSlot] :
-                                      rob_first[i][Entries + i]));
-      itlb_key[i]   = ins_here[i] ? KeyInsItlb : KeyItlb;
-      dtlb_key[i]   = ins_here[i] ? KeyInsDtlb : KeyDtlb;
-      slice_key[i]  = itlb_first ? itlb_key[i] : dtlb_key[i];
+      itlb_first   = itlb_retires[i] && (!dtlb_retires[i] || rob_first[i][Entries + i]);
+      itlb_key[i]  = (valid_q[i] && itlb_retires[i]) ? KeyItlb : KeyInsItlb;
+      dtlb_key[i]  = (valid_q[i] && dtlb_retires[i]) ? KeyDtlb : KeyInsDtlb;
+      slice_key[i] = !held_push[i] ? ins_slice_key :
+                     itlb_first    ? KeyItlb : KeyDtlb;
     end
     for (int i = 0; i < Entries; i++) begin
       for (int j = 0; j < Entries; j++) begin
@@ -510,164 +533,53 @@ module gdt_shadow_buffer
     end
   end
 
-  gdt_order_matrix #(
-    .Entries(Entries)
-  ) u_itlb_order (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .pending_i(itlb_pending),
-    .push_i   (itlb_push),
-    .order_i  (itlb_order),
-    .head_o   (itlb_head)
+  gdt_shadow_promote #(
+    .Entries(Entries),
+    .CoreId (CoreId)
+  ) u_promote (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .itlb_pending_i  (itlb_pending),
+    .dtlb_pending_i  (dtlb_pending),
+    .slice_pending_i (slice_pending),
+    .fill_pending_i  (fill_pending),
+    .itlb_push_i     (itlb_push),
+    .dtlb_push_i     (dtlb_push),
+    .slice_push_i    (slice_push),
+    .fill_push_i     (fill_push),
+    .itlb_order_i    (itlb_order),
+    .dtlb_order_i    (dtlb_order),
+    .slice_order_i   (slice_order),
+    .itlb_head_o     (itlb_head),
+    .dtlb_head_o     (dtlb_head),
+    .slice_head_o    (slice_head),
+    .fill_head_o     (fill_head),
+    .prm_load_o      (prm_load),
+    .fill_load_o     (fill_load),
+    .fill_sent_o     (fill_sent),
+    .entry_i         (entry_q),
+    .epoch_i         (epoch_q),
+    .from_walk_i     (from_walk_q),
+    .slice_i         (slice_q),
+    .set_i           (set_q),
+    .way_i           (way_q),
+    .fill_valid_i    (fill_valid_q),
+    .fill_entry_i    (fill_entry_q),
+    .inv_hit_i       (inv_hit),
+    .fill_clean_i    (fill_clean),
+    .inv_valid_i     (inv_valid_i),
+    .inv_epoch_i     (inv_epoch_i),
+    .itlb_ins_valid_o(itlb_ins_valid_o),
+    .itlb_ins_entry_o(itlb_ins_entry_o),
+    .dtlb_ins_valid_o(dtlb_ins_valid_o),
+    .dtlb_ins_entry_o(dtlb_ins_entry_o),
+    .prm_valid_o     (prm_valid_o),
+    .prm_ready_i     (prm_ready_i),
+    .prm_o           (prm_o),
+    .wc_fill_valid_o (wc_fill_valid_o),
+    .wc_fill_ready_i (wc_fill_ready_i),
+    .wc_fill_o       (wc_fill_o)
   );
-
-  gdt_order_matrix #(
-    .Entries(Entries)
-  ) u_dtlb_order (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .pending_i(dtlb_pending),
-    .push_i   (dtlb_push),
-    .order_i  (dtlb_order),
-    .head_o   (dtlb_head)
-  );
-
-  gdt_order_matrix #(
-    .Entries(Entries)
-  ) u_slice_order (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .pending_i(slice_pending),
-    .push_i   (slice_push),
-    .order_i  (slice_order),
-    .head_o   (slice_head)
-  );
-
-  // An entry joins the fill stream when it joins the slice stream, so the
-  // slice order serves both.
-  gdt_order_matrix #(
-    .Entries(Entries)
-  ) u_fill_order (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .pending_i(fill_pending),
-    .push_i   (fill_push),
-    .order_i  (slice_order),
-    .head_o   (fill_head)
-  );
-
-  // L1 inserts, never refused
-  always_comb begin
-    itlb_ins_entry_o = '0;
-    dtlb_ins_entry_o = '0;
-    for (int i = 0; i < Entries; i++) begin
-      itlb_ins_entry_o = itlb_ins_entry_o | (itlb_head[i] ? entry_q[i] : '0);
-      dtlb_ins_entry_o = dtlb_ins_entry_o | (dtlb_head[i] ? entry_q[i] : '0);
-    end
-  end
-
-  assign itlb_ins_valid_o = |itlb_head;
-  assign dtlb_ins_valid_o = |dtlb_head;
-
-  // Slice record register. A record already in it keeps the epoch it was
-  // loaded with when a fence is applied, so a slice that has applied the
-  // fence drops it as stale.
-  logic   prm_valid_q;
-  promo_t prm_q;
-  promo_t prm_next;
-  logic   slice_head_clean;
-
-  always_comb begin
-    prm_next         = '0;
-    slice_head_clean = 1'b0;
-    for (int i = 0; i < Entries; i++) begin
-      if (slice_head[i]) begin
-        prm_next.slice   = slice_q[i];
-        prm_next.core    = core_id_t'(CoreId);
-        prm_next.kind    = from_walk_q[i] ? PromoFill : PromoTouch;
-        prm_next.entry   = entry_q[i];
-        prm_next.set     = set_q[i];
-        prm_next.way     = way_q[i];
-        prm_next.epoch   = inv_valid_i ? inv_epoch_i : epoch_q[i];
-        slice_head_clean = inv_hit[i];
-      end
-    end
-  end
-
-  assign prm_load = (|slice_head) && !slice_head_clean && (!prm_valid_q || prm_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prm_valid_q <= 1'b0;
-    end else if (prm_load) begin
-      prm_valid_q <= 1'b1;
-    end else if (prm_ready_i) begin
-      prm_valid_q <= 1'b0;
-    end
-  end
-
-  // The data is taken whenever the register is free, so a fence that cleans
-  // the head drives no enable. Only the valid bit depends on it.
-  always_ff @(posedge clk_i) begin
-    if (!prm_valid_q || prm_ready_i) prm_q <= prm_next;
-  end
-
-  assign prm_valid_o = prm_valid_q;
-  assign prm_o       = prm_q;
-
-  // Walk-cache fill register. The head entry sends its fills lowest first,
-  // one per cycle, and a fill that a scope drops in the cycle it would be
-  // sent is skipped, like a cleaned slice record.
-  logic                 wc_valid_q;
-  wc_fill_t             wc_q;
-  wc_fill_t             wc_next;
-  logic [WalkFills-1:0] head_fills;
-  logic [WalkFills-1:0] head_fills_clean;
-  logic                 fill_head_clean;
-
-  always_comb begin
-    wc_next          = '0;
-    head_fills       = '0;
-    head_fills_clean = '0;
-    fill_head_clean  = 1'b0;
-    for (int i = 0; i < Entries; i++) begin
-      if (fill_head[i]) begin
-        head_fills       = fill_valid_q[i];
-        head_fills_clean = fill_clean[i];
-        fill_head_clean  = inv_hit[i];
-        wc_next.epoch    = inv_valid_i ? inv_epoch_i : epoch_q[i];
-      end
-    end
-    fill_sent = '0;
-    for (int k = WalkFills - 1; k >= 0; k--) begin
-      if (head_fills[k]) fill_sent = WalkFills'(1) << k;
-    end
-    for (int i = 0; i < Entries; i++) begin
-      for (int k = 0; k < WalkFills; k++) begin
-        if (fill_head[i] && fill_sent[k]) wc_next.entry = fill_entry_q[i][k];
-      end
-    end
-    fill_head_clean = fill_head_clean || ((fill_sent & head_fills_clean) != '0);
-  end
-
-  assign fill_load = (|fill_head) && !fill_head_clean && (!wc_valid_q || wc_fill_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wc_valid_q <= 1'b0;
-    end else if (fill_load) begin
-      wc_valid_q <= 1'b1;
-    end else if (wc_fill_ready_i) begin
-      wc_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!wc_valid_q || wc_fill_ready_i) wc_q <= wc_next;
-  end
-
-  assign wc_fill_valid_o = wc_valid_q;
-  assign wc_fill_o       = wc_q;
 
   // entry registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -728,6 +640,13 @@ module gdt_shadow_buffer
   logic [Entries-1:0] promote_unretired;
   logic [Entries-1:0] stale_entry;
   logic [Entries-1:0] fills_not_walk;
+  logic [Entries-1:0] promoted_q;
+
+  // an entry may outlive its owners by the cycle of its staged L1 insert
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) promoted_q <= '0;
+    else         promoted_q <= itlb_head | dtlb_head;
+  end
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -736,7 +655,7 @@ module gdt_shadow_buffer
                              ((slice_head[i] || fill_head[i]) &&
                               !owner_retired(itlb_owner_q[i].state) &&
                               !owner_retired(dtlb_owner_q[i].state));
-      stale_entry[i]       = valid_q[i] &&
+      stale_entry[i]       = valid_q[i] && !promoted_q[i] &&
                              !entry_needed(itlb_owner_q[i].state, dtlb_owner_q[i].state,
                                           slice_done_q[i], |fill_valid_q[i]);
       fills_not_walk[i]    = valid_q[i] && (|fill_valid_q[i]) && !from_walk_q[i];
@@ -749,18 +668,12 @@ module gdt_shadow_buffer
     stale_entry == '0);
   a_insert_slot_free_or_speculative : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ins_ok |-> $onehot(ins_slot) && ((ins_slot & valid_q & ~replaceable) == '0));
-  a_prm_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(prm_o));
-  a_wc_fill_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wc_fill_valid_o && !wc_fill_ready_i |=> wc_fill_valid_o && $stable(wc_fill_o));
+  a_insert_here : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ins_here == (ins_ok ? ins_slot : '0));
   a_fills_from_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fills_not_walk == '0);
   a_insert_fills_from_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ins_valid_i && !ins_i.from_walk |-> ins_i.fills.valid == '0);
-  a_fill_sent_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_load |-> $onehot(fill_sent));
-  a_fill_stream_follows_slice : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fill_push & ~slice_push) == '0);
 
   // the victim picked before retirement is the youngest of what is left
   logic [Entries-1:0] youngest_now;
