@@ -36,6 +36,7 @@ module tb_core_tlb;
   int    num_active_pages = 10;
   int    p_guest        = 0;    // share of guest pages, looked up with V = 1
   int    p_modes        = 0;    // per mille, per cycle: new satp, vsatp and hgatp modes
+  int    topup_cycles   = 4000; // directed requests after the random phase, at most
   bit    fence_wanted;
 
   // ---------------------------------------------------------------------------
@@ -604,6 +605,169 @@ module tb_core_tlb;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed top-up. The random phase may miss a case that the reach checks
+  // ask for, depending on the random stream of the simulator. When it does,
+  // requests aimed at the missing cases follow until each is reached.
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    ReachGpaRange,
+    ReachBadMode,
+    ReachSv39,
+    ReachGuestTranslated,
+    ReachGuestHitFault,
+    ReachGuestWalkFault,
+    ReachCount
+  } reach_e;
+
+  bit topup;
+  int topup_next;
+  int topup_requests;
+  bit hit_fault_user;
+
+  function automatic bit reach_missing(reach_e item);
+    case (item)
+      ReachGpaRange:        return p_modes > 0 && cov_gpa_range == 0;
+      ReachBadMode:         return p_modes > 0 && cov_bad_mode == 0;
+      ReachSv39:            return p_modes > 0 && cov_sv39 == 0;
+      ReachGuestTranslated: return p_guest > 0 && cov_guest_translated == 0;
+      ReachGuestHitFault:   return p_guest > 0 && cov_guest_hit_fault == 0;
+      default:              return p_guest > 0 && cov_guest_walk_fault == 0;
+    endcase
+  endfunction
+
+  function automatic bit any_reach_missing();
+    for (int k = 0; k < int'(ReachCount); k++) begin
+      if (reach_missing(reach_e'(k))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit vs_allows(page_t pg, access_e access, priv_e priv, bit sum, bit mxr);
+    if (!pg.valid || !pg.perm.a) return 1'b0;
+    if (priv == PrivU && !pg.perm.u) return 1'b0;
+    if (priv == PrivS && pg.perm.u && (access == AccFetch || !sum)) return 1'b0;
+    if (access == AccFetch) return pg.perm.x;
+    if (ref_is_write(access)) return pg.perm.w && pg.perm.r && pg.perm.d;
+    return pg.perm.r || (mxr && pg.perm.x);
+  endfunction
+
+  function automatic bit g_allows(page_t pg, access_e access, bit gmxr);
+    if (access == AccFetch) return pg.gperm.x;
+    if (ref_is_write(access)) return pg.gperm.w;
+    return pg.gperm.r || (gmxr && pg.gperm.x);
+  endfunction
+
+  // a page of the wanted kind and an access and privilege that VS allows,
+  // and that the G-stage allows or refuses as asked
+  function automatic bit find_guest_case(bit g_ok, output int page, output access_e access,
+                                         output priv_e priv);
+    access_e accesses [3] = '{AccLoad, AccFetch, AccStore};
+    for (int p = 0; p < NumPages; p++) begin
+      if (!pages[p].guest) continue;
+      foreach (accesses[a]) begin
+        priv_e try_priv;
+        try_priv = pages[p].perm.u ? PrivU : PrivS;
+        if (vs_allows(pages[p], accesses[a], try_priv, csr.vsstatus_sum,
+                      csr.mstatus_mxr || csr.vsstatus_mxr) &&
+            (g_allows(pages[p], accesses[a], csr.mstatus_mxr) == g_ok)) begin
+          page   = p;
+          access = accesses[a];
+          priv   = try_priv;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void aim_at(output core_req_t aimed, input int p, input access_e access,
+                                 input priv_e priv, input bit virt);
+    aimed               = '0;
+    aimed.access        = access;
+    aimed.priv          = priv;
+    aimed.virt          = virt;
+    aimed.va[47:12]     = pages[p].base;
+    if (pages[p].level == Level2M) aimed.va[20:12] = 9'($urandom());
+    aimed.va[11:0]      = 12'($urandom());
+    aimed.va[63:48]     = {16{aimed.va[47]}};
+    aimed.spec          = $urandom_range(0, 1);
+  endfunction
+
+  // One request at the next missing case, round robin. Returns 0 when no
+  // page serves that case.
+  function automatic bit directed_request(output core_req_t aimed);
+    reach_e  item;
+    int      p;
+    access_e access;
+    priv_e   priv;
+    aimed = '0;
+    item  = ReachCount;
+    for (int k = 0; k < int'(ReachCount); k++) begin
+      reach_e candidate;
+      candidate = reach_e'((topup_next + k) % int'(ReachCount));
+      if (reach_missing(candidate)) begin
+        item = candidate;
+        break;
+      end
+    end
+    if (item == ReachCount) return 1'b0;
+    topup_next = (int'(item) + 1) % int'(ReachCount);
+    case (item)
+      // G-stage only, with a guest VA beyond the GPA range
+      ReachGpaRange: begin
+        csr.vsatp_mode = SatpBare;
+        csr.hgatp_mode = HgatpSv48x4;
+        aim_at(aimed, $urandom_range(0, NumPages - 1), AccLoad, PrivS, 1'b1);
+        aimed.va[63:50] = 14'($urandom_range(1, 16383));
+        return 1'b1;
+      end
+      ReachBadMode: begin
+        csr.satp_mode = ModeBad;
+        aim_at(aimed, $urandom_range(0, NumPages - 1), AccLoad, PrivS, 1'b0);
+        return 1'b1;
+      end
+      // Every third page lies in the Sv39 range
+      ReachSv39: begin
+        for (int q = 0; q < NumPages; q += 3) begin
+          priv_e try_priv;
+          try_priv = pages[q].perm.u ? PrivU : PrivS;
+          if (!pages[q].guest && vs_allows(pages[q], AccLoad, try_priv, csr.mstatus_sum,
+                                           csr.mstatus_mxr)) begin
+            csr.satp_mode = SatpSv39;
+            aim_at(aimed, q, AccLoad, try_priv, 1'b0);
+            return 1'b1;
+          end
+        end
+        return 1'b0;
+      end
+      ReachGuestTranslated, ReachGuestWalkFault: begin
+        if (!find_guest_case(item == ReachGuestTranslated, p, access, priv)) return 1'b0;
+        csr.vsatp_mode = SatpSv48;
+        csr.hgatp_mode = HgatpSv48x4;
+        aim_at(aimed, p, access, priv, 1'b1);
+        return 1'b1;
+      end
+      // An S-mode load brings a page without U into the TLBs, and a U-mode
+      // load then hits it and is refused at T+2.
+      default: begin
+        for (int q = 0; q < NumPages; q++) begin
+          if (pages[q].guest && !pages[q].perm.u &&
+              vs_allows(pages[q], AccLoad, PrivS, csr.vsstatus_sum,
+                        csr.mstatus_mxr || csr.vsstatus_mxr) &&
+              g_allows(pages[q], AccLoad, csr.mstatus_mxr)) begin
+            csr.vsatp_mode = SatpSv48;
+            csr.hgatp_mode = HgatpSv48x4;
+            aim_at(aimed, q, AccLoad, hit_fault_user ? PrivU : PrivS, 1'b1);
+            hit_fault_user = !hit_fault_user;
+            return 1'b1;
+          end
+        end
+        return 1'b0;
+      end
+    endcase
+  endfunction
+
   task automatic drive_inputs();
     int       head;
     rob_idx_t new_retire;
@@ -670,6 +834,11 @@ module tb_core_tlb;
         if (pages[fence_page].level == Level2M) offer_req.va[20:12] = 9'($urandom());
         offer_req.va[63:48] = {16{offer_req.va[47]}};
         offer = 1'b1;
+      end else if (!fence_wanted && topup) begin
+        if ($urandom_range(0, 99) < p_request) begin
+          offer = directed_request(offer_req);
+          topup_requests += offer;
+        end
       end else if (!fence_wanted && $urandom_range(0, 99) < p_request) begin
         int k;
         int p;
@@ -1095,9 +1264,20 @@ module tb_core_tlb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    for (cycle = 0; cycle < num_cycles + 3000; cycle++) begin
+    topup          = 1'b0;
+    topup_next     = 0;
+    topup_requests = 0;
+    hit_fault_user = 1'b0;
+    for (cycle = 0; cycle < num_cycles + topup_cycles + 3000; cycle++) begin
       @(negedge clk);
-      if (cycle == num_cycles) stop_requests = 1'b1;
+      if (cycle == num_cycles) begin
+        if (any_reach_missing()) topup = 1'b1;
+        else                     stop_requests = 1'b1;
+      end
+      if (topup && (!any_reach_missing() || cycle == num_cycles + topup_cycles)) begin
+        topup         = 1'b0;
+        stop_requests = 1'b1;
+      end
       if (stop_requests && live_count() == 0 && fence_state == 0 && slice_jobs.size() == 0 &&
           walk_jobs.size() == 0 && !walk_req_valid && !wc_valid) begin
         break;
@@ -1161,6 +1341,7 @@ module tb_core_tlb;
              cov_guest_translated, cov_guest_hit_fault, cov_guest_walk_fault);
     $display("modes: %0d GPA range faults, %0d unsupported-mode faults, %0d Sv39 translations",
              cov_gpa_range, cov_bad_mode, cov_sv39);
+    $display("directed top-up: %0d requests", topup_requests);
     if (p_guest > 0 && (cov_guest_translated == 0 || cov_guest_hit_fault == 0 ||
                         cov_guest_walk_fault == 0)) begin
       $error("guest translations and refusals were not all exercised");
