@@ -433,23 +433,27 @@ module gdt_l2_slice
   // ---------------------------------------------------------------------------
   // Valid and PLRU bits
   // ---------------------------------------------------------------------------
+  // Each set compares the clear, touch and fill addresses with its own
+  // number. An indexed update would first read the addressed set through a
+  // 256-way mux, and that mux led the slice's worst path.
   always_comb begin
-    set_t touched;
     for (int s = 0; s < Sets; s++) begin
+      set_t  set;
+      bank_t bank;
+      set        = set_t'(s);
+      bank       = bank_of(set);
       valid_d[s] = valid_q[s];
       plru_d[s]  = plru_q[s];
-    end
-    for (int b = 0; b < Banks; b++) begin
-      if (clear_pending_q[b]) begin
-        valid_d[set_of(b, clear_row_q[b])] = valid_d[set_of(b, clear_row_q[b])] & ~clear_now[b];
+      if (clear_pending_q[bank] && set_of(int'(bank), clear_row_q[bank]) == set) begin
+        valid_d[s] = valid_d[s] & ~clear_now[bank];
       end
-    end
-    touched = set_t'(touch_set);
-    if (touch_valid) plru_d[touched] = plru_touch(plru_d[touched], touch_way);
-    if (fill_write) begin
-      valid_d[fill_write_set] = (valid_d[fill_write_set] & ~fill_clear) |
-                                (way_mask_t'(1) << fill_way);
-      plru_d[fill_write_set]  = plru_touch(plru_d[fill_write_set], fill_way);
+      if (touch_valid && set_t'(touch_set) == set) begin
+        plru_d[s] = plru_touch(plru_d[s], touch_way);
+      end
+      if (fill_write && fill_write_set == set) begin
+        valid_d[s] = (valid_d[s] & ~fill_clear) | (way_mask_t'(1) << fill_way);
+        plru_d[s]  = plru_touch(plru_d[s], fill_way);
+      end
     end
   end
 

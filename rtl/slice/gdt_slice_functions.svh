@@ -1,6 +1,4 @@
-  // Slice geometry and entry helpers, included in the body of every slice
-  // part after its localparams Ways, Banks, Depth, SetWidth, BankWidth,
-  // RowWidth, RowBits and its parameter Slots.
+  // Set, row and entry helpers of the slice parts, after their geometry localparams
   typedef logic [SetWidth-1:0]  set_t;
   typedef logic [BankWidth-1:0] bank_t;
   typedef logic [RowWidth-1:0]  row_t;
