@@ -138,6 +138,15 @@ after admission and the refill lane carries the answer one cycle later, so
 an uncontended L2 hit answers at T+8 and every lost presentation cycle adds
 two.
 
+Retries of one parity go oldest first, and a new miss presents only when no
+retry is due. The miss handler picks the retry of the next cycle one cycle
+ahead and registers it with its VPN, context and slice number, so the slices
+see only flops and the new miss. The pick can be made early because an
+entry that is due next cycle is not due now, so this cycle's admission,
+which the slices decide late, cannot change it. For the same reason the
+bank-conflict count of a cycle is registered as the candidates and the
+admission, and it reaches the event counter one cycle later.
+
 A miss that a squash covers in T+2 still takes its entry and presents its
 lookup, but gets no waiter, so the entry frees when the slice answers. We
 keep the squash off the admission path this way, because the squash index

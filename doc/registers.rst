@@ -214,6 +214,8 @@ Event counters
 
 Every counter is 32 bits wide and wraps to zero. ``BANK_CONFLICTS`` adds the number of conflicts of each cycle, and every other counter adds one per cycle in which its event is signalled. ``CTRL.CLEAR_EVENTS`` clears all of them at once, and an event in the cycle of the clear is not counted.
 
+The miss handler signals the conflicts of a cycle one cycle later, to keep the slices' late ready off the counter path. So a read sees ``BANK_CONFLICTS`` up to one cycle behind the other counters, and a clear drops the conflicts of the cycle before it instead of those of its own cycle. Once the core's lookups have stopped for a cycle, the count is exact.
+
 .. list-table::
    :header-rows: 1
 

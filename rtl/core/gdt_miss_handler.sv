@@ -191,6 +191,7 @@ module gdt_miss_handler
   logic [Entries-1:0] ent_commit;
   waiter_id_t         ent_commit_waiter [Entries];
   logic [Entries-1:0] ent_due;
+  logic [Entries-1:0] ent_retry_next;
   logic [Entries-1:0] ent_poison;
   logic [Entries-1:0] ent_older_than [Entries];   // [e][i]: i was allocated before e
   vpn_t               ent_vpn      [Entries];
@@ -273,6 +274,7 @@ module gdt_miss_handler
     .commit_o       (ent_commit),
     .commit_waiter_o(ent_commit_waiter),
     .due_o          (ent_due),
+    .retry_next_o   (ent_retry_next),
     .poison_o       (ent_poison),
     .older_than_o   (ent_older_than),
     .vpn_o          (ent_vpn),
@@ -363,6 +365,7 @@ module gdt_miss_handler
     .lookup_i        (ent_lookup),
     .slice_i         (ent_slice),
     .due_i           (ent_due),
+    .retry_next_i    (ent_retry_next),
     .poison_i        (ent_poison),
     .older_than_i    (ent_older_than),
     .vpn_i           (ent_vpn),

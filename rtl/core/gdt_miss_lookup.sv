@@ -19,6 +19,7 @@ module gdt_miss_lookup
   input  logic [Entries-1:0]              lookup_i,
   input  logic [Entries-1:0]              slice_i,
   input  logic [Entries-1:0]              due_i,
+  input  logic [Entries-1:0]              retry_next_i,
   input  logic [Entries-1:0]              poison_i,
   input  logic [Entries-1:0]              older_than_i [Entries],
   input  vpn_t                            vpn_i        [Entries],
@@ -59,46 +60,68 @@ module gdt_miss_lookup
   output logic                            slice_answer_o,
   output logic [WaiterIdWidth-1:0]        slice_waiter_o,
 
-  output logic [ConflictCountWidth-1:0]   conflict_count_o
+  output logic [ConflictCountWidth-1:0]   conflict_count_o   // one cycle late
 );
 
   typedef logic [EntryIdWidth-1:0]  entry_id_t;
   typedef logic [WaiterIdWidth-1:0] waiter_id_t;
 
-  // Retries of this cycle's parity go oldest first, and a new miss is younger
-  // than every retry. An entry waiting to retry always has a waiter, because
-  // it is freed in the cycle its last waiter goes.
-  logic [Entries-1:0] retry_cand;
-  logic               retry_found;
-  entry_id_t          retry_index;
-  vpn_t               lookup_vpn;
-  tlb_ctx_t           lookup_ctx;
+  // Retries of a cycle's parity go oldest first, and a new miss is younger
+  // than every retry. The retry of the next cycle is picked one cycle ahead
+  // and registered with its key and slice, so the slices see only flops and
+  // the new miss. An entry waiting to retry always has a waiter, because it
+  // is freed in the cycle its last waiter goes.
+  logic               retry_found_d;
+  entry_id_t          retry_index_d;
+  logic [ConflictCountWidth-1:0] retry_count_d;
+  logic               retry_found_q;
+  entry_id_t          retry_index_q;
+  vpn_t               retry_vpn_q;
+  tlb_ctx_t           retry_ctx_q;
+  slice_id_t          retry_slice_q;
+  logic [ConflictCountWidth-1:0] retry_count_q;
 
+  // An entry allocated this cycle is not due next cycle, so the age order of
+  // the held entries is enough.
   always_comb begin
-    retry_found = 1'b0;
-    retry_index = '0;
+    retry_found_d = 1'b0;
+    retry_index_d = '0;
+    retry_count_d = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      retry_cand[e] = lookup_i[e] && due_i[e];
-    end
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (retry_cand[e] && !(|(retry_cand & older_than_i[e]))) begin
-        retry_found = 1'b1;
-        retry_index = entry_id_t'(e);
+      retry_count_d = retry_count_d + ConflictCountWidth'(retry_next_i[e]);
+      if (retry_next_i[e] && !(|(retry_next_i & older_than_i[e]))) begin
+        retry_found_d = 1'b1;
+        retry_index_d = entry_id_t'(e);
       end
     end
   end
 
-  assign present_new_o = new_alloc_i && !retry_found;
-  assign admit_index_o = retry_found ? retry_index : new_index_i;
-  assign lookup_vpn    = retry_found ? vpn_i[retry_index] : new_vpn_i;
-  assign lookup_ctx    = retry_found ? ctx_i[retry_index] : new_ctx_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_found_q <= 1'b0;
+      retry_count_q <= '0;
+    end else begin
+      retry_found_q <= retry_found_d;
+      retry_count_q <= retry_count_d;
+    end
+  end
 
-  assign slc_req_valid_o      = retry_found || present_new_o;
-  assign slc_req_o.slice      = slice_hash(lookup_vpn);
+  always_ff @(posedge clk_i) begin
+    retry_index_q <= retry_index_d;
+    retry_vpn_q   <= vpn_i[retry_index_d];
+    retry_ctx_q   <= ctx_i[retry_index_d];
+    retry_slice_q <= slice_hash(vpn_i[retry_index_d]);
+  end
+
+  assign present_new_o = new_alloc_i && !retry_found_q;
+  assign admit_index_o = retry_found_q ? retry_index_q : new_index_i;
+
+  assign slc_req_valid_o      = retry_found_q || new_alloc_i;
+  assign slc_req_o.slice      = retry_found_q ? retry_slice_q : slice_hash(new_vpn_i);
   assign slc_req_o.core       = core_id_t'(CoreId);
   assign slc_req_o.miss       = miss_id_t'(admit_index_o);
-  assign slc_req_o.vpn        = lookup_vpn;
-  assign slc_req_o.ctx        = lookup_ctx;
+  assign slc_req_o.vpn        = retry_found_q ? retry_vpn_q : new_vpn_i;
+  assign slc_req_o.ctx        = retry_found_q ? retry_ctx_q : new_ctx_i;
   assign slc_req_o.shared_ids = ctrl_i.shared_ids;
   assign admit_o              = slc_req_valid_o && slc_req_ready_i;
 
@@ -107,18 +130,26 @@ module gdt_miss_lookup
   // again, which costs it three presentation cycles.
   logic slice_repeat;
 
-  // The slice's ready comes back late, so both counts are formed before it
-  // and it only selects one.
-  always_comb begin
-    logic [ConflictCountWidth-1:0] candidates;
-    logic [ConflictCountWidth-1:0] refused_all;
-    candidates = ConflictCountWidth'(new_alloc_i);
-    for (int unsigned e = 0; e < Entries; e++) begin
-      candidates = candidates + ConflictCountWidth'(retry_cand[e]);
+  // The slice's ready comes back late, so the count of candidates and the
+  // admission are registered apart and the count leaves one cycle later.
+  logic [ConflictCountWidth-1:0] refused_all;
+  logic [ConflictCountWidth-1:0] refused_all_q;
+  logic                          admit_q;
+
+  assign refused_all = retry_count_q + ConflictCountWidth'(new_alloc_i) +
+                       (slice_repeat ? ConflictCountWidth'(3) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_all_q <= '0;
+      admit_q       <= 1'b0;
+    end else begin
+      refused_all_q <= refused_all;
+      admit_q       <= admit_o;
     end
-    refused_all      = candidates + (slice_repeat ? ConflictCountWidth'(3) : '0);
-    conflict_count_o = admit_o ? refused_all - ConflictCountWidth'(1) : refused_all;
   end
+
+  assign conflict_count_o = refused_all_q - ConflictCountWidth'(admit_q);
 
   // The answer must be usable by every live waiter of its entry. A guest
   // translation that the G-stage refuses for one of them goes to walk, so
@@ -159,10 +190,11 @@ module gdt_miss_lookup
   assign slice_answer_o = slc_rsp_valid_i && !slice_drop_o && slice_usable_o && primary_found;
   assign slice_repeat   = slc_rsp_valid_i && slice_drop_o && (|live_of_i[slice_index_o]);
 
-  // only the sharing bit of the control register is used, and the slice
-  // position of a hit goes to the shadow insert
+  // only the sharing bit of the control register is used, the slice
+  // position of a hit goes to the shadow insert, and the entry states of
+  // this cycle are checked against the retry register only
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, slc_rsp_i.core, slc_rsp_i.set, slc_rsp_i.way};
+  assign unused_bits = ^{ctrl_i, slc_rsp_i.core, slc_rsp_i.set, slc_rsp_i.way, lookup_i, due_i};
 
 `ifndef SYNTHESIS
   // admitted lookups, to check the slice answer's cycle
@@ -190,6 +222,32 @@ module gdt_miss_lookup
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) has_waiter[e] = |member_i[e];
   end
+
+  // the retry pick from this cycle's entry states, which the register must match
+  logic [Entries-1:0] retry_cand;
+  logic               retry_found;
+  entry_id_t          retry_index;
+
+  always_comb begin
+    retry_found = 1'b0;
+    retry_index = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      retry_cand[e] = lookup_i[e] && due_i[e];
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (retry_cand[e] && !(|(retry_cand & older_than_i[e]))) begin
+        retry_found = 1'b1;
+        retry_index = entry_id_t'(e);
+      end
+    end
+  end
+
+  a_retry_registered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retry_found_q == retry_found && (!retry_found || retry_index_q == retry_index) &&
+    retry_count_q == ConflictCountWidth'($countones(retry_cand)));
+  a_retry_key : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retry_found_q |-> retry_vpn_q == vpn_i[retry_index_q] && retry_ctx_q == ctx_i[retry_index_q] &&
+                      retry_slice_q == slice_hash(vpn_i[retry_index_q]));
 
   a_slice_answer_timing : assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_rsp_valid_i == pipe_valid_q[LookupLatency-1]);

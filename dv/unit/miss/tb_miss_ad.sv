@@ -139,6 +139,7 @@ module tb_miss_ad;
   } lookup_t;
 
   bit          retry_watch;
+  int          lost_last;           // conflicts of the cycle before, reported now
   lookup_t     lookup_wait [$];
   int          expect_cycle [int];   // T+8+2k by ROB index
   int          expect_lost [int];
@@ -446,9 +447,10 @@ module tb_miss_ad;
       lookup_wait[pick].lost++;
       lost++;
     end
-    if (int'(conflict_count) != lost) begin
-      fail($sformatf("%0d conflicts reported, expected %0d", conflict_count, lost));
+    if (int'(conflict_count) != lost_last) begin
+      fail($sformatf("%0d conflicts reported, expected %0d", conflict_count, lost_last));
     end
+    lost_last = lost;
     if (pick >= 0 && slice_ready) begin
       int rob;
       rob = int'(lookup_wait[pick].rob);
@@ -847,6 +849,7 @@ module tb_miss_ad;
     int start;
     retire_ptr  = rob_idx_t'(0);
     retry_watch = 1'b1;
+    lost_last   = 0;
     start       = cycle;
     for (int d = 0; d < 6; d++) refuse_at[start + d] = 1'b1;
     refuse_at[start + 8] = 1'b1;

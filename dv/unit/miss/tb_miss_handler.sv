@@ -348,6 +348,7 @@ module tb_miss_handler
   int       cov_guest_slice_walk;
   int       conflicts_seen;
   int       conflicts_expected;
+  int       conflicts_last;      // expected conflicts of the cycle before, reported now
   int       conflict_repeats;
   int       hold_watch;          // hold test: the one request that walks, -1 when none
   int       hold_ready;          // cycle its walk result was delivered, -1 before
@@ -1306,15 +1307,17 @@ module tb_miss_handler
       end
     end
 
+    // the count of a cycle is reported in the next one
     if (latency_mode) begin
       conflicts_seen     += int'(conflict_count);
-      conflicts_expected += exp_conflicts;
-      if (int'(conflict_count) != exp_conflicts) begin
+      conflicts_expected += conflicts_last;
+      if (int'(conflict_count) != conflicts_last) begin
         $error("cycle %0d: %0d bank conflicts reported, expected %0d", cycle, conflict_count,
-               exp_conflicts);
+               conflicts_last);
         errors++;
       end
     end
+    conflicts_last = exp_conflicts;
 
     // hold test: an answer that waits while the refill lane carries another
     // one must withhold the core port in the next cycle
@@ -1599,7 +1602,7 @@ module tb_miss_handler
     inv_apply = 0; inv_scope = '0;
     retire_q = '0; tail_q = '0; epoch_q = '0; stage1 = -1; stage2 = -1;
     fence_ack_expect = -1; errors = 0; cycle = 0;
-    conflicts_seen = 0; conflicts_expected = 0; conflict_repeats = 0;
+    conflicts_seen = 0; conflicts_expected = 0; conflicts_last = 0; conflict_repeats = 0;
     hold_watch = -1; hold_ready = -1; hold_checks = 0;
     last_inv_cycle = -1; commit_waiter = -1; delivered_valid = 1'b0;
     head_withheld = reserve_mode;
