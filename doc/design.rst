@@ -143,8 +143,17 @@ retry is due. The miss handler picks the retry of the next cycle one cycle
 ahead and registers it with its VPN, context and slice number, so the slices
 see only flops and the new miss. The pick can be made early because an
 entry that is due next cycle is not due now, so this cycle's admission,
-which the slices decide late, cannot change it. For the same reason the
-bank-conflict count of a cycle is registered as the candidates and the
+which the slices decide late, cannot change it. The squash of the cycle
+also arrives late, so the pick ignores it, and only whether the picked entry
+kept a waiter is registered. If the squash took every waiter of the picked
+entry, the entry is freed and the core presents no lookup in the next
+cycle. Every other lookup due then loses that cycle and counts it in its k,
+as if the older retry had been presented. For example, when lookups A
+(older) and B are due in the same cycle and the squash of the cycle before
+removed A's requests, nothing is presented in that cycle, and B presents two
+cycles later with k one higher.
+
+The bank-conflict count of a cycle is registered as the candidates and the
 admission, and it reaches the event counter one cycle later.
 
 A miss that a squash covers in T+2 still takes its entry and presents its

@@ -332,3 +332,32 @@ protocol were planned and modelled, before their RTL was accepted.
      - The bound of the read-count assertion is 29 for commit walks and 24
        for every other walk, and the count starts again after each update.
      - ``walk_ad_order_1``, ``walk_ad_gwrite_1``, ``top_ad_nested``
+
+Reading of the complete design
+------------------------------
+
+These cases were found by reading the complete design, and while the long
+paths were moved out of the RTL for timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RC-T1
+     - The L2 lookup of a cycle is picked one cycle ahead, to keep the pick
+       off the slice admission path. A squash in the cycle before takes every
+       request of the picked entry, which is freed. Presenting it anyway
+       would send a lookup for a free entry, and its slice answer could
+       reach a new miss that took the entry.
+     - critical
+     - The pick ignores the late squash, and only whether the picked entry
+       kept a waiter is registered. If it did not, no lookup of the core is
+       presented in that cycle, and every lookup due then counts the cycle
+       in its k, as the interface specification states.
+     - ``miss_latency_1`` to ``miss_latency_3``, whose reference schedule
+       predicts these cycles (each run meets 16 to 21 of them)

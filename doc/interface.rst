@@ -155,7 +155,9 @@ different requests.
 An L2 hit is answered on the refill lane at T+8+2k, where k counts the
 presentation cycles the request lost: a slice refused it because of a bank
 conflict, the slice was busy with another core, or an older retry of the
-same core took the cycle. A lookup whose slice answer is dropped because a
+same core took the cycle. An older retry also takes the cycle when a squash
+in the cycle before removed all of its requests, and then no lookup of the
+core is presented in that cycle. A lookup whose slice answer is dropped because a
 fence overtook it is presented again and counts as three conflicts. With no
 conflict, k is zero. While a slice sweeps, k for a lookup to that slice is
 bounded as given under Fences. A request whose page is being

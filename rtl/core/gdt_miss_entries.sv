@@ -73,7 +73,7 @@ module gdt_miss_entries
   output logic [WaiterIdWidth-1:0] commit_waiter_o [Entries],
 
   output logic [Entries-1:0]      due_o,         // a waiting lookup may present this cycle
-  output logic [Entries-1:0]      retry_next_o,  // waits to present and is due next cycle
+  output logic [Entries-1:0]      retry_next_o,  // due next cycle, unless this cycle's squash frees it
   output logic [Entries-1:0]      poison_o,
   output logic [Entries-1:0]      older_than_o [Entries],   // [e][i]: i was allocated before e
 
@@ -273,19 +273,21 @@ module gdt_miss_entries
 
   // Lookups due next cycle, for the presentation register. An entry that is
   // not due now cannot be admitted now, so this cycle's admission, which the
-  // slices decide late, is left out.
+  // slices decide late, is left out. So is this cycle's squash, which also
+  // arrives late. On the way into a lookup no waiter is answered and none
+  // merges in, so only a squash can take the last waiter.
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      logic live;
+      logic held;
       logic walk_kept;
-      live      = |live_next_i[e];
+      held      = |member_i[e];
       walk_kept = !withdraw_i || (withdraw_index_i != entry_id_t'(e));
       case (state_q[e])
-        EntLookup: retry_next_o[e] = live;
-        EntSlice:  retry_next_o[e] = live && slice_valid_i && slice_drop_i &&
+        EntLookup: retry_next_o[e] = held;
+        EntSlice:  retry_next_o[e] = held && slice_valid_i && slice_drop_i &&
                                      (slice_index_i == entry_id_t'(e));
-        EntWalk:   retry_next_o[e] = live && walk_kept && walk_target_i[e] && walk_drop_i[e];
-        EntAnswer: retry_next_o[e] = live && inv_apply_i && in_scope[e];
+        EntWalk:   retry_next_o[e] = held && walk_kept && walk_target_i[e] && walk_drop_i[e];
+        EntAnswer: retry_next_o[e] = held && inv_apply_i && in_scope[e];
         default:   retry_next_o[e] = 1'b0;
       endcase
       retry_next_o[e] = retry_next_o[e] && !due_q[e];
@@ -386,7 +388,7 @@ module gdt_miss_entries
       state_q[e] inside {EntFree, EntLookup, EntSlice, EntWalkReq, EntWalk, EntAnswer,
                          EntPark});
     a_retry_next : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retry_next_o[e] == (state_d[e] == EntLookup && due_d[e]));
+      (retry_next_o[e] && (|live_next_i[e])) == (state_d[e] == EntLookup && due_d[e]));
     a_walk_target_state : assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_target_i[e] |-> state_q[e] == EntWalk);
     a_free_no_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -366,6 +366,7 @@ module gdt_miss_handler
     .slice_i         (ent_slice),
     .due_i           (ent_due),
     .retry_next_i    (ent_retry_next),
+    .live_next_i     (wt_live_next),
     .poison_i        (ent_poison),
     .older_than_i    (ent_older_than),
     .vpn_i           (ent_vpn),

@@ -20,6 +20,7 @@ module gdt_miss_lookup
   input  logic [Entries-1:0]              slice_i,
   input  logic [Entries-1:0]              due_i,
   input  logic [Entries-1:0]              retry_next_i,
+  input  logic [Waiters-1:0]              live_next_i [Entries],
   input  logic [Entries-1:0]              poison_i,
   input  logic [Entries-1:0]              older_than_i [Entries],
   input  vpn_t                            vpn_i        [Entries],
@@ -69,26 +70,27 @@ module gdt_miss_lookup
   // Retries of a cycle's parity go oldest first, and a new miss is younger
   // than every retry. The retry of the next cycle is picked one cycle ahead
   // and registered with its key and slice, so the slices see only flops and
-  // the new miss. An entry waiting to retry always has a waiter, because it
-  // is freed in the cycle its last waiter goes.
+  // the new miss. The squash arrives too late for the pick, so only whether
+  // it left the picked entry a waiter is registered. When it did not, the
+  // entry is free and no lookup of the core presents in that cycle. An entry
+  // waiting to retry always has a waiter, because it is freed in the cycle
+  // its last waiter goes.
   logic               retry_found_d;
   entry_id_t          retry_index_d;
-  logic [ConflictCountWidth-1:0] retry_count_d;
   logic               retry_found_q;
+  logic               retry_alive_q;
   entry_id_t          retry_index_q;
   vpn_t               retry_vpn_q;
   tlb_ctx_t           retry_ctx_q;
   slice_id_t          retry_slice_q;
-  logic [ConflictCountWidth-1:0] retry_count_q;
+  logic               retry_present;
 
   // An entry allocated this cycle is not due next cycle, so the age order of
   // the held entries is enough.
   always_comb begin
     retry_found_d = 1'b0;
     retry_index_d = '0;
-    retry_count_d = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      retry_count_d = retry_count_d + ConflictCountWidth'(retry_next_i[e]);
       if (retry_next_i[e] && !(|(retry_next_i & older_than_i[e]))) begin
         retry_found_d = 1'b1;
         retry_index_d = entry_id_t'(e);
@@ -99,10 +101,10 @@ module gdt_miss_lookup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_found_q <= 1'b0;
-      retry_count_q <= '0;
+      retry_alive_q <= 1'b0;
     end else begin
       retry_found_q <= retry_found_d;
-      retry_count_q <= retry_count_d;
+      retry_alive_q <= |live_next_i[retry_index_d];
     end
   end
 
@@ -113,10 +115,11 @@ module gdt_miss_lookup
     retry_slice_q <= slice_hash(vpn_i[retry_index_d]);
   end
 
+  assign retry_present = retry_found_q && retry_alive_q;
   assign present_new_o = new_alloc_i && !retry_found_q;
   assign admit_index_o = retry_found_q ? retry_index_q : new_index_i;
 
-  assign slc_req_valid_o      = retry_found_q || new_alloc_i;
+  assign slc_req_valid_o      = retry_present || present_new_o;
   assign slc_req_o.slice      = retry_found_q ? retry_slice_q : slice_hash(new_vpn_i);
   assign slc_req_o.core       = core_id_t'(CoreId);
   assign slc_req_o.miss       = miss_id_t'(admit_index_o);
@@ -136,8 +139,12 @@ module gdt_miss_lookup
   logic [ConflictCountWidth-1:0] refused_all_q;
   logic                          admit_q;
 
-  assign refused_all = retry_count_q + ConflictCountWidth'(new_alloc_i) +
-                       (slice_repeat ? ConflictCountWidth'(3) : '0);
+  always_comb begin
+    refused_all = ConflictCountWidth'(new_alloc_i) + (slice_repeat ? ConflictCountWidth'(3) : '0);
+    for (int unsigned e = 0; e < Entries; e++) begin
+      refused_all = refused_all + ConflictCountWidth'(lookup_i[e] && due_i[e]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,11 +197,10 @@ module gdt_miss_lookup
   assign slice_answer_o = slc_rsp_valid_i && !slice_drop_o && slice_usable_o && primary_found;
   assign slice_repeat   = slc_rsp_valid_i && slice_drop_o && (|live_of_i[slice_index_o]);
 
-  // only the sharing bit of the control register is used, the slice
-  // position of a hit goes to the shadow insert, and the entry states of
-  // this cycle are checked against the retry register only
+  // only the sharing bit of the control register is used, and the slice
+  // position of a hit goes to the shadow insert
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, slc_rsp_i.core, slc_rsp_i.set, slc_rsp_i.way, lookup_i, due_i};
+  assign unused_bits = ^{ctrl_i, slc_rsp_i.core, slc_rsp_i.set, slc_rsp_i.way};
 
 `ifndef SYNTHESIS
   // admitted lookups, to check the slice answer's cycle
@@ -243,8 +249,11 @@ module gdt_miss_lookup
   end
 
   a_retry_registered : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    retry_found_q == retry_found && (!retry_found || retry_index_q == retry_index) &&
-    retry_count_q == ConflictCountWidth'($countones(retry_cand)));
+    retry_present |-> retry_found && retry_index_q == retry_index);
+  a_retry_none : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !retry_found_q |-> !retry_found);
+  a_retry_squashed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retry_found_q && !retry_alive_q |-> !lookup_i[retry_index_q]);
   a_retry_key : assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_found_q |-> retry_vpn_q == vpn_i[retry_index_q] && retry_ctx_q == ctx_i[retry_index_q] &&
                       retry_slice_q == slice_hash(vpn_i[retry_index_q]));
@@ -256,13 +265,13 @@ module gdt_miss_lookup
                         slc_rsp_i.core == core_id_t'(CoreId) &&
                         slice_i[slice_index_o]);
   a_lookup_parity : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slc_req_valid_o && retry_found |-> due_i[retry_index]);
+    slc_req_valid_o && retry_present |-> lookup_i[retry_index_q] && due_i[retry_index_q]);
   a_retry_has_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (retry_cand & ~has_waiter) == '0);
   a_slice_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_rsp_valid_i |-> primary_found == (|live_of_i[slice_index_o]));
   a_one_lookup : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slc_req_valid_o |-> !(present_new_o && retry_found));
+    slc_req_valid_o |-> !(present_new_o && retry_present));
   a_conflict_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     conflict_count_o <= ConflictCountWidth'(Entries + 4));
   a_admit_has_candidate : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -346,6 +346,7 @@ module tb_miss_handler
   int       cov_guest_fault;
   int       cov_guest_implicit;
   int       cov_guest_slice_walk;
+  int       cov_retry_squashed;  // cycles lost to a picked lookup squashed the cycle before
   int       conflicts_seen;
   int       conflicts_expected;
   int       conflicts_last;      // expected conflicts of the cycle before, reported now
@@ -785,6 +786,7 @@ module tb_miss_handler
       end
     end
     if (hold) cov_hold++;
+    if (dut.u_lookup.retry_found_q && !dut.u_lookup.retry_alive_q) cov_retry_squashed++;
     if (refill_valid && !refill.fence_ack &&
         refill.cause inside {CauseFetchGuestPage, CauseLoadGuestPage, CauseStoreGuestPage}) begin
       if (refill.implicit) cov_guest_implicit++;
@@ -1220,11 +1222,21 @@ module tb_miss_handler
     exp_conflicts = 0;
     if (latency_mode) begin
       int exp_id;
+      bit first;
       exp_id = -1;
+      first  = 1'b1;
       foreach (pending_lookup[i]) begin
-        if ((requests[pending_lookup[i]].arrive % 2) == (cycle % 2)) begin
-          if (exp_id < 0) exp_id = pending_lookup[i];
-          exp_conflicts++;
+        request_t r;
+        r = requests[pending_lookup[i]];
+        if ((r.arrive % 2) == (cycle % 2)) begin
+          if (r.squashed && r.squash_cycle < cycle) begin
+            // freed by last cycle's squash: it still takes the cycle if it
+            // was the oldest, but no longer counts
+          end else begin
+            if (first) exp_id = pending_lookup[i];
+            exp_conflicts++;
+          end
+          first = 1'b0;
         end
       end
       if (exp_id >= 0 && slc_req_ready) exp_conflicts--;
@@ -1475,10 +1487,15 @@ module tb_miss_handler
     if (latency_mode && stage2 >= 0) insert_pending(stage2);
   endtask
 
-  // remove squashed requests from the reference schedule at the end of the cycle
+  // Squashed requests leave the reference schedule at the end of the cycle
+  // after their squash, because the lookup picked for a cycle is chosen
+  // before the squash of the cycle before is known. When the oldest lookup
+  // due in a cycle was squashed in the cycle before, no lookup presents.
   task automatic prune_pending();
     for (int i = pending_lookup.size() - 1; i >= 0; i--) begin
-      if (requests[pending_lookup[i]].squashed) pending_lookup.delete(i);
+      if (requests[pending_lookup[i]].squashed && requests[pending_lookup[i]].squash_cycle < cycle) begin
+        pending_lookup.delete(i);
+      end
     end
   endtask
 
@@ -1625,7 +1642,10 @@ module tb_miss_handler
         chosen_id = -1;
         foreach (pending_lookup[i]) begin
           if ((requests[pending_lookup[i]].arrive % 2) == (cycle % 2)) begin
-            chosen_id = pending_lookup[i];
+            if (!requests[pending_lookup[i]].squashed ||
+                requests[pending_lookup[i]].squash_cycle >= cycle) begin
+              chosen_id = pending_lookup[i];
+            end
             break;
           end
         end
@@ -1681,8 +1701,8 @@ module tb_miss_handler
       errors++;
     end
     if (latency_mode) begin
-      $display("bank conflicts %0d counted, %0d expected, %0d lookups repeated after a fence",
-               conflicts_seen, conflicts_expected, conflict_repeats);
+      $display("bank conflicts %0d counted, %0d expected, %0d lookups repeated after a fence, %0d cycles lost to a squashed pick",
+               conflicts_seen, conflicts_expected, conflict_repeats, cov_retry_squashed);
     end
     if (hold_mode) begin
       $display("walk answers held behind L2 hits for %0d cycles", hold_checks);
