@@ -1167,8 +1167,78 @@ module tb_miss_handler
       offer_valid = 1'b1;
     end
 
+    if (stop_requests && topup_wanted() && live_count() == 0 && stage1 < 0 && stage2 < 0) begin
+      topup_offer();
+    end
+
     // the slice refuses some presentations
     slc_req_ready = $urandom_range(0, 99) >= p_refuse;
+  endtask
+
+  // After the random phase, a guest run whose stream sent no slice hit to a
+  // walk gets directed requests that do, one at a time, so the reach check
+  // below holds whichever simulator draws the stream.
+  int topup_offers = 0;
+
+  function automatic bit topup_wanted();
+    return guest_mode && cov_guest_slice_walk == 0 && cycle < num_cycles + 2000;
+  endfunction
+
+  // A guest page the slice holds, with an access its entry cannot serve: a
+  // write while D is clear, or one the G-stage refuses. When no page has
+  // one, a page stops allowing fetches at the G-stage, and when the slice
+  // does not hold the page it takes it now. Nothing is in flight, so no
+  // answer depends on the old mapping.
+  task automatic topup_offer();
+    access_e kinds [3] = '{AccFetch, AccLoad, AccStore};
+    int      pick_page;
+    access_e pick_access;
+    page_t   pg;
+    pick_page = -1;
+    for (int pass = 0; pass < 2 && pick_page < 0; pass++) begin
+      for (int n = 0; n < num_active_pages && pick_page < 0; n++) begin
+        int p;
+        p  = (num_active_pages * 2 <= NumPages) ? n * 2 : n;
+        pg = page_at(p, cycle);
+        if (!(pg.valid && pg.guest && pg.perm.a && pg.g_valid) ||
+            ad_pending.exists(key_name(pg.base, pg.asid, 1'b0)) ||
+            ad_pending.exists(key_name(pg.base, pg.asid, 1'b1))) continue;
+        foreach (kinds[k]) begin
+          if (pick_page < 0 && ((ref_is_write(kinds[k]) && !pg.perm.d) ||
+                                !ref_g_allowed(pg.gperm, kinds[k], 1'b0))) begin
+            pick_page   = p;
+            pick_access = kinds[k];
+          end
+        end
+        if (pick_page < 0 && pass == 1) begin
+          pick_page   = p;
+          pick_access = AccFetch;
+          pg.gperm.x  = 1'b0;
+          page_hist[p].push_back(pg);
+          page_start[p].push_back(cycle);
+        end
+      end
+    end
+    if (pick_page < 0) return;
+    pg = page_at(pick_page, cycle);
+    if (!pg.in_l2) begin
+      pg.in_l2 = 1'b1;
+      page_hist[pick_page].push_back(pg);
+      page_start[pick_page].push_back(cycle);
+    end
+    offer_page          = pick_page;
+    offer_req           = '0;
+    offer_req.access    = pick_access;
+    offer_req.priv      = PrivS;
+    offer_req.va[47:12] = pg.base;
+    offer_req.va[11:0]  = 12'h008;
+    offer_req.va[63:48] = {16{offer_req.va[47]}};
+    offer_req.spec      = 1'b1;
+    offer_sum           = 1'b1;
+    offer_mxr           = 1'b0;
+    offer_gmxr          = 1'b0;
+    offer_valid         = 1'b1;
+    topup_offers++;
   endtask
 
   task automatic update_model();
@@ -1632,7 +1702,8 @@ module tb_miss_handler
       if (cycle == num_cycles) stop_requests = 1'b1;
       if (stop_requests && live_count() == 0 && stage1 < 0 && stage2 < 0 &&
           slice_jobs.size() == 0 && !fence_pending && fence_ack_expect < 0 &&
-          walk_jobs.size() == 0 && !walk_req_valid && !(reserve_mode && head_withheld)) begin
+          walk_jobs.size() == 0 && !walk_req_valid && !(reserve_mode && head_withheld) &&
+          !topup_wanted()) begin
         break;
       end
       drive_inputs();
@@ -1711,8 +1782,8 @@ module tb_miss_handler
         errors++;
       end
     end
-    $display("guest-page faults %0d, on table reads %0d, guest slice hits sent to walk %0d",
-             cov_guest_fault, cov_guest_implicit, cov_guest_slice_walk);
+    $display("guest-page faults %0d, on table reads %0d, guest slice hits sent to walk %0d (%0d directed offers)",
+             cov_guest_fault, cov_guest_implicit, cov_guest_slice_walk, topup_offers);
     if (guest_mode && (cov_guest_fault == 0 || cov_guest_implicit == 0 ||
                        cov_guest_slice_walk == 0)) begin
       $error("guest-page faults or G-stage slice refusals were not exercised");
