@@ -321,6 +321,12 @@ the walks whose record it hits. The cached entries themselves cannot be found
 by GPA, so the L1s, shadow buffers and slices remove every guest entry of
 the VMID instead.
 
+A walk request that the scheduler holds back is withdrawn by the miss
+handler once its entry keeps no live waiter, counting a request that merges
+in the same cycle, and the entry is freed in the same edge. So a walk for
+squashed requests takes no context and sends no read, as long as the
+scheduler has not yet taken it.
+
 A walk whose requesters have all been squashed is abandoned. It leaves the
 merge table in that cycle and sends a dropped result to every miss entry it
 served, so a request that merged in at the last moment repeats its lookup

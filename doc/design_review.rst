@@ -361,3 +361,15 @@ paths were moved out of the RTL for timing.
        in its k, as the interface specification states.
      - ``miss_latency_1`` to ``miss_latency_3``, whose reference schedule
        predicts these cycles (each run meets 16 to 21 of them)
+   * - RC-6
+     - A walk request whose waiters are all squashed while the scheduler
+       holds it back is still taken and then abandoned, spending a walk
+       context and its AXI reads on squashed work.
+     - minor
+     - A held plain request is withdrawn once its entry keeps no live
+       waiter, counting a request that merges in the same cycle, as a held
+       commit request is withdrawn once its waiter is squashed. The entry
+       is freed in the same edge.
+     - ``miss_walk_squash_held_1`` (fails without the fix),
+       ``miss_walk_squash_held_merge_1`` (a merge in the squash cycle keeps
+       the request)

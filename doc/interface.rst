@@ -353,6 +353,14 @@ A squashed request gets no answer, and nothing it touched stays behind: the
 L1 TLBs, the shadow buffers, the slices, the walk caches and every
 replacement state bit end as if it had never been issued.
 
+A walk is started only for requests that are still live. When every request
+waiting on a walk is squashed before the walk gets a walk context (for
+example while all eight contexts are busy), the walk is dropped and sends no
+read on AXI. A squash in the cycle in which the context is granted comes too
+late for that. A walk that already has its context when its last request is
+squashed is abandoned, and a read it has already sent still completes and is
+discarded.
+
 Fences
 ------
 

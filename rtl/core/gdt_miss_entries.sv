@@ -43,7 +43,7 @@ module gdt_miss_entries
   input  logic [EntryIdWidth-1:0] walk_index_i,
   input  logic                    walk_commit_i,
   input  logic [WaiterIdWidth-1:0] walk_waiter_i,
-  input  logic                    withdraw_i,       // held commit request withdrawn
+  input  logic                    withdraw_i,       // held walk request withdrawn
   input  logic [EntryIdWidth-1:0] withdraw_index_i,
   input  logic [Entries-1:0]      walk_target_i,
   input  logic [Entries-1:0]      walk_drop_i,
@@ -378,8 +378,8 @@ module gdt_miss_entries
     walk_load_i |-> walk_commit_i == (state_q[walk_index_i] == EntPark));
   a_commit_waiter_member : assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_load_i && walk_commit_i |-> member_i[walk_index_i][walk_waiter_i]);
-  a_withdraw_commit : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    withdraw_i |-> commit_o[withdraw_index_i] && !walk_target_i[withdraw_index_i]);
+  a_withdraw_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    withdraw_i |-> walk_o[withdraw_index_i] && !walk_target_i[withdraw_index_i]);
   a_withdraw_no_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
     withdraw_i |-> live_next_i[withdraw_index_i] == '0);
 

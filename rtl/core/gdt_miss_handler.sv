@@ -545,6 +545,7 @@ module gdt_miss_handler
     .needs_d_i       (ent_needs_d),
     .member_i        (wt_member),
     .live_of_i       (wt_live_of),
+    .live_next_of_i  (wt_live_next),
     .squash_i        (wt_squash),
     .entry_i         (wt_entry),
     .rob_i           (wt_rob),

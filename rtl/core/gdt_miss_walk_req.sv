@@ -3,8 +3,8 @@
 // never queued behind younger ones. A parked entry competes only with its
 // waiter at the retire pointer, which is then the oldest of all, and sends a
 // commit walk for that waiter's access. The request register keeps its age
-// current while the scheduler holds it back, and it withdraws a held commit
-// request once its waiter is gone, freeing the entry in the same edge.
+// current while the scheduler holds it back, and it withdraws a held request
+// that no live waiter needs any more, freeing the entry in the same edge.
 module gdt_miss_walk_req
   import gdt_pkg::*;
 #(
@@ -30,6 +30,7 @@ module gdt_miss_walk_req
   // waiters
   input  logic [Waiters-1:0]              member_i  [Entries],
   input  logic [Waiters-1:0]              live_of_i [Entries],
+  input  logic [Waiters-1:0]              live_next_of_i [Entries],
   input  logic [Waiters-1:0]              squash_i,
   input  logic [EntryIdWidth-1:0]         entry_i   [Waiters],
   input  rob_idx_t [Waiters-1:0]          rob_i,
@@ -121,7 +122,10 @@ module gdt_miss_walk_req
   // A commit request belongs to one waiter. When a squash takes that waiter
   // while the request is still held, we withdraw the request and free its
   // entry, because the scheduler would otherwise start the walk later with
-  // the squashed waiter's access, for whatever waiter came next.
+  // the squashed waiter's access, for whatever waiter came next. A plain
+  // request is withdrawn once its entry keeps no live waiter, counting one
+  // that merges in this cycle, so no context or AXI read goes to squashed
+  // work.
   entry_id_t  held_entry_q;
   waiter_id_t held_waiter_q;
   logic       held_live;
@@ -134,8 +138,10 @@ module gdt_miss_walk_req
     end
   end
 
-  assign held_live = member_i[held_entry_q][held_waiter_q] && !squash_i[held_waiter_q];
-  assign withdraw  = walk_req_valid_q && walk_req_q.commit && !walk_req_ready_i && !held_live;
+  assign held_live = walk_req_q.commit ?
+                     member_i[held_entry_q][held_waiter_q] && !squash_i[held_waiter_q] :
+                     |live_next_of_i[held_entry_q];
+  assign withdraw  = walk_req_valid_q && !walk_req_ready_i && !held_live;
 
   assign withdraw_o       = withdraw;
   assign withdraw_index_o = held_entry_q;
@@ -213,8 +219,9 @@ module gdt_miss_walk_req
   a_walk_req_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_req_valid_o && !walk_req_ready_i && !withdraw |=>
       walk_req_valid_o && $stable(walk_req_fixed));
-  a_withdraw_commit_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    withdraw |-> walk_req_o.commit && !walk_req_ready_i);
+  a_withdraw_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    withdraw |-> walk_req_valid_o && !walk_req_ready_i &&
+                 live_next_of_i[held_entry_q] == '0);
   a_withdrawn : assert property (@(posedge clk_i) disable iff (!rst_ni)
     withdraw |=> !walk_req_valid_o);
   a_held_commit_live : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -883,6 +883,92 @@ module tb_miss_ad;
     expect_all_free();
   endtask
 
+  // a plain walk request that the scheduler holds back, within a bound
+  task automatic wait_held_plain(int bound, int page, output walk_req_t req);
+    for (int i = 0; i < bound && !walk_req_valid; i++) step();
+    if (!walk_req_valid) begin
+      fail($sformatf("no walk request within %0d cycles", bound));
+      req = '0;
+    end else begin
+      req = walk_req;
+      check_plain_req(req, page);
+    end
+  endtask
+
+  // Two loads of one page wait on a plain walk request that the scheduler
+  // holds back. A squash takes both, so the request must be withdrawn before
+  // the scheduler takes it, and its entry freed, with no walk for the page.
+  task automatic test_walk_squash_held();
+    walk_req_t held;
+    walk_req_t req;
+    int        accepted;
+    perm_t     read_used;
+    read_used      = '{r: 1, w: 0, x: 0, u: 0, a: 1, d: 0};
+    retire_ptr     = rob_idx_t'(150);
+    walk_req_ready = 1'b0;
+    present(16, 1'b0, 8'd152, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h040);
+    wait_held_plain(12, 16, held);
+    present(16, 1'b0, 8'd154, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h048);
+    steps(2);
+    if (!walk_req_valid || walk_req != held) fail("held walk request changed");
+    if (!miss_live[held.miss]) fail("held walk request not shown live while its loads wait");
+
+    squash_valid = 1'b1;
+    squash_idx   = rob_idx_t'(151);
+    step();
+    if (walk_req_valid) fail("held walk request not withdrawn after its loads were squashed");
+    if (miss_live != '0) fail($sformatf("entries %b shown live after the squash", miss_live));
+    expect_all_free();
+    accepted       = walk_reqs.size();
+    walk_req_ready = 1'b1;
+    steps(4);
+    if (walk_reqs.size() != accepted) fail("the scheduler took a walk for squashed loads");
+
+    // a younger load of the same page walks on its own
+    present(16, 1'b0, 8'd152, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h050);
+    next_walk(14, req);
+    check_plain_req(req, 16);
+    steps(2);
+    walk_result(req, translation_rsp(leaf(16, 1'b0, read_used, '0), '0));
+    steps(3);
+    expect_answer(8'd152, CauseNone, pa_of(16, 12'h050), '0);
+    expect_insert(1, 8'd152);
+    expect_all_free();
+  endtask
+
+  // A squash takes the only load of a held plain walk request while an older
+  // load of the same page merges into it in the same cycle. The request must
+  // stay, and the older load is answered from its walk.
+  task automatic test_walk_squash_held_merge();
+    walk_req_t held;
+    walk_req_t req;
+    perm_t     read_used;
+    read_used      = '{r: 1, w: 0, x: 0, u: 0, a: 1, d: 0};
+    retire_ptr     = rob_idx_t'(160);
+    walk_req_ready = 1'b0;
+    present(17, 1'b0, 8'd165, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h060);
+    wait_held_plain(12, 17, held);
+
+    squash_valid = 1'b1;
+    squash_idx   = rob_idx_t'(164);
+    present(17, 1'b0, 8'd163, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h068);
+    if (!walk_req_valid || walk_req != held) fail("held walk request withdrawn with a live load");
+    if (!miss_live[held.miss]) fail("held walk request not shown live after the merge");
+    steps(2);
+    if (!walk_req_valid || walk_req != held) fail("held walk request changed");
+
+    walk_req_ready = 1'b1;
+    next_walk(4, req);
+    if (req.miss != held.miss || req.vpn != held.vpn) fail("the scheduler took another request");
+    steps(2);
+    walk_result(req, translation_rsp(leaf(17, 1'b0, read_used, '0), '0));
+    steps(3);
+    expect_answer(8'd163, CauseNone, pa_of(17, 12'h068), '0);
+    expect_unanswered(8'd165);
+    expect_insert(1, 8'd163);
+    expect_all_free();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -938,6 +1024,8 @@ module tb_miss_ad;
       "ad_commit_squash_held": test_ad_commit_squash_held();
       "ad_commit_reuse":  test_ad_commit_reuse();
       "retry_order":      test_retry_order();
+      "walk_squash_held": test_walk_squash_held();
+      "walk_squash_held_merge": test_walk_squash_held_merge();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     steps(4);

@@ -1089,42 +1089,12 @@ module tb_miss_handler
     inv_apply = 1'b0;
     inv_scope = '0;
     if (!stop_requests && $urandom_range(0, 999) < p_inv) begin
-      int    p;
-      page_t pg;
-      p  = $urandom_range(0, num_active_pages - 1);
+      int p;
+      p = $urandom_range(0, num_active_pages - 1);
       if (num_active_pages * 2 <= NumPages) p = p * 2;
-      pg = page_at(p, cycle);
-      pg.ppn  = ppn_t'({$urandom(), $urandom()});
-      if (pg.level == Level2M) pg.ppn[8:0] = '0;
-      pg.perm = random_perm(1'b0);
-      if (guest_mode) begin
-        pg.gperm   = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 2) != 0,
-                       x: $urandom_range(0, 1)};
-        pg.g_valid = $urandom_range(0, 3) != 0;
-      end
-      page_hist[p].push_back(pg);
-      page_start[p].push_back(cycle);
-      inv_apply = 1'b1;
-      if ($urandom_range(0, 1) == 0) begin
-        epoch_q = epoch_q + 1'b1;
-      end else begin
-        // a later scope of the same group: the walker restarts the walks it
-        // covers, so they read the new mapping under the same epoch
-        foreach (walk_jobs[i]) begin
-          int q;
-          q = find_page(walk_jobs[i].vpn, walk_jobs[i].asid, cycle);
-          walk_jobs[i].page_found = q >= 0;
-          if (q >= 0) walk_jobs[i].page = page_at(q, cycle);
-        end
-      end
-      if ($urandom_range(0, 3) == 0) begin
-        inv_scope.kind = ScopeAll;
-      end else begin
-        inv_scope.kind = ScopeAddr;
-        inv_scope.vpn  = pg.base;
-      end
-      inv_scope.virt = guest_mode;
-      inv_scope.vmid = guest_mode ? vmid_t'(Vmid) : '0;
+      apply_scope(p);
+    end else if (stop_requests && scope_topup_wanted() && answer_page() >= 0) begin
+      apply_scope(answer_page());
     end
     epoch = epoch_q;
 
@@ -1169,10 +1139,94 @@ module tb_miss_handler
 
     if (stop_requests && topup_wanted() && live_count() == 0 && stage1 < 0 && stage2 < 0) begin
       topup_offer();
+    end else if (stop_requests && scope_topup_wanted() && live_count() == 0 && stage1 < 0 &&
+                 stage2 < 0) begin
+      scope_topup_offer();
     end
 
     // the slice refuses some presentations
     slc_req_ready = $urandom_range(0, 99) >= p_refuse;
+  endtask
+
+  // Remap page p and apply its scope at the leaf in this cycle
+  task automatic apply_scope(int p);
+    page_t pg;
+    pg = page_at(p, cycle);
+    pg.ppn  = ppn_t'({$urandom(), $urandom()});
+    if (pg.level == Level2M) pg.ppn[8:0] = '0;
+    pg.perm = random_perm(1'b0);
+    if (guest_mode) begin
+      pg.gperm   = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 2) != 0,
+                     x: $urandom_range(0, 1)};
+      pg.g_valid = $urandom_range(0, 3) != 0;
+    end
+    page_hist[p].push_back(pg);
+    page_start[p].push_back(cycle);
+    inv_apply = 1'b1;
+    if ($urandom_range(0, 1) == 0) begin
+      epoch_q = epoch_q + 1'b1;
+    end else begin
+      // a later scope of the same group: the walker restarts the walks it
+      // covers, so they read the new mapping under the same epoch
+      foreach (walk_jobs[i]) begin
+        int q;
+        q = find_page(walk_jobs[i].vpn, walk_jobs[i].asid, cycle);
+        walk_jobs[i].page_found = q >= 0;
+        if (q >= 0) walk_jobs[i].page = page_at(q, cycle);
+      end
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      inv_scope.kind = ScopeAll;
+    end else begin
+      inv_scope.kind = ScopeAddr;
+      inv_scope.vpn  = pg.base;
+    end
+    inv_scope.virt = guest_mode;
+    inv_scope.vmid = guest_mode ? vmid_t'(Vmid) : '0;
+  endtask
+
+  // After the random phase, a run with scopes whose stream never sent a
+  // held result back to its lookup gets directed requests that walk, and a
+  // scope meets each result while it waits to be answered, so the reach
+  // check below holds whichever simulator draws the stream.
+  function automatic bit scope_topup_wanted();
+    return p_inv > 0 && cov_scope_repeat == 0 && cycle < num_cycles + 2000;
+  endfunction
+
+  // page of an entry that holds a result for a waiter, -1 when none
+  function automatic int answer_page();
+    for (int e = 0; e < Cfg.MissEntries; e++) begin
+      if (dut.ent_answer[e] && (|dut.wt_member[e])) begin
+        return find_page(dut.ent_vpn[e], dut.ent_ctx[e].asid, cycle);
+      end
+    end
+    return -1;
+  endfunction
+
+  // a load of a page that the slice does not hold, so it walks
+  task automatic scope_topup_offer();
+    int    pick;
+    page_t pg;
+    pick = 0;   // in play in every run
+    pg   = page_at(pick, cycle);
+    if (pg.in_l2) begin
+      pg.in_l2 = 1'b0;
+      page_hist[pick].push_back(pg);
+      page_start[pick].push_back(cycle);
+    end
+    offer_page          = pick;
+    offer_req           = '0;
+    offer_req.access    = AccLoad;
+    offer_req.priv      = PrivS;
+    offer_req.va[47:12] = pg.base;
+    offer_req.va[11:0]  = 12'h010;
+    offer_req.va[63:48] = {16{offer_req.va[47]}};
+    offer_req.spec      = 1'b1;
+    offer_sum           = 1'b1;
+    offer_mxr           = 1'b0;
+    offer_gmxr          = 1'b0;
+    offer_valid         = 1'b1;
+    topup_offers++;
   endtask
 
   // After the random phase, a guest run whose stream sent no slice hit to a
@@ -1703,7 +1757,7 @@ module tb_miss_handler
       if (stop_requests && live_count() == 0 && stage1 < 0 && stage2 < 0 &&
           slice_jobs.size() == 0 && !fence_pending && fence_ack_expect < 0 &&
           walk_jobs.size() == 0 && !walk_req_valid && !(reserve_mode && head_withheld) &&
-          !topup_wanted()) begin
+          !topup_wanted() && !scope_topup_wanted()) begin
         break;
       end
       drive_inputs();
