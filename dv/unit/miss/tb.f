@@ -1,4 +1,5 @@
 -f rtl/gdt_common.f
++incdir+dv/unit/miss
 rtl/core/gdt_miss_oldest.sv
 rtl/core/gdt_miss_insert.sv
 rtl/core/gdt_miss_refill.sv

@@ -10,96 +10,7 @@ module tb_miss_ad;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic         clk;
-  logic         rst_n;
-  ctrl_t        ctrl;
-  csr_t         csr;
-  logic         miss_valid;
-  core_req_t    miss_req;
-  tlb_ctx_t     miss_ctx;
-  logic         miss_sum;
-  logic         miss_mxr;
-  logic         miss_gmxr;
-  logic         room;
-  logic         room_head;
-  logic         hold;
-  rob_idx_t     retire_ptr;
-  logic         squash_valid;
-  rob_idx_t     squash_idx;
-  logic         refill_valid;
-  core_rsp_t    refill;
-  logic         fence_ack_taken;
-  logic         shadow_ins_valid;
-  shadow_ins_t  shadow_ins;
-  logic         slc_req_valid;
-  logic         slice_ready;
-  slice_req_t   slc_req;
-  logic         slc_rsp_valid;
-  slice_rsp_t   slc_rsp;
-  logic         walk_req_valid;
-  logic         walk_req_ready;
-  walk_req_t    walk_req;
-  logic         walk_rsp_valid;
-  walk_rsp_t    walk_rsp;
-  logic [MaxMissEntries-1:0] miss_live;
-  logic [MaxMissEntries-1:0] miss_nonspec;
-  logic         inv_apply;
-  scope_t       inv_scope;
-  logic         l2_hit_event;
-  logic [ConflictCountWidth-1:0] conflict_count;
-  logic         walk_event;
-
-  gdt_miss_handler #(
-    .Cfg    (Cfg),
-    .CoreId (CoreId),
-    .rsp_t  (core_rsp_t)
-  ) dut (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .ctrl_i             (ctrl),
-    .csr_i              (csr),
-    .miss_valid_i       (miss_valid),
-    .miss_req_i         (miss_req),
-    .miss_ctx_i         (miss_ctx),
-    .miss_sum_i         (miss_sum),
-    .miss_mxr_i         (miss_mxr),
-    .miss_gmxr_i        (miss_gmxr),
-    .inflight_i         (2'd0),
-    .room_o             (room),
-    .room_head_o        (room_head),
-    .hold_o             (hold),
-    .retire_ptr_i       (retire_ptr),
-    .squash_valid_i     (squash_valid),
-    .squash_idx_i       (squash_idx),
-    .refill_valid_o     (refill_valid),
-    .refill_o           (refill),
-    .fence_ack_valid_i  (1'b0),
-    .fence_ack_rob_i    ('0),
-    .fence_ack_taken_o  (fence_ack_taken),
-    .shadow_ins_valid_o (shadow_ins_valid),
-    .shadow_ins_o       (shadow_ins),
-    .slc_req_valid_o    (slc_req_valid),
-    .slc_req_ready_i    (slice_ready),
-    .slc_req_o          (slc_req),
-    .slc_rsp_valid_i    (slc_rsp_valid),
-    .slc_rsp_i          (slc_rsp),
-    .walk_req_valid_o   (walk_req_valid),
-    .walk_req_ready_i   (walk_req_ready),
-    .walk_req_o         (walk_req),
-    .walk_rsp_valid_i   (walk_rsp_valid),
-    .walk_rsp_i         (walk_rsp),
-    .miss_live_o        (miss_live),
-    .miss_nonspec_o     (miss_nonspec),
-    .epoch_i            ('0),
-    .inv_apply_i        (inv_apply),
-    .inv_scope_i        (inv_scope),
-    .l2_hit_event_o     (l2_hit_event),
-    .conflict_count_o   (conflict_count),
-    .walk_event_o       (walk_event)
-  );
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+`include "tb_miss_dut.svh"
 
   // ---------------------------------------------------------------------------
   // Requests, answers and what the models saw
@@ -177,7 +88,7 @@ module tb_miss_ad;
         fail("a plain walk request carries commit fields");
       end
     end
-    if (slc_req_valid && slice_ready) begin
+    if (slc_req_valid && slc_req_ready) begin
       slice_due.push_back(cycle + SliceLatency);
       slice_miss.push_back(slc_req.miss);
       slice_vpn.push_back(slc_req.vpn);
@@ -195,7 +106,7 @@ module tb_miss_ad;
     squash_idx     = '0;
     inv_apply      = 1'b0;
     inv_scope      = '0;
-    slice_ready    = !refuse_at.exists(cycle);
+    slc_req_ready    = !refuse_at.exists(cycle);
     slc_rsp_valid  = 1'b0;
     slc_rsp        = '0;
     if (slice_due.size() > 0 && slice_due[0] == cycle) begin
@@ -443,7 +354,7 @@ module tb_miss_ad;
       fail($sformatf("lookup for vpn %h presented, expected rob %0d", slc_req.vpn,
                      lookup_wait[pick].rob));
     end
-    if (pick >= 0 && !slice_ready) begin
+    if (pick >= 0 && !slc_req_ready) begin
       lookup_wait[pick].lost++;
       lost++;
     end
@@ -451,7 +362,7 @@ module tb_miss_ad;
       fail($sformatf("%0d conflicts reported, expected %0d", conflict_count, lost_last));
     end
     lost_last = lost;
-    if (pick >= 0 && slice_ready) begin
+    if (pick >= 0 && slc_req_ready) begin
       int rob;
       rob = int'(lookup_wait[pick].rob);
       expect_lost[rob]  = lookup_wait[pick].lost;
@@ -854,7 +765,7 @@ module tb_miss_ad;
     for (int d = 0; d < 6; d++) refuse_at[start + d] = 1'b1;
     refuse_at[start + 8] = 1'b1;
     refuse_at[start + 9] = 1'b1;
-    slice_ready = 1'b0;
+    slc_req_ready = 1'b0;
     present_hit(20, 8'd1);
     present_hit(21, 8'd2);
     present_hit(22, 8'd3);
@@ -998,6 +909,10 @@ module tb_miss_ad;
     slc_rsp_valid   = 1'b0;
     slc_rsp         = '0;
     walk_req_ready  = 1'b1;
+    inflight        = 2'd0;
+    fence_ack_valid = 1'b0;
+    fence_ack_rob   = '0;
+    epoch           = '0;
     walk_rsp_valid  = 1'b0;
     walk_rsp        = '0;
     inv_apply       = 1'b0;
@@ -1005,7 +920,7 @@ module tb_miss_ad;
     cycle           = 0;
     errors          = 0;
     lookups         = 0;
-    slice_ready     = 1'b1;
+    slc_req_ready     = 1'b1;
     retry_watch     = 1'b0;
     repeat (3) @(posedge clk);
     #1;
