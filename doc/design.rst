@@ -143,6 +143,24 @@ after admission and the refill lane carries the answer one cycle later, so
 an uncontended L2 hit answers at T+8 and every lost presentation cycle adds
 two.
 
+Retries of one parity go oldest first, and a new miss presents only when no
+retry is due. The miss handler picks the retry of the next cycle one cycle
+ahead and registers it with its VPN, context and slice number, so the slices
+see only flops and the new miss. The pick can be made early because an
+entry that is due next cycle is not due now, so this cycle's admission,
+which the slices decide late, cannot change it. The squash of the cycle
+also arrives late, so the pick ignores it, and only whether the picked entry
+kept a waiter is registered. If the squash took every waiter of the picked
+entry, the entry is freed and the core presents no lookup in the next
+cycle. Every other lookup due then loses that cycle and counts it in its k,
+as if the older retry had been presented. For example, when lookups A
+(older) and B are due in the same cycle and the squash of the cycle before
+removed A's requests, nothing is presented in that cycle, and B presents two
+cycles later with k one higher.
+
+The bank-conflict count of a cycle is registered as the candidates and the
+admission, and it reaches the event counter one cycle later.
+
 A miss that a squash covers in T+2 still takes its entry and presents its
 lookup, but gets no waiter, so the entry frees when the slice answers. We
 keep the squash off the admission path this way, because the squash index
@@ -333,6 +351,12 @@ and the final GPA. An HFENCE.GVMA by guest physical address restarts exactly
 the walks whose record it hits. The cached entries themselves cannot be found
 by GPA, so the L1s, shadow buffers and slices remove every guest entry of
 the VMID instead.
+
+A walk request that the scheduler holds back is withdrawn by the miss
+handler once its entry keeps no live waiter, counting a request that merges
+in the same cycle, and the entry is freed in the same edge. So a walk for
+squashed requests takes no context and sends no read, as long as the
+scheduler has not yet taken it.
 
 A walk whose requesters have all been squashed is abandoned. It leaves the
 merge table in that cycle and sends a dropped result to every miss entry it

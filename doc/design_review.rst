@@ -343,3 +343,44 @@ protocol were planned and modelled, before their RTL was accepted.
      - The bound counts every older waiting lookup of the core. The worst
        case (n = 7, T+668) is unchanged.
      - ``top_sweep_bound``
+
+Reading of the complete design
+------------------------------
+
+These cases were found by reading the complete design, and while the long
+paths were moved out of the RTL for timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RC-T1
+     - The L2 lookup of a cycle is picked one cycle ahead, to keep the pick
+       off the slice admission path. A squash in the cycle before takes every
+       request of the picked entry, which is freed. Presenting it anyway
+       would send a lookup for a free entry, and its slice answer could
+       reach a new miss that took the entry.
+     - critical
+     - The pick ignores the late squash, and only whether the picked entry
+       kept a waiter is registered. If it did not, no lookup of the core is
+       presented in that cycle, and every lookup due then counts the cycle
+       in its k, as the interface specification states.
+     - ``miss_latency_1`` to ``miss_latency_3``, whose reference schedule
+       predicts these cycles (each run meets 16 to 21 of them)
+   * - RC-6
+     - A walk request whose waiters are all squashed while the scheduler
+       holds it back is still taken and then abandoned, spending a walk
+       context and its AXI reads on squashed work.
+     - minor
+     - A held plain request is withdrawn once its entry keeps no live
+       waiter, counting a request that merges in the same cycle, as a held
+       commit request is withdrawn once its waiter is squashed. The entry
+       is freed in the same edge.
+     - ``miss_walk_squash_held_1`` (fails without the fix),
+       ``miss_walk_squash_held_merge_1`` (a merge in the squash cycle keeps
+       the request)

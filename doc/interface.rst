@@ -155,7 +155,9 @@ different requests.
 An L2 hit is answered on the refill lane at T+8+2k, where k counts the
 presentation cycles the request lost: a slice refused it because of a bank
 conflict, the slice was busy with another core, or an older retry of the
-same core took the cycle. A lookup whose slice answer is dropped because a
+same core took the cycle. An older retry also takes the cycle when a squash
+in the cycle before removed all of its requests, and then no lookup of the
+core is presented in that cycle. A lookup whose slice answer is dropped because a
 fence overtook it is presented again and counts as three conflicts. With no
 conflict, k is zero. While a slice sweeps, k for a lookup to that slice is
 bounded as given under Fences. A request whose page is being
@@ -364,6 +366,14 @@ outside this window is a protocol error, checked by assertion.
 A squashed request gets no answer, and nothing it touched stays behind: the
 L1 TLBs, the shadow buffers, the slices, the walk caches and every
 replacement state bit end as if it had never been issued.
+
+A walk is started only for requests that are still live. When every request
+waiting on a walk is squashed before the walk gets a walk context (for
+example while all eight contexts are busy), the walk is dropped and sends no
+read on AXI. A squash in the cycle in which the context is granted comes too
+late for that. A walk that already has its context when its last request is
+squashed is abandoned, and a read it has already sent still completes and is
+discarded.
 
 Fences
 ------

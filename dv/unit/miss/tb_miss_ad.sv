@@ -10,96 +10,7 @@ module tb_miss_ad;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic         clk;
-  logic         rst_n;
-  ctrl_t        ctrl;
-  csr_t         csr;
-  logic         miss_valid;
-  core_req_t    miss_req;
-  tlb_ctx_t     miss_ctx;
-  logic         miss_sum;
-  logic         miss_mxr;
-  logic         miss_gmxr;
-  logic         room;
-  logic         room_head;
-  logic         hold;
-  rob_idx_t     retire_ptr;
-  logic         squash_valid;
-  rob_idx_t     squash_idx;
-  logic         refill_valid;
-  core_rsp_t    refill;
-  logic         fence_ack_taken;
-  logic         shadow_ins_valid;
-  shadow_ins_t  shadow_ins;
-  logic         slc_req_valid;
-  logic         slice_ready;
-  slice_req_t   slc_req;
-  logic         slc_rsp_valid;
-  slice_rsp_t   slc_rsp;
-  logic         walk_req_valid;
-  logic         walk_req_ready;
-  walk_req_t    walk_req;
-  logic         walk_rsp_valid;
-  walk_rsp_t    walk_rsp;
-  logic [MaxMissEntries-1:0] miss_live;
-  logic [MaxMissEntries-1:0] miss_nonspec;
-  logic         inv_apply;
-  scope_t       inv_scope;
-  logic         l2_hit_event;
-  logic [ConflictCountWidth-1:0] conflict_count;
-  logic         walk_event;
-
-  gdt_miss_handler #(
-    .Cfg    (Cfg),
-    .CoreId (CoreId),
-    .rsp_t  (core_rsp_t)
-  ) dut (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .ctrl_i             (ctrl),
-    .csr_i              (csr),
-    .miss_valid_i       (miss_valid),
-    .miss_req_i         (miss_req),
-    .miss_ctx_i         (miss_ctx),
-    .miss_sum_i         (miss_sum),
-    .miss_mxr_i         (miss_mxr),
-    .miss_gmxr_i        (miss_gmxr),
-    .inflight_i         (2'd0),
-    .room_o             (room),
-    .room_head_o        (room_head),
-    .hold_o             (hold),
-    .retire_ptr_i       (retire_ptr),
-    .squash_valid_i     (squash_valid),
-    .squash_idx_i       (squash_idx),
-    .refill_valid_o     (refill_valid),
-    .refill_o           (refill),
-    .fence_ack_valid_i  (1'b0),
-    .fence_ack_rob_i    ('0),
-    .fence_ack_taken_o  (fence_ack_taken),
-    .shadow_ins_valid_o (shadow_ins_valid),
-    .shadow_ins_o       (shadow_ins),
-    .slc_req_valid_o    (slc_req_valid),
-    .slc_req_ready_i    (slice_ready),
-    .slc_req_o          (slc_req),
-    .slc_rsp_valid_i    (slc_rsp_valid),
-    .slc_rsp_i          (slc_rsp),
-    .walk_req_valid_o   (walk_req_valid),
-    .walk_req_ready_i   (walk_req_ready),
-    .walk_req_o         (walk_req),
-    .walk_rsp_valid_i   (walk_rsp_valid),
-    .walk_rsp_i         (walk_rsp),
-    .miss_live_o        (miss_live),
-    .miss_nonspec_o     (miss_nonspec),
-    .epoch_i            ('0),
-    .inv_apply_i        (inv_apply),
-    .inv_scope_i        (inv_scope),
-    .l2_hit_event_o     (l2_hit_event),
-    .conflict_count_o   (conflict_count),
-    .walk_event_o       (walk_event)
-  );
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+`include "tb_miss_dut.svh"
 
   // ---------------------------------------------------------------------------
   // Requests, answers and what the models saw
@@ -139,6 +50,7 @@ module tb_miss_ad;
   } lookup_t;
 
   bit          retry_watch;
+  int          lost_last;           // conflicts of the cycle before, reported now
   lookup_t     lookup_wait [$];
   int          expect_cycle [int];   // T+8+2k by ROB index
   int          expect_lost [int];
@@ -176,7 +88,7 @@ module tb_miss_ad;
         fail("a plain walk request carries commit fields");
       end
     end
-    if (slc_req_valid && slice_ready) begin
+    if (slc_req_valid && slc_req_ready) begin
       slice_due.push_back(cycle + SliceLatency);
       slice_miss.push_back(slc_req.miss);
       slice_vpn.push_back(slc_req.vpn);
@@ -194,7 +106,7 @@ module tb_miss_ad;
     squash_idx     = '0;
     inv_apply      = 1'b0;
     inv_scope      = '0;
-    slice_ready    = !refuse_at.exists(cycle);
+    slc_req_ready    = !refuse_at.exists(cycle);
     slc_rsp_valid  = 1'b0;
     slc_rsp        = '0;
     if (slice_due.size() > 0 && slice_due[0] == cycle) begin
@@ -442,14 +354,15 @@ module tb_miss_ad;
       fail($sformatf("lookup for vpn %h presented, expected rob %0d", slc_req.vpn,
                      lookup_wait[pick].rob));
     end
-    if (pick >= 0 && !slice_ready) begin
+    if (pick >= 0 && !slc_req_ready) begin
       lookup_wait[pick].lost++;
       lost++;
     end
-    if (int'(conflict_count) != lost) begin
-      fail($sformatf("%0d conflicts reported, expected %0d", conflict_count, lost));
+    if (int'(conflict_count) != lost_last) begin
+      fail($sformatf("%0d conflicts reported, expected %0d", conflict_count, lost_last));
     end
-    if (pick >= 0 && slice_ready) begin
+    lost_last = lost;
+    if (pick >= 0 && slc_req_ready) begin
       int rob;
       rob = int'(lookup_wait[pick].rob);
       expect_lost[rob]  = lookup_wait[pick].lost;
@@ -847,11 +760,12 @@ module tb_miss_ad;
     int start;
     retire_ptr  = rob_idx_t'(0);
     retry_watch = 1'b1;
+    lost_last   = 0;
     start       = cycle;
     for (int d = 0; d < 6; d++) refuse_at[start + d] = 1'b1;
     refuse_at[start + 8] = 1'b1;
     refuse_at[start + 9] = 1'b1;
-    slice_ready = 1'b0;
+    slc_req_ready = 1'b0;
     present_hit(20, 8'd1);
     present_hit(21, 8'd2);
     present_hit(22, 8'd3);
@@ -877,6 +791,92 @@ module tb_miss_ad;
     end
     expect_insert(6, 8'd6);
     retry_watch = 1'b0;
+    expect_all_free();
+  endtask
+
+  // a plain walk request that the scheduler holds back, within a bound
+  task automatic wait_held_plain(int bound, int page, output walk_req_t req);
+    for (int i = 0; i < bound && !walk_req_valid; i++) step();
+    if (!walk_req_valid) begin
+      fail($sformatf("no walk request within %0d cycles", bound));
+      req = '0;
+    end else begin
+      req = walk_req;
+      check_plain_req(req, page);
+    end
+  endtask
+
+  // Two loads of one page wait on a plain walk request that the scheduler
+  // holds back. A squash takes both, so the request must be withdrawn before
+  // the scheduler takes it, and its entry freed, with no walk for the page.
+  task automatic test_walk_squash_held();
+    walk_req_t held;
+    walk_req_t req;
+    int        accepted;
+    perm_t     read_used;
+    read_used      = '{r: 1, w: 0, x: 0, u: 0, a: 1, d: 0};
+    retire_ptr     = rob_idx_t'(150);
+    walk_req_ready = 1'b0;
+    present(16, 1'b0, 8'd152, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h040);
+    wait_held_plain(12, 16, held);
+    present(16, 1'b0, 8'd154, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h048);
+    steps(2);
+    if (!walk_req_valid || walk_req != held) fail("held walk request changed");
+    if (!miss_live[held.miss]) fail("held walk request not shown live while its loads wait");
+
+    squash_valid = 1'b1;
+    squash_idx   = rob_idx_t'(151);
+    step();
+    if (walk_req_valid) fail("held walk request not withdrawn after its loads were squashed");
+    if (miss_live != '0) fail($sformatf("entries %b shown live after the squash", miss_live));
+    expect_all_free();
+    accepted       = walk_reqs.size();
+    walk_req_ready = 1'b1;
+    steps(4);
+    if (walk_reqs.size() != accepted) fail("the scheduler took a walk for squashed loads");
+
+    // a younger load of the same page walks on its own
+    present(16, 1'b0, 8'd152, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h050);
+    next_walk(14, req);
+    check_plain_req(req, 16);
+    steps(2);
+    walk_result(req, translation_rsp(leaf(16, 1'b0, read_used, '0), '0));
+    steps(3);
+    expect_answer(8'd152, CauseNone, pa_of(16, 12'h050), '0);
+    expect_insert(1, 8'd152);
+    expect_all_free();
+  endtask
+
+  // A squash takes the only load of a held plain walk request while an older
+  // load of the same page merges into it in the same cycle. The request must
+  // stay, and the older load is answered from its walk.
+  task automatic test_walk_squash_held_merge();
+    walk_req_t held;
+    walk_req_t req;
+    perm_t     read_used;
+    read_used      = '{r: 1, w: 0, x: 0, u: 0, a: 1, d: 0};
+    retire_ptr     = rob_idx_t'(160);
+    walk_req_ready = 1'b0;
+    present(17, 1'b0, 8'd165, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h060);
+    wait_held_plain(12, 17, held);
+
+    squash_valid = 1'b1;
+    squash_idx   = rob_idx_t'(164);
+    present(17, 1'b0, 8'd163, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h068);
+    if (!walk_req_valid || walk_req != held) fail("held walk request withdrawn with a live load");
+    if (!miss_live[held.miss]) fail("held walk request not shown live after the merge");
+    steps(2);
+    if (!walk_req_valid || walk_req != held) fail("held walk request changed");
+
+    walk_req_ready = 1'b1;
+    next_walk(4, req);
+    if (req.miss != held.miss || req.vpn != held.vpn) fail("the scheduler took another request");
+    steps(2);
+    walk_result(req, translation_rsp(leaf(17, 1'b0, read_used, '0), '0));
+    steps(3);
+    expect_answer(8'd163, CauseNone, pa_of(17, 12'h068), '0);
+    expect_unanswered(8'd165);
+    expect_insert(1, 8'd163);
     expect_all_free();
   endtask
 
@@ -909,6 +909,10 @@ module tb_miss_ad;
     slc_rsp_valid   = 1'b0;
     slc_rsp         = '0;
     walk_req_ready  = 1'b1;
+    inflight        = 2'd0;
+    fence_ack_valid = 1'b0;
+    fence_ack_rob   = '0;
+    epoch           = '0;
     walk_rsp_valid  = 1'b0;
     walk_rsp        = '0;
     inv_apply       = 1'b0;
@@ -916,7 +920,7 @@ module tb_miss_ad;
     cycle           = 0;
     errors          = 0;
     lookups         = 0;
-    slice_ready     = 1'b1;
+    slc_req_ready     = 1'b1;
     retry_watch     = 1'b0;
     repeat (3) @(posedge clk);
     #1;
@@ -935,6 +939,8 @@ module tb_miss_ad;
       "ad_commit_squash_held": test_ad_commit_squash_held();
       "ad_commit_reuse":  test_ad_commit_reuse();
       "retry_order":      test_retry_order();
+      "walk_squash_held": test_walk_squash_held();
+      "walk_squash_held_merge": test_walk_squash_held_merge();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     steps(4);

@@ -49,100 +49,7 @@ module tb_miss_handler
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic         clk;
-  logic         rst_n;
-  ctrl_t        ctrl;
-  csr_t         csr;
-  logic         miss_valid;
-  core_req_t    miss_req;
-  tlb_ctx_t     miss_ctx;
-  logic         miss_sum;
-  logic         miss_mxr;
-  logic         miss_gmxr;
-  logic [1:0]   inflight;
-  logic         room;
-  logic         room_head;
-  logic         hold;
-  rob_idx_t     retire_ptr;
-  logic         squash_valid;
-  rob_idx_t     squash_idx;
-  logic         refill_valid;
-  core_rsp_t    refill;
-  logic         fence_ack_valid;
-  rob_idx_t     fence_ack_rob;
-  logic         fence_ack_taken;
-  logic         shadow_ins_valid;
-  shadow_ins_t  shadow_ins;
-  logic         slc_req_valid;
-  logic         slc_req_ready;
-  slice_req_t   slc_req;
-  logic         slc_rsp_valid;
-  slice_rsp_t   slc_rsp;
-  logic         walk_req_valid;
-  logic         walk_req_ready;
-  walk_req_t    walk_req;
-  logic         walk_rsp_valid;
-  walk_rsp_t    walk_rsp;
-  logic [MaxMissEntries-1:0] miss_live;
-  logic [MaxMissEntries-1:0] miss_nonspec;
-  epoch_t       epoch;
-  logic         inv_apply;
-  scope_t       inv_scope;
-  logic         l2_hit_event;
-  logic [ConflictCountWidth-1:0] conflict_count;
-  logic         walk_event;
-
-  gdt_miss_handler #(
-    .Cfg    (Cfg),
-    .CoreId (CoreId),
-    .rsp_t  (core_rsp_t)
-  ) dut (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .ctrl_i             (ctrl),
-    .csr_i              (csr),
-    .miss_valid_i       (miss_valid),
-    .miss_req_i         (miss_req),
-    .miss_ctx_i         (miss_ctx),
-    .miss_sum_i         (miss_sum),
-    .miss_mxr_i         (miss_mxr),
-    .miss_gmxr_i        (miss_gmxr),
-    .inflight_i         (inflight),
-    .room_o             (room),
-    .room_head_o        (room_head),
-    .hold_o             (hold),
-    .retire_ptr_i       (retire_ptr),
-    .squash_valid_i     (squash_valid),
-    .squash_idx_i       (squash_idx),
-    .refill_valid_o     (refill_valid),
-    .refill_o           (refill),
-    .fence_ack_valid_i  (fence_ack_valid),
-    .fence_ack_rob_i    (fence_ack_rob),
-    .fence_ack_taken_o  (fence_ack_taken),
-    .shadow_ins_valid_o (shadow_ins_valid),
-    .shadow_ins_o       (shadow_ins),
-    .slc_req_valid_o    (slc_req_valid),
-    .slc_req_ready_i    (slc_req_ready),
-    .slc_req_o          (slc_req),
-    .slc_rsp_valid_i    (slc_rsp_valid),
-    .slc_rsp_i          (slc_rsp),
-    .walk_req_valid_o   (walk_req_valid),
-    .walk_req_ready_i   (walk_req_ready),
-    .walk_req_o         (walk_req),
-    .walk_rsp_valid_i   (walk_rsp_valid),
-    .walk_rsp_i         (walk_rsp),
-    .miss_live_o        (miss_live),
-    .miss_nonspec_o     (miss_nonspec),
-    .epoch_i            (epoch),
-    .inv_apply_i        (inv_apply),
-    .inv_scope_i        (inv_scope),
-    .l2_hit_event_o     (l2_hit_event),
-    .conflict_count_o   (conflict_count),
-    .walk_event_o       (walk_event)
-  );
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+`include "tb_miss_dut.svh"
 
   // ---------------------------------------------------------------------------
   // Reference page table, with its history across fences
@@ -346,8 +253,10 @@ module tb_miss_handler
   int       cov_guest_fault;
   int       cov_guest_implicit;
   int       cov_guest_slice_walk;
+  int       cov_retry_squashed;  // cycles lost to a picked lookup squashed the cycle before
   int       conflicts_seen;
   int       conflicts_expected;
+  int       conflicts_last;      // expected conflicts of the cycle before, reported now
   int       conflict_repeats;
   int       hold_watch;          // hold test: the one request that walks, -1 when none
   int       hold_ready;          // cycle its walk result was delivered, -1 before
@@ -784,6 +693,7 @@ module tb_miss_handler
       end
     end
     if (hold) cov_hold++;
+    if (dut.u_lookup.retry_found_q && !dut.u_lookup.retry_alive_q) cov_retry_squashed++;
     if (refill_valid && !refill.fence_ack &&
         refill.cause inside {CauseFetchGuestPage, CauseLoadGuestPage, CauseStoreGuestPage}) begin
       if (refill.implicit) cov_guest_implicit++;
@@ -1086,42 +996,12 @@ module tb_miss_handler
     inv_apply = 1'b0;
     inv_scope = '0;
     if (!stop_requests && $urandom_range(0, 999) < p_inv) begin
-      int    p;
-      page_t pg;
-      p  = $urandom_range(0, num_active_pages - 1);
+      int p;
+      p = $urandom_range(0, num_active_pages - 1);
       if (num_active_pages * 2 <= NumPages) p = p * 2;
-      pg = page_at(p, cycle);
-      pg.ppn  = ppn_t'({$urandom(), $urandom()});
-      if (pg.level == Level2M) pg.ppn[8:0] = '0;
-      pg.perm = random_perm(1'b0);
-      if (guest_mode) begin
-        pg.gperm   = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 2) != 0,
-                       x: $urandom_range(0, 1)};
-        pg.g_valid = $urandom_range(0, 3) != 0;
-      end
-      page_hist[p].push_back(pg);
-      page_start[p].push_back(cycle);
-      inv_apply = 1'b1;
-      if ($urandom_range(0, 1) == 0) begin
-        epoch_q = epoch_q + 1'b1;
-      end else begin
-        // a later scope of the same group: the walker restarts the walks it
-        // covers, so they read the new mapping under the same epoch
-        foreach (walk_jobs[i]) begin
-          int q;
-          q = find_page(walk_jobs[i].vpn, walk_jobs[i].asid, cycle);
-          walk_jobs[i].page_found = q >= 0;
-          if (q >= 0) walk_jobs[i].page = page_at(q, cycle);
-        end
-      end
-      if ($urandom_range(0, 3) == 0) begin
-        inv_scope.kind = ScopeAll;
-      end else begin
-        inv_scope.kind = ScopeAddr;
-        inv_scope.vpn  = pg.base;
-      end
-      inv_scope.virt = guest_mode;
-      inv_scope.vmid = guest_mode ? vmid_t'(Vmid) : '0;
+      apply_scope(p);
+    end else if (stop_requests && scope_topup_wanted() && answer_page() >= 0) begin
+      apply_scope(answer_page());
     end
     epoch = epoch_q;
 
@@ -1164,8 +1044,162 @@ module tb_miss_handler
       offer_valid = 1'b1;
     end
 
+    if (stop_requests && topup_wanted() && live_count() == 0 && stage1 < 0 && stage2 < 0) begin
+      topup_offer();
+    end else if (stop_requests && scope_topup_wanted() && live_count() == 0 && stage1 < 0 &&
+                 stage2 < 0) begin
+      scope_topup_offer();
+    end
+
     // the slice refuses some presentations
     slc_req_ready = $urandom_range(0, 99) >= p_refuse;
+  endtask
+
+  // Remap page p and apply its scope at the leaf in this cycle
+  task automatic apply_scope(int p);
+    page_t pg;
+    pg = page_at(p, cycle);
+    pg.ppn  = ppn_t'({$urandom(), $urandom()});
+    if (pg.level == Level2M) pg.ppn[8:0] = '0;
+    pg.perm = random_perm(1'b0);
+    if (guest_mode) begin
+      pg.gperm   = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 2) != 0,
+                     x: $urandom_range(0, 1)};
+      pg.g_valid = $urandom_range(0, 3) != 0;
+    end
+    page_hist[p].push_back(pg);
+    page_start[p].push_back(cycle);
+    inv_apply = 1'b1;
+    if ($urandom_range(0, 1) == 0) begin
+      epoch_q = epoch_q + 1'b1;
+    end else begin
+      // a later scope of the same group: the walker restarts the walks it
+      // covers, so they read the new mapping under the same epoch
+      foreach (walk_jobs[i]) begin
+        int q;
+        q = find_page(walk_jobs[i].vpn, walk_jobs[i].asid, cycle);
+        walk_jobs[i].page_found = q >= 0;
+        if (q >= 0) walk_jobs[i].page = page_at(q, cycle);
+      end
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      inv_scope.kind = ScopeAll;
+    end else begin
+      inv_scope.kind = ScopeAddr;
+      inv_scope.vpn  = pg.base;
+    end
+    inv_scope.virt = guest_mode;
+    inv_scope.vmid = guest_mode ? vmid_t'(Vmid) : '0;
+  endtask
+
+  // After the random phase, a run with scopes whose stream never sent a
+  // held result back to its lookup gets directed requests that walk, and a
+  // scope meets each result while it waits to be answered, so the reach
+  // check below holds whichever simulator draws the stream.
+  function automatic bit scope_topup_wanted();
+    return p_inv > 0 && cov_scope_repeat == 0 && cycle < num_cycles + 2000;
+  endfunction
+
+  // page of an entry that holds a result for a waiter, -1 when none
+  function automatic int answer_page();
+    for (int e = 0; e < Cfg.MissEntries; e++) begin
+      if (dut.ent_answer[e] && (|dut.wt_member[e])) begin
+        return find_page(dut.ent_vpn[e], dut.ent_ctx[e].asid, cycle);
+      end
+    end
+    return -1;
+  endfunction
+
+  // a load of a page that the slice does not hold, so it walks
+  task automatic scope_topup_offer();
+    int    pick;
+    page_t pg;
+    pick = 0;   // in play in every run
+    pg   = page_at(pick, cycle);
+    if (pg.in_l2) begin
+      pg.in_l2 = 1'b0;
+      page_hist[pick].push_back(pg);
+      page_start[pick].push_back(cycle);
+    end
+    offer_page          = pick;
+    offer_req           = '0;
+    offer_req.access    = AccLoad;
+    offer_req.priv      = PrivS;
+    offer_req.va[47:12] = pg.base;
+    offer_req.va[11:0]  = 12'h010;
+    offer_req.va[63:48] = {16{offer_req.va[47]}};
+    offer_req.spec      = 1'b1;
+    offer_sum           = 1'b1;
+    offer_mxr           = 1'b0;
+    offer_gmxr          = 1'b0;
+    offer_valid         = 1'b1;
+    topup_offers++;
+  endtask
+
+  // After the random phase, a guest run whose stream sent no slice hit to a
+  // walk gets directed requests that do, one at a time, so the reach check
+  // below holds whichever simulator draws the stream.
+  int topup_offers = 0;
+
+  function automatic bit topup_wanted();
+    return guest_mode && cov_guest_slice_walk == 0 && cycle < num_cycles + 2000;
+  endfunction
+
+  // A guest page the slice holds, with an access its entry cannot serve: a
+  // write while D is clear, or one the G-stage refuses. When no page has
+  // one, a page stops allowing fetches at the G-stage, and when the slice
+  // does not hold the page it takes it now. Nothing is in flight, so no
+  // answer depends on the old mapping.
+  task automatic topup_offer();
+    access_e kinds [3] = '{AccFetch, AccLoad, AccStore};
+    int      pick_page;
+    access_e pick_access;
+    page_t   pg;
+    pick_page = -1;
+    for (int pass = 0; pass < 2 && pick_page < 0; pass++) begin
+      for (int n = 0; n < num_active_pages && pick_page < 0; n++) begin
+        int p;
+        p  = (num_active_pages * 2 <= NumPages) ? n * 2 : n;
+        pg = page_at(p, cycle);
+        if (!(pg.valid && pg.guest && pg.perm.a && pg.g_valid) ||
+            ad_pending.exists(key_name(pg.base, pg.asid, 1'b0)) ||
+            ad_pending.exists(key_name(pg.base, pg.asid, 1'b1))) continue;
+        foreach (kinds[k]) begin
+          if (pick_page < 0 && ((ref_is_write(kinds[k]) && !pg.perm.d) ||
+                                !ref_g_allowed(pg.gperm, kinds[k], 1'b0))) begin
+            pick_page   = p;
+            pick_access = kinds[k];
+          end
+        end
+        if (pick_page < 0 && pass == 1) begin
+          pick_page   = p;
+          pick_access = AccFetch;
+          pg.gperm.x  = 1'b0;
+          page_hist[p].push_back(pg);
+          page_start[p].push_back(cycle);
+        end
+      end
+    end
+    if (pick_page < 0) return;
+    pg = page_at(pick_page, cycle);
+    if (!pg.in_l2) begin
+      pg.in_l2 = 1'b1;
+      page_hist[pick_page].push_back(pg);
+      page_start[pick_page].push_back(cycle);
+    end
+    offer_page          = pick_page;
+    offer_req           = '0;
+    offer_req.access    = pick_access;
+    offer_req.priv      = PrivS;
+    offer_req.va[47:12] = pg.base;
+    offer_req.va[11:0]  = 12'h008;
+    offer_req.va[63:48] = {16{offer_req.va[47]}};
+    offer_req.spec      = 1'b1;
+    offer_sum           = 1'b1;
+    offer_mxr           = 1'b0;
+    offer_gmxr          = 1'b0;
+    offer_valid         = 1'b1;
+    topup_offers++;
   endtask
 
   task automatic update_model();
@@ -1219,11 +1253,21 @@ module tb_miss_handler
     exp_conflicts = 0;
     if (latency_mode) begin
       int exp_id;
+      bit first;
       exp_id = -1;
+      first  = 1'b1;
       foreach (pending_lookup[i]) begin
-        if ((requests[pending_lookup[i]].arrive % 2) == (cycle % 2)) begin
-          if (exp_id < 0) exp_id = pending_lookup[i];
-          exp_conflicts++;
+        request_t r;
+        r = requests[pending_lookup[i]];
+        if ((r.arrive % 2) == (cycle % 2)) begin
+          if (r.squashed && r.squash_cycle < cycle) begin
+            // freed by last cycle's squash: it still takes the cycle if it
+            // was the oldest, but no longer counts
+          end else begin
+            if (first) exp_id = pending_lookup[i];
+            exp_conflicts++;
+          end
+          first = 1'b0;
         end
       end
       if (exp_id >= 0 && slc_req_ready) exp_conflicts--;
@@ -1306,15 +1350,17 @@ module tb_miss_handler
       end
     end
 
+    // the count of a cycle is reported in the next one
     if (latency_mode) begin
       conflicts_seen     += int'(conflict_count);
-      conflicts_expected += exp_conflicts;
-      if (int'(conflict_count) != exp_conflicts) begin
+      conflicts_expected += conflicts_last;
+      if (int'(conflict_count) != conflicts_last) begin
         $error("cycle %0d: %0d bank conflicts reported, expected %0d", cycle, conflict_count,
-               exp_conflicts);
+               conflicts_last);
         errors++;
       end
     end
+    conflicts_last = exp_conflicts;
 
     // hold test: an answer that waits while the refill lane carries another
     // one must withhold the core port in the next cycle
@@ -1472,10 +1518,15 @@ module tb_miss_handler
     if (latency_mode && stage2 >= 0) insert_pending(stage2);
   endtask
 
-  // remove squashed requests from the reference schedule at the end of the cycle
+  // Squashed requests leave the reference schedule at the end of the cycle
+  // after their squash, because the lookup picked for a cycle is chosen
+  // before the squash of the cycle before is known. When the oldest lookup
+  // due in a cycle was squashed in the cycle before, no lookup presents.
   task automatic prune_pending();
     for (int i = pending_lookup.size() - 1; i >= 0; i--) begin
-      if (requests[pending_lookup[i]].squashed) pending_lookup.delete(i);
+      if (requests[pending_lookup[i]].squashed && requests[pending_lookup[i]].squash_cycle < cycle) begin
+        pending_lookup.delete(i);
+      end
     end
   endtask
 
@@ -1599,7 +1650,7 @@ module tb_miss_handler
     inv_apply = 0; inv_scope = '0;
     retire_q = '0; tail_q = '0; epoch_q = '0; stage1 = -1; stage2 = -1;
     fence_ack_expect = -1; errors = 0; cycle = 0;
-    conflicts_seen = 0; conflicts_expected = 0; conflict_repeats = 0;
+    conflicts_seen = 0; conflicts_expected = 0; conflicts_last = 0; conflict_repeats = 0;
     hold_watch = -1; hold_ready = -1; hold_checks = 0;
     last_inv_cycle = -1; commit_waiter = -1; delivered_valid = 1'b0;
     head_withheld = reserve_mode;
@@ -1612,7 +1663,8 @@ module tb_miss_handler
       if (cycle == num_cycles) stop_requests = 1'b1;
       if (stop_requests && live_count() == 0 && stage1 < 0 && stage2 < 0 &&
           slice_jobs.size() == 0 && !fence_pending && fence_ack_expect < 0 &&
-          walk_jobs.size() == 0 && !walk_req_valid && !(reserve_mode && head_withheld)) begin
+          walk_jobs.size() == 0 && !walk_req_valid && !(reserve_mode && head_withheld) &&
+          !topup_wanted() && !scope_topup_wanted()) begin
         break;
       end
       drive_inputs();
@@ -1622,7 +1674,10 @@ module tb_miss_handler
         chosen_id = -1;
         foreach (pending_lookup[i]) begin
           if ((requests[pending_lookup[i]].arrive % 2) == (cycle % 2)) begin
-            chosen_id = pending_lookup[i];
+            if (!requests[pending_lookup[i]].squashed ||
+                requests[pending_lookup[i]].squash_cycle >= cycle) begin
+              chosen_id = pending_lookup[i];
+            end
             break;
           end
         end
@@ -1678,8 +1733,8 @@ module tb_miss_handler
       errors++;
     end
     if (latency_mode) begin
-      $display("bank conflicts %0d counted, %0d expected, %0d lookups repeated after a fence",
-               conflicts_seen, conflicts_expected, conflict_repeats);
+      $display("bank conflicts %0d counted, %0d expected, %0d lookups repeated after a fence, %0d cycles lost to a squashed pick",
+               conflicts_seen, conflicts_expected, conflict_repeats, cov_retry_squashed);
     end
     if (hold_mode) begin
       $display("walk answers held behind L2 hits for %0d cycles", hold_checks);
@@ -1688,8 +1743,8 @@ module tb_miss_handler
         errors++;
       end
     end
-    $display("guest-page faults %0d, on table reads %0d, guest slice hits sent to walk %0d",
-             cov_guest_fault, cov_guest_implicit, cov_guest_slice_walk);
+    $display("guest-page faults %0d, on table reads %0d, guest slice hits sent to walk %0d (%0d directed offers)",
+             cov_guest_fault, cov_guest_implicit, cov_guest_slice_walk, topup_offers);
     if (guest_mode && (cov_guest_fault == 0 || cov_guest_implicit == 0 ||
                        cov_guest_slice_walk == 0)) begin
       $error("guest-page faults or G-stage slice refusals were not exercised");
