@@ -298,10 +298,11 @@ because the VS-stage check comes first and a page fault carries no GPA.
 
 Each context also records the GPA pages it has had translated, with the
 level of the G-stage leaf that mapped each: up to four VS-stage table pages
-and the final GPA. An HFENCE.GVMA by guest physical address restarts exactly
-the walks whose record it hits. The cached entries themselves cannot be found
-by GPA, so the L1s, shadow buffers and slices remove every guest entry of
-the VMID instead.
+and the final GPA. An HFENCE.GVMA by guest physical address restarts the
+walks whose record it hits, and those whose G-stage read or lookup of the
+page is under way, a read not yet issued included. The cached entries
+themselves cannot be found by GPA, so the L1s, shadow buffers and slices
+remove every guest entry of the VMID instead.
 
 A walk whose requesters have all been squashed is abandoned. It leaves the
 merge table in that cycle and sends a dropped result to every miss entry it
@@ -436,14 +437,21 @@ A G bit on any non-leaf PTE of the path makes the entry global, as it makes
 every leaf below it global.
 
 The VS cache has one lookup port and the GPA and G caches share a second.
-Each port takes one lookup per cycle, chosen round-robin among the contexts
-that wait for it, and a context makes one lookup at a time, the VS cache
-first. The compare is registered, and in the next cycle the deepest match is
-selected and applied to the walk state. A context whose lookups all missed
-keeps its read address and may take the AXI read port in that same cycle,
-so a miss costs one cycle and a hit saves at least one memory read. A nested
-walk whose VS lookup hits goes on to look up the new table's guest physical
-page.
+Each port picks one lookup per cycle, round-robin among the contexts that
+wait for it, and a context makes one lookup at a time, the VS cache first.
+A lookup takes three cycles. The pick registers the context's probe, the
+cache compares it with every entry in the next cycle and registers the
+matches, and in the third cycle the deepest match is selected and applied to
+the walk state. A context whose lookups all missed keeps its read address
+and may take the AXI read port in that third cycle, so a miss costs two
+cycles and a hit saves at least one memory read. A nested walk whose VS
+lookup hits goes on to look up the new table's guest physical page.
+
+A port makes no pick for a cache that a fill reaches in the next cycle. A
+pick made in a cycle that applies a scope is dropped, because the scope may
+restart the walk, and so is a compare that meets a scope. The context then
+asks again. A scope therefore never meets a lookup between its pick and its
+answer, and the answer applies to the walk state the probe was taken from.
 
 Fills
 ~~~~~
@@ -478,6 +486,12 @@ change of the shared-IDs control can never leave two entries that answer one
 lookup. A cache refuses lookups in any cycle in which a fill or a scope
 reaches it, so the select cycle reads exactly the entries that were
 compared, and maintenance is never delayed by lookups.
+
+The scope of the landing cycle arrives late from the tree, so it decides
+only the valid bits, and the entry data is written without it. A fill that
+this scope covers therefore still takes its place. Every entry it overlaps
+is removed, and in a full cache without an overlap the pointer's entry is
+removed while the pointer stays, so the next fill takes that slot.
 
 Fences
 ~~~~~~

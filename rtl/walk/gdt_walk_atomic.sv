@@ -17,8 +17,10 @@ module gdt_walk_atomic
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [    XLEN-1:0]     pte_new_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // contexts waiting to hand over, and their PTE addresses
+    // contexts waiting to hand over, those abandoned in this cycle, and
+    // their PTE addresses
     input  logic      [  NumCtx-1:0]     want_i,
+    input  logic      [  NumCtx-1:0]     abandon_i,
     input  pa_t       [  NumCtx-1:0]     ctx_addr_i,
     output logic      [  NumCtx-1:0]     handed_o,
     output logic      [  NumCtx-1:0]     answer_o,
@@ -71,7 +73,9 @@ module gdt_walk_atomic
       .grant_idx_o(grant_idx)
   );
 
-  assign at_req_valid_o   = want_i != '0;
+  // The pick ignores the abandon, which arrives late, and an abandoned
+  // pick hands nothing over in that cycle.
+  assign at_req_valid_o   = (grant & ~abandon_i) != '0;
   assign at_req_ctx_o     = ctx_id_t'(grant_idx);
   assign at_req_addr_o    = ctx_addr_i[grant_idx];
   assign at_req_compare_o = compare_q[grant_idx];

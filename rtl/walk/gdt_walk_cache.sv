@@ -3,8 +3,10 @@
 // is selected and returned, so the longest prefix wins. Promoted fills are
 // checked against the walker leaf's epoch and against the scope applied in
 // the same cycle, replace every entry they overlap, and otherwise take the
-// first invalid slot or the round-robin victim. Scopes clean entries in
-// place, and a lookup is refused in any cycle that writes the array.
+// first invalid slot or the round-robin victim. A fill that the scope of
+// its cycle covers still takes its slots and leaves them invalid.
+// Scopes clean entries in place, and a lookup is refused in any cycle that
+// writes the array.
 module gdt_walk_cache
   import gdt_pkg::*;
 #(
@@ -101,6 +103,7 @@ module gdt_walk_cache
   // Fills and scopes
   // ---------------------------------------------------------------------------
   logic               fill_take;
+  logic               fill_write;
   logic               fill_stale;
   logic               fill_covered;
   logic               land;
@@ -112,15 +115,20 @@ module gdt_walk_cache
   logic [Entries-1:0] free_pick;
   logic [Entries-1:0] repl_pick;
   logic [Entries-1:0] victim;
+  logic [Entries-1:0] write;
   logic               dup_found;
   logic               free_found;
   logic               use_pointer;
 
+  // The scope compare, which arrives late, decides only whether the fill
+  // turns valid. A fill that the scope covers still takes its slots, and
+  // they are left invalid, which keeps the compare off the entry enables.
   assign fill_ready_o = running_q;
   assign fill_take    = fill_valid_i && fill_ready_o;
   assign fill_stale   = epoch_stale(fill_i.epoch, epoch_i);
+  assign fill_write   = fill_take && !fill_stale;
   assign fill_covered = scope_valid_i && wc_scope_match(scope_i, fill_i.entry);
-  assign land         = fill_take && !fill_stale && !fill_covered;
+  assign land         = fill_write && !fill_covered;
 
   always_comb begin
     fill_entry = fill_i.entry;
@@ -128,9 +136,8 @@ module gdt_walk_cache
   end
 
   // The slot is picked one-hot, the lowest overlapping entry first, then
-  // the lowest free one, so no priority chain runs across the entries. The
-  // overlap compare masks the page by level itself, so it takes the fill as
-  // it came.
+  // the lowest free one. The overlap compare masks the page by level itself,
+  // so it takes the fill as it came.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       dup[i]       = valid_q[i] && wc_overlap(fill_i.entry, entry_q[i]);
@@ -147,6 +154,15 @@ module gdt_walk_cache
   assign use_pointer = !dup_found && !free_found;
   assign victim      = dup_found ? dup_pick : (free_found ? free_pick : repl_pick);
 
+  // The data goes into every overlapping entry and every free slot, which
+  // are all invalid afterwards except the victim, so the enables wait for
+  // no pick. The pointer's slot is written only when it is the victim.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      write[i] = fill_write && (dup[i] || free[i] || (use_pointer && repl_pick[i]));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -154,7 +170,7 @@ module gdt_walk_cache
     end else begin
       for (int i = 0; i < Entries; i++) begin
         if (land && victim[i]) valid_q[i] <= 1'b1;
-        else if (clean[i] || (land && dup[i])) valid_q[i] <= 1'b0;
+        else if (clean[i] || (write[i] && valid_q[i])) valid_q[i] <= 1'b0;
       end
       if (land && use_pointer) begin
         repl_q <= (repl_q == idx_t'(Entries - 1)) ? '0 : repl_q + 1'b1;
@@ -164,7 +180,7 @@ module gdt_walk_cache
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Entries; i++) begin
-      if (land && victim[i]) entry_q[i] <= fill_entry;
+      if (write[i]) entry_q[i] <= fill_entry;
     end
   end
 
@@ -198,7 +214,9 @@ module gdt_walk_cache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (repl_q != $past(repl_q)) |-> landed_q);
   a_one_victim :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) land |-> $onehot(victim));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_write |-> $onehot(victim));
+  a_victim_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (victim & ~write) == '0 || !fill_write);
   a_repl_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(repl_q) < Entries);
   a_lookup_alone :

@@ -192,6 +192,9 @@ module gdt_walk_contexts
   // presented in that cycle takes a new context instead of joining it. A
   // guest walk that took a VS cache entry is hit by every scope by guest
   // physical address of its VMID, because the scope cleans every such entry.
+  // A context waiting to issue counts as a read in flight, whether or not it
+  // issues in this cycle, which keeps the issue arbitration off the scope
+  // check.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       ctx_valid_o[c] = ctrl_q[c].state != CtxFree;
@@ -199,8 +202,7 @@ module gdt_walk_contexts
       ctx_lookup_o[c] = ctrl_q[c].state == CtxLookup;
       ctx_issue_o[c] = ctrl_q[c].state == CtxIssue;
       ctx_atomic_o[c] = ctrl_q[c].state == CtxAtomic;
-      ctx_pending_o[c] = (ctrl_q[c].state inside {CtxBusy, CtxLookup}) ||
-                         (issue_i && issue_grant_i[c]);
+      ctx_pending_o[c] = ctrl_q[c].state inside {CtxBusy, CtxLookup, CtxIssue};
       ctx_global_o[c] = (ctrl_q[c].state == CtxDone) && data_q[c].result.g;
       ctx_look_vs_o[c] = ctrl_q[c].look_vs;
       ctx_look_g_o[c] = ctrl_q[c].look_g;
@@ -299,6 +301,7 @@ module gdt_walk_contexts
       logic       done;
       logic       drop_left;
       logic       from_root;
+      logic       start_again;
       walk_info_t info;
 
       ctrl_d[c]         = ctrl_q[c];
@@ -306,7 +309,6 @@ module gdt_walk_contexts
       info              = ctx_info_o[c];
       record_clear_o[c] = 1'b0;
       fill_take_o[c]    = 1'b0;
-      atomic_take_o[c]  = 1'b0;
       from_root         = 1'b0;
       done              = done_valid_i && (done_ctx_i == ctx_id_t'(c));
       drop_left         = ctrl_q[c].drop && !sent_i[c];
@@ -324,14 +326,12 @@ module gdt_walk_contexts
 
       // walk-cache answers
       if (vs_answer_i[c]) begin
-        data_d[c].walk      = vs_walk_i;
         ctrl_d[c].look_vs   = 1'b0;
         ctrl_d[c].look_g    = vs_found_i ? walk_g_translated(info) : ctrl_q[c].look_g;
         ctrl_d[c].vs_cached = ctrl_q[c].vs_cached || (vs_found_i && info.virt);
         ctrl_d[c].state     = ctrl_d[c].look_g ? CtxLookup : CtxIssue;
       end
       if (g_answer_i[c]) begin
-        data_d[c].walk   = g_walk_i;
         ctrl_d[c].look_g = 1'b0;
         ctrl_d[c].state  = CtxIssue;
       end
@@ -348,7 +348,6 @@ module gdt_walk_contexts
           {ctrl_d[c].look_vs, ctrl_d[c].look_g} = start_looks(info);
           ctrl_d[c].state                       = CtxLookup;
           ctrl_d[c].vs_cached                   = 1'b0;
-          data_d[c].walk                        = walk_start(info);
           record_clear_o[c]                     = 1'b1;
         end
         if ((ctrl_q[c].state inside {CtxBusy, CtxAtomicBusy}) || (issue_i && issue_grant_i[c]) ||
@@ -379,19 +378,14 @@ module gdt_walk_contexts
         end else if (ctrl_q[c].restart || in_scope_i[c]) begin
           from_root = 1'b1;
         end else if (done_atomic_i) begin
-          ctrl_d[c].state  = CtxAtomic;
-          data_d[c].walk   = done_state_i;
-          atomic_take_o[c] = 1'b1;
+          ctrl_d[c].state = CtxAtomic;
         end else if (done_end_i) begin
-          ctrl_d[c].state  = CtxDone;
-          data_d[c].result = done_result_i;
-          data_d[c].epoch  = epoch_i;
+          ctrl_d[c].state = CtxDone;
+          data_d[c].epoch = epoch_i;
         end else begin
           // a G-stage translation starts from the GPA and G caches
           ctrl_d[c].look_g = done_state_i.g_stage && !data_q[c].walk.g_stage;
           ctrl_d[c].state  = ctrl_d[c].look_g ? CtxLookup : CtxIssue;
-          data_d[c].walk   = done_state_i;
-          fill_take_o[c]   = done_fill_valid_i;
         end
       end
 
@@ -402,12 +396,9 @@ module gdt_walk_contexts
         if (ctrl_q[c].abandoned || abandon_i[c]) begin
           ctrl_d[c].state = (drop_left || abandon_i[c]) ? CtxDone : CtxFree;
         end else if (atomic_error_i) begin
-          ctrl_d[c].state        = CtxDone;
-          ctrl_d[c].restart      = 1'b0;
-          data_d[c].result       = '0;
-          data_d[c].result.fault = 1'b1;
-          data_d[c].result.cause = CauseLoadAccess;
-          data_d[c].epoch        = epoch_i;
+          ctrl_d[c].state   = CtxDone;
+          ctrl_d[c].restart = 1'b0;
+          data_d[c].epoch   = epoch_i;
         end else if (atomic_match_i && !ctrl_q[c].restart && !in_scope_i[c]) begin
           ctrl_d[c].state = CtxIssue;
         end else begin
@@ -421,9 +412,31 @@ module gdt_walk_contexts
         ctrl_d[c].state                       = CtxLookup;
         ctrl_d[c].restart                     = 1'b0;
         ctrl_d[c].vs_cached                   = 1'b0;
-        data_d[c].walk                        = walk_start(info);
         record_clear_o[c]                     = 1'b1;
       end
+
+      // Walk state, result and fill records. They follow the steps, answers
+      // and restarts alone, and the control above decides whether they are
+      // used, so the abandon and the issue grant stay off these bits and the
+      // scope check only picks the start of the walk at the end. An abandoned
+      // walk's state means nothing, and its records are cleared or dropped.
+      start_again = (in_scope_i[c] && (ctrl_q[c].state inside {CtxIssue, CtxLookup, CtxAtomic})) ||
+                    (done && (ctrl_q[c].restart || in_scope_i[c])) ||
+                    (atomic_answer_i[c] && !atomic_error_i &&
+                     !(atomic_match_i && !ctrl_q[c].restart && !in_scope_i[c]));
+      if (vs_answer_i[c]) data_d[c].walk = vs_walk_i;
+      else if (g_answer_i[c]) data_d[c].walk = g_walk_i;
+      else if (done && !done_end_i) data_d[c].walk = done_state_i;
+      if (start_again) data_d[c].walk = walk_start(info);
+
+      if (done && done_end_i) data_d[c].result = done_result_i;
+      if (atomic_answer_i[c] && atomic_error_i) begin
+        data_d[c].result       = '0;
+        data_d[c].result.fault = 1'b1;
+        data_d[c].result.cause = CauseLoadAccess;
+      end
+      fill_take_o[c]   = done && done_fill_valid_i;
+      atomic_take_o[c] = done && done_atomic_i;
 
       // Allocation. The data of a free context means nothing, so the next
       // free one loads the granted request in every cycle, and only the

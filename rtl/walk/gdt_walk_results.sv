@@ -174,8 +174,9 @@ module gdt_walk_results
     a_fill_kind :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_valid_q[c][0] && ctx_nested_i[c] |-> fill_q[c][0].kind == WcVs);
-    a_take_or_clear :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_i[c] && clear_i[c]));
+    a_clear_wins :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i[c] |=> fill_valid_q[c] == '0);
   end
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !walk_rsp_valid_o);

@@ -241,6 +241,7 @@ module gdt_walk_scheduler
   ) u_cache_ports (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .scope_valid_i     (apply),
       .ctx_lookup_i      (ctx_lookup),
       .ctx_look_vs_i     (ctx_look_vs),
       .ctx_look_g_i      (ctx_look_g),
@@ -379,6 +380,7 @@ module gdt_walk_scheduler
   logic     [NumCtx-1:0] issue_want;
   logic     [NumCtx-1:0] issue_grant;
   ctx_idx_t              issue_idx;
+  logic     [NumCtx-1:0] ctx_spec;
   logic                  issue;
 
   always_comb begin
@@ -388,9 +390,11 @@ module gdt_walk_scheduler
     end
   end
 
+  // A read is speculative unless a target's oldest waiter is not
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      issue_want[c] = (ctx_issue[c] || direct[c]) && !abandon[c];
+      issue_want[c] = ctx_issue[c] || direct[c];
+      ctx_spec[c]   = (ctx_targets[c] & nonspec) == '0;
     end
   end
 
@@ -405,11 +409,19 @@ module gdt_walk_scheduler
       .grant_idx_o(issue_idx)
   );
 
-  // A read is speculative unless a target's oldest waiter is not
-  assign rd_req_valid_o = issue_want != '0;
+  // The pick ignores the abandon, which arrives late, and an abandoned pick
+  // sends nothing in that cycle. The address and the speculative flag are
+  // selected one-hot.
+  always_comb begin
+    rd_req_addr_o = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (issue_grant[c]) rd_req_addr_o = rd_req_addr_o | ctx_walk[c].addr;
+    end
+  end
+
+  assign rd_req_valid_o = (issue_grant & ~abandon) != '0;
   assign rd_req_ctx_o   = ctx_id_t'(issue_idx);
-  assign rd_req_addr_o  = ctx_walk[issue_idx].addr;
-  assign rd_req_spec_o  = (ctx_targets[issue_idx] & nonspec) == '0;
+  assign rd_req_spec_o  = (issue_grant & ctx_spec) != '0;
   assign issue          = rd_req_valid_o && rd_req_ready_i;
 
   // ---------------------------------------------------------------------------
@@ -429,19 +441,14 @@ module gdt_walk_scheduler
   // AtomicCompare
   // ---------------------------------------------------------------------------
   logic [NumCtx-1:0] atomic_take;
-  logic [NumCtx-1:0] atomic_want;
   pa_t  [NumCtx-1:0] ctx_addr;
   logic [NumCtx-1:0] handed;
   logic [NumCtx-1:0] atomic_answer;
   logic              atomic_error;
   logic              atomic_match;
 
-  // An abandoned context never hands its AtomicCompare over
   always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      atomic_want[c] = ctx_atomic[c] && !abandon[c];
-      ctx_addr[c]    = ctx_walk[c].addr;
-    end
+    for (int c = 0; c < NumCtx; c++) ctx_addr[c] = ctx_walk[c].addr;
   end
 
   gdt_walk_atomic #(
@@ -452,7 +459,8 @@ module gdt_walk_scheduler
       .take_i          (atomic_take),
       .pte_i           (done_pte_i),
       .pte_new_i       (done_pte_new_i),
-      .want_i          (atomic_want),
+      .want_i          (ctx_atomic),
+      .abandon_i       (abandon),
       .ctx_addr_i      (ctx_addr),
       .handed_o        (handed),
       .answer_o        (atomic_answer),

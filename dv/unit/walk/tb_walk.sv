@@ -1257,6 +1257,10 @@ module tb_walk;
   logic [63:0]  atomic_log_swap[$];
   logic [AxiIdWidth-1:0] atomic_log_id[$];
   int           atomic_log_reads[$];  // PTE reads sent before it
+  // A and D bits set by AtomicCompares, with the PTE before each
+  longint       ad_write_addr[$];
+  logic [63:0]  ad_write_before[$];
+  longint       ad_write_cycle[$];
   bit     id_out              [NumIds];
   int     ar_count;
   int     ar_spec;
@@ -1296,6 +1300,22 @@ module tb_walk;
     groups      = acks;
   endtask
 
+  // The result of a walk that read a PTE before another walk's AtomicCompare
+  // set its A or D bit. Every such update since the walk began is taken back.
+  function automatic ref_t reference_before_ad(int space, vpn_t vpn, bit needs_d, int core,
+                                               bit commit, longint since);
+    logic [63:0] kept[longint];
+    ref_t        res;
+    for (int i = ad_write_addr.size() - 1; i >= 0; i--) begin
+      if (ad_write_cycle[i] < since) break;
+      if (!kept.exists(ad_write_addr[i])) kept[ad_write_addr[i]] = mem[ad_write_addr[i]];
+      mem[ad_write_addr[i]] = ad_write_before[i];
+    end
+    res = reference(space, vpn, needs_d, core, 0, commit);
+    foreach (kept[addr]) mem[addr] = kept[addr];
+    return res;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Cycle model. Everything is sampled at the clock edge and the DUT inputs
   // are driven with nonblocking assignments.
@@ -1324,9 +1344,16 @@ module tb_walk;
         bit   stale;
         ref_t now_ref;
         ref_t old_ref;
+        longint walk_begin;
         targets = 0;
         cores   = 0;
         stale   = epoch_stale(walk_rsp.epoch, tb_epoch);
+        walk_begin = cycle;
+        for (int k = 0; k < NumCores; k++) begin
+          for (int m = 0; m < Entries; m++) begin
+            if (walk_rsp.targets[k][m] && ent[k][m].start < walk_begin) walk_begin = ent[k][m].start;
+          end
+        end
         for (int k = 0; k < MaxCores; k++) begin
           if (walk_rsp.targets[k] != '0) cores++;
           for (int m = 0; m < Entries; m++) begin
@@ -1365,7 +1392,14 @@ module tb_walk;
                       walk_rsp, now_ref, !spaces[ent[k][m].space].shared
                   ) && !(change_open && same_result(
                       walk_rsp, old_ref, !spaces[ent[k][m].space].shared
-                  ))) begin
+                  )) && !same_result(
+                      walk_rsp,
+                      reference_before_ad(
+                          ent[k][m].space, ent[k][m].vpn, ent[k][m].needs_d, k, ent[k][m].commit,
+                          walk_begin
+                      ),
+                      !spaces[ent[k][m].space].shared
+                  )) begin
                 $error(
                     "core %0d entry %0d vpn %h: fault %0d cause %0d ppn %h level %0d perm %b g %0d, expected fault %0d cause %0d ppn %h level %0d perm %b g %0d",
                     k, m, ent[k][m].vpn, walk_rsp.fault, walk_rsp.cause, walk_rsp.entry.ppn,
@@ -1489,7 +1523,12 @@ module tb_walk;
         end
         old   = read_word(addr, 0);
         error = atomic_error_at.exists(addr);
-        if (!error && old == compare) mem[addr] = swap;
+        if (!error && old == compare) begin
+          mem[addr] = swap;
+          ad_write_addr.push_back(addr);
+          ad_write_before.push_back(old);
+          ad_write_cycle.push_back(cycle);
+        end
         atomic_log_addr.push_back(addr);
         atomic_log_compare.push_back(compare);
         atomic_log_swap.push_back(swap);

@@ -65,6 +65,7 @@ module tb_walk_cache;
   int        fills_landed;
   int        fills_stale;
   int        fills_covered;
+  int        fills_slot_dropped;
   int        fills_replacing;
   int        pointer_fills;
   int        cleaned      [8];
@@ -143,18 +144,22 @@ module tb_walk_cache;
     end
   endfunction
 
-  // one clock edge of fills and scopes, all judged on the state before it
+  // One clock edge of fills and scopes, all judged on the state before it. A
+  // fill that the scope of its cycle covers takes its slots (the entries it
+  // overlaps, or the pointer's in a full cache) and leaves them invalid.
   function automatic void model_update(bit fill_on, wc_fill_t f, epoch_t own, bit scope_on,
                                        scope_t sc, bit shared);
     bit        clean [Entries];
     bit        dup   [Entries];
     int        victim;
     int        first_free;
+    bit        written;
     bit        land;
     wc_entry_t e;
     e = f.entry;
     if (e.kind != WcGpa) e.page = vpn_t'((longint'(e.page) >> (9 * e.level)) << (9 * e.level));
-    land = fill_on;
+    written = fill_on && !epoch_stale(f.epoch, own);
+    land    = written;
     if (fill_on && epoch_stale(f.epoch, own)) begin
       land = 0;
       fills_stale++;
@@ -178,8 +183,13 @@ module tb_walk_cache;
       model_repl = (model_repl + 1) % Entries;
       pointer_fills++;
     end
+    if (victim < 0 && written) victim = model_repl;
     for (int i = 0; i < Entries; i++) begin
-      if (clean[i] || (land && dup[i])) model_valid[i] = 0;
+      if (clean[i] || (written && dup[i])) model_valid[i] = 0;
+    end
+    if (written && !land) begin
+      model_valid[victim] = 0;
+      fills_slot_dropped++;
     end
     if (land) begin
       model_valid[victim] = 1;
@@ -459,6 +469,7 @@ module tb_walk_cache;
     end
     if (fills_covered == 0) fail("no fill met a scope that covers it");
     if (fills_stale == 0) fail("no stale fill");
+    if (fills_slot_dropped == 0) fail("no fill dropped in its slot");
   endtask
 
   task automatic test_random(int cycles);
@@ -539,9 +550,10 @@ module tb_walk_cache;
     endcase
 
     $display(
-        "%s: %0d lookups (%0d misses, hits by level %0d %0d %0d %0d), %0d fills landed (%0d replacing, %0d by pointer), %0d stale, %0d covered",
+        "%s: %0d lookups (%0d misses, hits by level %0d %0d %0d %0d), %0d fills landed (%0d replacing, %0d by pointer), %0d stale, %0d covered (%0d left their slots invalid)",
         test_name, lookups, misses, level_hits[0], level_hits[1], level_hits[2], level_hits[3],
-        fills_landed, fills_replacing, pointer_fills, fills_stale, fills_covered);
+        fills_landed, fills_replacing, pointer_fills, fills_stale, fills_covered,
+        fills_slot_dropped);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
