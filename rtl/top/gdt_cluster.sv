@@ -285,7 +285,7 @@ module gdt_cluster
   wc_entry_t               done_fill;
   logic                    done_atomic;
   logic [XLEN-1:0]         done_pte;
-  logic [XLEN-1:0]         done_pte_new;
+  logic [1:0]              done_pte_new;  // A and D after the update
 
   gdt_walk_scheduler #(
     .Cfg(Cfg)

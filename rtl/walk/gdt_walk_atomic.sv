@@ -13,10 +13,8 @@ module gdt_walk_atomic
     // PTE of a step that asked for an AtomicCompare
     input  logic      [  NumCtx-1:0]     take_i,
     input  logic      [    XLEN-1:0]     pte_i,
-    // only A and D differ from the PTE
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [    XLEN-1:0]     pte_new_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // A and D of the PTE with its update
+    input  logic      [           1:0]   ad_new_i,
     // contexts waiting to hand over, those abandoned in this cycle, and
     // their PTE addresses
     input  logic      [  NumCtx-1:0]     want_i,
@@ -52,7 +50,7 @@ module gdt_walk_atomic
     for (int c = 0; c < NumCtx; c++) begin
       if (take_i[c]) begin
         compare_q[c] <= pte_i;
-        ad_q[c]      <= pte_new_i[AdLsb+:2];
+        ad_q[c]      <= ad_new_i;
       end
     end
   end

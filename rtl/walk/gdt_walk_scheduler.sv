@@ -75,7 +75,8 @@ module gdt_walk_scheduler
     input  wc_entry_t                                          done_fill_i,
     input  logic                                               done_atomic_i,
     input  logic        [        XLEN-1:0]                     done_pte_i,
-    input  logic        [        XLEN-1:0]                     done_pte_new_i
+    // A and D of the PTE with its update
+    input  logic        [             1:0]                     done_pte_new_i
 );
 
   localparam int unsigned NumCtx = Cfg.WalkContexts;
@@ -458,7 +459,7 @@ module gdt_walk_scheduler
       .rst_ni          (rst_ni),
       .take_i          (atomic_take),
       .pte_i           (done_pte_i),
-      .pte_new_i       (done_pte_new_i),
+      .ad_new_i        (done_pte_new_i),
       .want_i          (ctx_atomic),
       .abandon_i       (abandon),
       .ctx_addr_i      (ctx_addr),

@@ -43,7 +43,8 @@ module gdt_walker
     // AtomicCompare of the PTE just read, at the address in done_state_o
     output logic                  done_atomic_o,
     output logic [XLEN-1:0]       done_pte_o,
-    output logic [XLEN-1:0]       done_pte_new_o
+    // A and D of the PTE with its update
+    output logic [           1:0] done_pte_new_o
 );
 
   // PTE fields
@@ -160,6 +161,34 @@ module gdt_walker
   assign final_gpa = {page_ppn, {PageOffWidth{1'b0}}};
   assign combined_level = (state.vs_level < state.g_level) ? state.vs_level : state.g_level;
 
+  // The leaf translation, which a finished walk and an update outcome share.
+  // A G-stage leaf ends a nested walk and combines both leaves, and a
+  // VS-stage or single-stage leaf ends the others.
+  walk_end_t leaf;
+
+  always_comb begin
+    leaf       = '0;
+    leaf.cause = CauseNone;
+    if (state.g_stage) begin
+      leaf.level   = entry_level(combined_level);
+      leaf.ppn     = page_ppn & ~level_low_ppn(entry_level(combined_level));
+      leaf.perm    = state.vs_perm;
+      leaf.perm.a  = 1'b1;
+      leaf.perm.d  = state.vs_perm.d && pte_d;
+      leaf.gperm   = '{r: pte_r, w: pte_w, x: pte_x};
+      leaf.vs_bare = info.mode == SatpBare;
+      leaf.g       = state.any_global;
+      leaf.gpa     = state.gpa;
+    end else begin
+      leaf.level = entry_level(state.vs_level);
+      leaf.ppn   = page_ppn & ~level_low_ppn(entry_level(state.vs_level));
+      leaf.perm  = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: 1'b1, d: pte_d};
+      leaf.gperm = info.virt ? '1 : '0;
+      leaf.g     = state.any_global || pte_g;
+      leaf.gpa   = info.virt ? final_gpa : '0;
+    end
+  end
+
   // outcome
   logic        step_end;
   walk_state_t next_state;
@@ -228,26 +257,13 @@ module gdt_walker
         next_state.vs_perm = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: pte_a, d: pte_d};
       end
     end else if (update_point) begin
-      step_end       = 1'b1;
-      gleaf          = state.g_stage && !state.g_write;
+      // a G-stage leaf of a table page carries the VS-stage leaf alone
+      step_end = 1'b1;
+      gleaf    = state.g_stage && !state.g_write;
+      if (!state.g_stage || state.g_final) result = leaf;
       result.update  = 1'b1;
       result.ad_kind = ad_kind;
       result.cause   = CauseNone;
-      if (state.g_stage && state.g_final) begin
-        result.level   = entry_level(combined_level);
-        result.ppn     = page_ppn & ~level_low_ppn(entry_level(combined_level));
-        result.perm.d  = state.vs_perm.d && pte_d;
-        result.gperm   = '{r: pte_r, w: pte_w, x: pte_x};
-        result.g       = state.any_global;
-        result.gpa     = state.gpa;
-      end else if (!state.g_stage) begin
-        result.level   = entry_level(state.vs_level);
-        result.ppn     = page_ppn & ~level_low_ppn(entry_level(state.vs_level));
-        result.perm    = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: 1'b1, d: pte_d};
-        result.gperm   = info.virt ? '1 : '0;
-        result.g       = state.any_global || pte_g;
-        result.gpa     = info.virt ? final_gpa : '0;
-      end
     end else if (state.g_stage) begin
       gleaf = !state.g_write;
       if (state.g_write) begin
@@ -256,17 +272,8 @@ module gdt_walker
         next_state.write_ok = 1'b1;
         next_state.addr     = {page_ppn, state.gpa[PageOffWidth-1:0]};
       end else if (state.g_final) begin
-        step_end       = 1'b1;
-        result.cause   = CauseNone;
-        result.level   = entry_level(combined_level);
-        result.ppn     = page_ppn & ~level_low_ppn(entry_level(combined_level));
-        result.perm    = state.vs_perm;
-        result.perm.a  = 1'b1;
-        result.perm.d  = state.vs_perm.d && pte_d;
-        result.gperm   = '{r: pte_r, w: pte_w, x: pte_x};
-        result.vs_bare = info.mode == SatpBare;
-        result.g       = state.any_global;
-        result.gpa     = state.gpa;
+        step_end = 1'b1;
+        result   = leaf;
       end else begin
         next_state.g_stage = 1'b0;
         next_state.addr    = {page_ppn, state.gpa[PageOffWidth-1:0]};
@@ -319,16 +326,19 @@ module gdt_walker
         next_state.vs_perm    = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: pte_a, d: pte_d};
       end
     end else begin
-      step_end     = 1'b1;
-      result.cause = CauseNone;
-      result.level = entry_level(state.vs_level);
-      result.ppn   = page_ppn & ~level_low_ppn(entry_level(state.vs_level));
-      result.perm  = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: pte_a, d: pte_d};
-      result.gperm = info.virt ? '1 : '0;
-      result.g     = state.any_global || pte_g;
-      result.gpa   = info.virt ? final_gpa : '0;
+      step_end = 1'b1;
+      result   = leaf;
     end
   end
+
+  // Only A and D of the updated PTE leave, because the rest is the PTE as read
+  localparam int unsigned PteALsb = 6;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [XLEN-1:0] pte_new;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pte_new = pte_updated(step_pte_i, needs_d);
 
   // outcome register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,7 +362,7 @@ module gdt_walker
       done_fill_o        <= fill;
       done_atomic_o      <= atomic;
       done_pte_o         <= step_pte_i;
-      done_pte_new_o     <= pte_updated(step_pte_i, needs_d);
+      done_pte_new_o     <= pte_new[PteALsb+:2];
     end
   end
 

@@ -67,7 +67,7 @@ module tb_walk;
   logic      [        XLEN-1:0]                     at_rsp_data;
   logic                                             done_atomic;
   logic      [        XLEN-1:0]                     done_pte;
-  logic      [        XLEN-1:0]                     done_pte_new;
+  logic      [                1:0]                  done_pte_new;
 
   logic                                             step_valid;
   ctx_id_t                                          step_ctx;

@@ -78,7 +78,8 @@ module tb_walker;
   wc_entry_t             done_fill;
   logic                  done_atomic;
   logic     [XLEN-1:0]   done_pte;
-  logic     [XLEN-1:0]   done_pte_new;
+  logic     [     1:0]   done_pte_new;
+  logic     [XLEN-1:0]   done_swap;
 
   gdt_walker dut (
       .clk_i             (clk),
@@ -103,6 +104,9 @@ module tb_walker;
       .done_pte_o        (done_pte),
       .done_pte_new_o    (done_pte_new)
   );
+
+  // the swap value the scheduler builds from the PTE and its new A and D
+  assign done_swap = {done_pte[XLEN-1:8], done_pte_new, done_pte[5:0]};
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -659,9 +663,9 @@ module tb_walker;
           $error("%s %s level %0d: next state %p, expected %p", e.stage.name(), e.kind.name(),
                  e.level, done_state, e.next);
         end else if (done_atomic != e.atomic || (e.atomic && (done_pte != e.pte_old ||
-                     done_pte_new != e.pte_new))) begin
+                     done_swap != e.pte_new))) begin
           $error("%s %s level %0d: atomic %0d %h to %h, expected %0d %h to %h", e.stage.name(),
-                 e.kind.name(), e.level, done_atomic, done_pte, done_pte_new, e.atomic, e.pte_old,
+                 e.kind.name(), e.level, done_atomic, done_pte, done_swap, e.atomic, e.pte_old,
                  e.pte_new);
         end else if (done_fill_valid != e.fill || (e.fill && done_fill != e.fill_entry)) begin
           $error("%s %s level %0d: walk-cache entry %0d %p, expected %0d %p", e.stage.name(),
