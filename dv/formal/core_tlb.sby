@@ -38,7 +38,7 @@ opt -fast
 hit: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer* c:*f_ack_kind* c:*f_pending*
 answer: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_hit_at_two* c:*f_pending*
 squash: chformal -assert -remove c:*f_answer* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending*
-bound: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_hit_at_two*
+bound: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind*
 cut: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o w:u_dut.u_shadow.hit_o w:u_dut.u_shadow.hit_perm_ok_o w:u_dut.u_shadow.hit_entry_o w:u_dut.u_shadow.prm_valid_o w:u_dut.u_shadow.prm_o w:u_dut.u_shadow.itlb_ins_valid_o w:u_dut.u_shadow.dtlb_ins_valid_o w:u_dut.u_shadow.itlb_ins_entry_o w:u_dut.u_shadow.dtlb_ins_entry_o
 cut: opt_clean
 cutl1: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o
