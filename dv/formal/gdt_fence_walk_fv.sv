@@ -807,9 +807,16 @@ module tb_fence_walk_fv
   // S goes down when it meets two finished results or a walk's GPA record,
   // and only now and then otherwise, so that the rare cases are reached
   always @(negedge clk) begin
+    int unsigned finished;
     #1;
-    if (u_harness.flit_epoch == fence_epoch && inv_valid &&
-        $countones(u_harness.u_dut.u_contexts.ctx_send_o) < 2 &&
+    finished = 0;
+    for (int c = 0; c < Contexts; c++) begin
+      if (u_harness.u_dut.u_contexts.ctrl_q[c].state == 3'd3 &&
+          !u_harness.u_dut.u_contexts.ctrl_q[c].drop) begin
+        finished++;
+      end
+    end
+    if (u_harness.flit_epoch == fence_epoch && inv_valid && finished < 2 &&
         u_harness.u_dut.u_fence.record_hit == '0) begin
       inv_valid = chance(2);
     end
@@ -825,7 +832,7 @@ module tb_fence_walk_fv
     fill_valid    = '0;
     fence_kind    = (FenceKind < 0) ? scope_kind_e'($urandom_range(int'(ScopeGpa))) :
                                       scope_kind_e'(FenceKind);
-    fence_page    = 3'($urandom);
+    fence_page    = (fence_kind == ScopeGpa) ? 3'($urandom_range(3)) : 3'($urandom);
     fence_tags    = 3'($urandom);
     fence_epoch   = epoch_t'($urandom_range(40, 20));
     wait (cycle == SimCycles);
