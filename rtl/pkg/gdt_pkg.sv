@@ -114,10 +114,6 @@ package gdt_pkg;
   } gdt_cfg_t;
 
   // Leaf numbering: cores first, then slices, the walker and the fabric port
-  function automatic int unsigned leaf_core(gdt_cfg_t cfg, int unsigned core);
-    return core;
-  endfunction
-
   function automatic int unsigned leaf_slice(gdt_cfg_t cfg, int unsigned slice);
     return cfg.NumCores + slice;
   endfunction
@@ -591,12 +587,14 @@ package gdt_pkg;
 
   // PPN bits below a page of the given level
   function automatic ppn_t level_low_ppn(logic [LevelWidth-1:0] level);
+    ppn_t low;
     case (level)
-      2'd1:    return ppn_t'({9{1'b1}});
-      2'd2:    return ppn_t'({18{1'b1}});
-      2'd3:    return ppn_t'({27{1'b1}});
-      default: return '0;
+      2'd1:    low = ppn_t'({9{1'b1}});
+      2'd2:    low = ppn_t'({18{1'b1}});
+      2'd3:    low = ppn_t'({27{1'b1}});
+      default: low = '0;
     endcase
+    return low;
   endfunction
 
   function automatic level_e entry_level(logic [LevelWidth-1:0] level);
@@ -920,11 +918,13 @@ package gdt_pkg;
   // Matching
   // ---------------------------------------------------------------------------
   function automatic vpn_t level_mask(level_e level);
+    vpn_t mask;
     case (level)
-      Level2M: return {{(VpnWidth-9){1'b1}}, 9'b0};
-      Level1G: return {{(VpnWidth-18){1'b1}}, 18'b0};
-      default: return {VpnWidth{1'b1}};
+      Level2M: mask = {{(VpnWidth-9){1'b1}}, 9'b0};
+      Level1G: mask = {{(VpnWidth-18){1'b1}}, 18'b0};
+      default: mask = {VpnWidth{1'b1}};
     endcase
+    return mask;
   endfunction
 
   // Lookup match of a valid entry against a VPN and context
@@ -953,22 +953,24 @@ package gdt_pkg;
   // A fence scope covers an entry
   function automatic logic scope_match(scope_t scope, tlb_entry_t entry);
     logic vpn_hit;
+    logic covered;
     vpn_hit = ((entry.vpn ^ scope.vpn) & level_mask(entry.level)) == '0;
     case (scope.kind)
-      ScopeAll:      return scope.virt ? entry.virt : 1'b1;
-      ScopeAsid:     return (entry.virt == scope.virt) && !entry.g &&
-                            (entry.asid == scope.asid) &&
-                            (!scope.virt || entry.vmid == scope.vmid);
-      ScopeAddr:     return (entry.virt == scope.virt) && vpn_hit &&
-                            (!scope.virt || entry.vmid == scope.vmid);
-      ScopeAddrAsid: return (entry.virt == scope.virt) && vpn_hit && !entry.g &&
-                            (entry.asid == scope.asid) &&
-                            (!scope.virt || entry.vmid == scope.vmid);
-      ScopeVmid:     return entry.virt && (entry.vmid == scope.vmid);
-      ScopeVmidAddr: return entry.virt && (entry.vmid == scope.vmid) && vpn_hit;
-      ScopeGpa:      return entry.virt && (entry.vmid == scope.vmid);
-      default:       return 1'b1;
+      ScopeAll:      covered = scope.virt ? entry.virt : 1'b1;
+      ScopeAsid:     covered = (entry.virt == scope.virt) && !entry.g &&
+                               (entry.asid == scope.asid) &&
+                               (!scope.virt || entry.vmid == scope.vmid);
+      ScopeAddr:     covered = (entry.virt == scope.virt) && vpn_hit &&
+                               (!scope.virt || entry.vmid == scope.vmid);
+      ScopeAddrAsid: covered = (entry.virt == scope.virt) && vpn_hit && !entry.g &&
+                               (entry.asid == scope.asid) &&
+                               (!scope.virt || entry.vmid == scope.vmid);
+      ScopeVmid:     covered = entry.virt && (entry.vmid == scope.vmid);
+      ScopeVmidAddr: covered = entry.virt && (entry.vmid == scope.vmid) && vpn_hit;
+      ScopeGpa:      covered = entry.virt && (entry.vmid == scope.vmid);
+      default:       covered = 1'b1;
     endcase
+    return covered;
   endfunction
 
   // A fence scope covers a walk-cache entry. SFENCE.VMA and HFENCE.VVMA
@@ -980,34 +982,23 @@ package gdt_pkg;
     logic vs;
     logic page_hit;
     logic vmid_ok;
+    logic covered;
     vs       = entry.kind == WcVs;
     page_hit = ((entry.page ^ scope.vpn) & wc_level_mask(entry.level)) == '0;
     vmid_ok  = !scope.virt || (entry.vmid == scope.vmid);
     case (scope.kind)
-      ScopeAll:      return !scope.virt || entry.virt;
-      ScopeAsid:     return vs && (entry.virt == scope.virt) && vmid_ok && !entry.g &&
-                            (entry.asid == scope.asid);
-      ScopeAddr:     return vs && (entry.virt == scope.virt) && vmid_ok && page_hit;
-      ScopeAddrAsid: return vs && (entry.virt == scope.virt) && vmid_ok && page_hit &&
-                            !entry.g && (entry.asid == scope.asid);
-      ScopeVmid:     return entry.virt && (entry.vmid == scope.vmid);
-      ScopeVmidAddr: return vs && entry.virt && (entry.vmid == scope.vmid) && page_hit;
-      ScopeGpa:      return entry.virt && (entry.vmid == scope.vmid) && (vs || page_hit);
-      default:       return 1'b1;
+      ScopeAll:      covered = !scope.virt || entry.virt;
+      ScopeAsid:     covered = vs && (entry.virt == scope.virt) && vmid_ok && !entry.g &&
+                               (entry.asid == scope.asid);
+      ScopeAddr:     covered = vs && (entry.virt == scope.virt) && vmid_ok && page_hit;
+      ScopeAddrAsid: covered = vs && (entry.virt == scope.virt) && vmid_ok && page_hit &&
+                               !entry.g && (entry.asid == scope.asid);
+      ScopeVmid:     covered = entry.virt && (entry.vmid == scope.vmid);
+      ScopeVmidAddr: covered = vs && entry.virt && (entry.vmid == scope.vmid) && page_hit;
+      ScopeGpa:      covered = entry.virt && (entry.vmid == scope.vmid) && (vs || page_hit);
+      default:       covered = 1'b1;
     endcase
-  endfunction
-
-  // A fence scope covers a lookup or walk key (VPN and context)
-  function automatic logic scope_match_key(scope_t scope, vpn_t vpn, tlb_ctx_t ctx);
-    tlb_entry_t probe;
-    probe       = '0;
-    probe.vpn   = vpn;
-    probe.level = Level4K;
-    probe.virt  = ctx.virt;
-    probe.asid  = ctx.asid;
-    probe.vmid  = ctx.vmid;
-    probe.core  = ctx.core;
-    return scope_match(scope, probe);
+    return covered;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1022,15 +1013,19 @@ package gdt_pkg;
   endfunction
 
   function automatic cause_e page_fault_cause(access_e access);
-    if (is_fetch(access)) return CauseFetchPage;
-    if (is_write(access)) return CauseStorePage;
-    return CauseLoadPage;
+    cause_e cause;
+    if (is_fetch(access))      cause = CauseFetchPage;
+    else if (is_write(access)) cause = CauseStorePage;
+    else                       cause = CauseLoadPage;
+    return cause;
   endfunction
 
   function automatic cause_e access_fault_cause(access_e access);
-    if (is_fetch(access)) return CauseFetchAccess;
-    if (is_write(access)) return CauseStoreAccess;
-    return CauseLoadAccess;
+    cause_e cause;
+    if (is_fetch(access))      cause = CauseFetchAccess;
+    else if (is_write(access)) cause = CauseStoreAccess;
+    else                       cause = CauseLoadAccess;
+    return cause;
   endfunction
 
   // Single-stage permission check. A clear A, or a clear D for a write, is
@@ -1056,15 +1051,19 @@ package gdt_pkg;
   // G-stage check of a guest access. Every G-stage access counts as a user
   // access (U is checked at the walk), and only mstatus.MXR applies.
   function automatic logic gperm_ok(gperm_t gperm, access_e access, logic mxr);
-    if (is_fetch(access) || (access == AccHlvx)) return gperm.x;
-    if (is_write(access)) return gperm.w;
-    return gperm.r || (mxr && gperm.x);
+    logic allowed;
+    if (is_fetch(access) || (access == AccHlvx)) allowed = gperm.x;
+    else if (is_write(access))                   allowed = gperm.w;
+    else                                         allowed = gperm.r || (mxr && gperm.x);
+    return allowed;
   endfunction
 
   function automatic cause_e guest_page_fault_cause(access_e access);
-    if (is_fetch(access)) return CauseFetchGuestPage;
-    if (is_write(access)) return CauseStoreGuestPage;
-    return CauseLoadGuestPage;
+    cause_e cause;
+    if (is_fetch(access))      cause = CauseFetchGuestPage;
+    else if (is_write(access)) cause = CauseStoreGuestPage;
+    else                       cause = CauseLoadGuestPage;
+    return cause;
   endfunction
 
   // VS-stage (or single-stage) check of an entry
@@ -1077,10 +1076,12 @@ package gdt_pkg;
   // those that come before the update in the privileged specification.
   function automatic ad_verdict_e ad_verdict(ad_kind_e kind, tlb_entry_t entry, access_e access,
                                              priv_e priv, logic sum, logic mxr, logic gmxr);
-    if (kind == AdTable) return AdNeeded;
-    if (!entry_perm_ok(entry, access, priv, sum, mxr)) return AdPageFault;
-    if ((kind == AdGLeaf) && !gperm_ok(entry.gperm, access, gmxr)) return AdGuestFault;
-    return AdNeeded;
+    ad_verdict_e verdict;
+    if (kind == AdTable)                                                verdict = AdNeeded;
+    else if (!entry_perm_ok(entry, access, priv, sum, mxr))             verdict = AdPageFault;
+    else if ((kind == AdGLeaf) && !gperm_ok(entry.gperm, access, gmxr)) verdict = AdGuestFault;
+    else                                                                verdict = AdNeeded;
+    return verdict;
   endfunction
 
   // PTE after the update
