@@ -2,17 +2,19 @@
 # Builds every testbench of dv/**/tests.list with line and branch coverage, runs
 # each test line once and merges the results into $COV_DIR.
 set -u
+# The whole script is one block, so bash has read all of it before the
+# long run starts, and an edit of this file during the run does no harm.
+{
 cd "$(dirname "$0")/../.."
-filter="${1:-}"
+filter="$*"
+read -ra globs <<<"$filter"
 out="${COV_DIR:-build/coverage}"
-jobs="${COV_JOBS:-4}"
-run_jobs="${COV_RUN_JOBS:-${TEST_JOBS:-$(nproc)}}"
+jobs="${COV_JOBS:-$(nproc)}"
 export VERILATOR="${COV_VERILATOR:-verilator}"
 export VERILATOR_COVERAGE="${COV_MERGE:-verilator_coverage}"
-export BUILD_JOBS="${COV_BUILD_JOBS:-2}"
 export TEST_TIMEOUT="${COV_TIMEOUT:-1200}"
 rm -rf "$out"
-mkdir -p "$out/obj" "$out/run" "$out/dat"
+mkdir -p "$out/obj" "$out/run" "$out/dat" "$out/time"
 export OUT="$(realpath "$out")"
 
 # Test lines to build and run
@@ -23,7 +25,13 @@ export OUT="$(realpath "$out")"
 while read -r name flist top seed args; do
   [ -z "$name" ] && continue
   case "$name" in \#*) continue ;; esac
-  [ -n "$filter" ] && [[ "$name" != $filter ]] && continue
+  if [ -n "$filter" ]; then
+    picked=0
+    for glob in "${globs[@]}"; do
+      [[ "$name" == $glob ]] && picked=1
+    done
+    [ $picked -eq 0 ] && continue
+  fi
   params=""; plus=""
   set -- $args
   while [ $# -gt 0 ]; do
@@ -48,7 +56,7 @@ export SRC="$OUT/src"
 mkdir -p "$SRC"
 cp -r rtl dv include "$SRC/"
 
-# The cluster builds take longest, so they start first
+# The cluster models take longest, so they come first
 sort -u "$out/builds.txt" | awk '{print ($2 ~ /^dv\/top\//) ? 0 : 1, $0}' | sort -s -k1,1n |
   cut -d' ' -f2- >"$out/builds.sorted" && mv "$out/builds.sorted" "$out/builds.txt"
 
@@ -56,38 +64,64 @@ sort -u "$out/builds.txt" | awk '{print ($2 ~ /^dv\/top\//) ? 0 : 1, $0}' | sort
 # generic x86-64, never the build host. Generated code is compiled without
 # optimization because a testbench process becomes one function that takes
 # the optimizer many minutes, and modules stay apart because the flattened
-# cluster is half as large again.
-convert_one() {
-  local key=$1 flist=$2 top=$3; shift 3
-  (cd "$SRC" && "$VERILATOR" --cc --exe --main --timing --coverage-line --coverage-user --assert \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique --x-initial unique \
-    -fno-inline -f "$flist" --top-module "$top" "$@" -Mdir "$OUT/obj/$key" -o sim \
-    -CFLAGS "-march=x86-64 -mtune=generic") >"$OUT/obj/$key.log" 2>&1
+# cluster is half as large again. Each step leaves its wall and CPU seconds
+# in time/.
+timed() {
+  local label=$1; shift
+  local TIMEFORMAT='%R %U %S'
+  { time "$@" 2>&3; } 3>&2 2>"$OUT/time/$label"
 }
 
+verilate() {
+  local dir=$1 flist=$2 top=$3; shift 3
+  (cd "$SRC" && "$VERILATOR" --cc --exe --main --timing --coverage-line --coverage-user --assert \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique --x-initial unique \
+    -fno-inline dv/coverage/coverage.vlt -f "$flist" --top-module "$top" "$@" -Mdir "$dir" -o sim \
+    -CFLAGS "-march=x86-64 -mtune=generic")
+}
+
+convert_one() {
+  local key=$1; shift
+  timed "convert.$key" verilate "$OUT/obj/$key" "$@" >"$OUT/obj/$key.log" 2>&1
+}
+
+# The compiler jobs come from the job slots of the make that runs the flow
 compile_one() {
-  local key=$1 top=$2 build_jobs=$3
+  local key=$1 top=$2
   cp "$OUT"/obj/runtime/*.o "$OUT/obj/$key/" 2>/dev/null
-  make -C "$OUT/obj/$key" -f "V$top.mk" -j "$build_jobs" OPT_FAST=-O0 OPT_SLOW=-O0 \
+  timed "compile.$key" make -C "$OUT/obj/$key" -f "V$top.mk" OPT_FAST=-O0 OPT_SLOW=-O0 \
     >>"$OUT/obj/$key.log" 2>&1
 }
 
-# A model is converted and compiled, then its test lines go to the runner at
-# once, so the unit tests run while the cluster models are still compiling.
-# The status goes to build.log and the test lines to standard output.
-model_one() {
-  local key=$1 flist=$2 top=$3; shift 3
-  local start=$SECONDS
-  local build_jobs=$BUILD_JOBS
-  # The cluster models are the long pole, so they get twice the jobs
-  [[ "$flist" == dv/top/* ]] && build_jobs=$((BUILD_JOBS * 2))
-  if convert_one "$key" "$flist" "$top" "$@" && compile_one "$key" "$top" "$build_jobs"; then
-    echo "built  $key ($((SECONDS - start))s)" >>"$OUT/build.log"
+# A model whose conversion or compilation fails leaves no sim, and its tests
+# fail
+build_one() {
+  local key=$1 top=$2
+  if [ "$(cat "$OUT/obj/$key.converted")" = 0 ] && compile_one "$key" "$top"; then
+    echo "built  $key" >"$OUT/obj/$key.status"
   else
+    rm -f "$OUT/obj/$key/sim"
     { echo "BUILD FAILED $key ($OUT/obj/$key.log)"
-      grep -m 5 '%Error' "$OUT/obj/$key.log"; } >>"$OUT/build.log"
+      grep -m 5 '%Error' "$OUT/obj/$key.log"; } >"$OUT/obj/$key.status"
   fi
-  awk -v key="$key" '$2 == key' "$OUT/tests.txt"
+}
+
+# Simulator runtime, compiled once and shared. It comes from a conversion of
+# its own, so that it need not wait for a model in the queue.
+runtime_one() {
+  local flist=$1 top=$2; shift 2
+  local dir="$OUT/obj/runtime" objects
+  mkdir -p "$dir"
+  if verilate "$dir/model" "$flist" "$top" "$@" >"$OUT/obj/runtime.log" 2>&1; then
+    objects=$(make -s --no-print-directory -C "$dir/model" -f "V$top.mk" \
+      --eval 'print-runtime: ; @echo $(VK_GLOBAL_OBJS)' print-runtime 2>/dev/null)
+  fi
+  if [ -n "${objects:-}" ] && timed runtime make -C "$dir/model" -f "V$top.mk" $objects \
+      >>"$OUT/obj/runtime.log" 2>&1; then
+    for object in $objects; do cp "$dir/model/$object" "$dir/"; done
+  else
+    echo "BUILD FAILED runtime ($OUT/obj/runtime.log)" >"$OUT/obj/runtime.status"
+  fi
 }
 
 # One test line, pass as in dv/run_tests.sh
@@ -99,8 +133,8 @@ run_one() {
     echo "FAIL   $name (not built)"
     return
   fi
-  (cd "$SRC" && timeout "$TEST_TIMEOUT" "$OUT/obj/$key/sim" +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$OUT/dat/$name.dat" "$@") >"$log" 2>&1
+  (cd "$SRC" && timed "run.$name" timeout "$TEST_TIMEOUT" "$OUT/obj/$key/sim" \
+    +verilator+seed+"$seed" +verilator+coverage+file+"$OUT/dat/$name.dat" "$@") >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -v '^- ' "$log" | tail -n 5 | grep -q '^TEST PASSED'; then
     echo "pass   $name ($((SECONDS - start))s)"
@@ -109,35 +143,61 @@ run_one() {
     rm -f "$OUT/dat/$name.dat"
   fi
 }
-export -f convert_one compile_one model_one run_one
+export -f timed verilate convert_one compile_one build_one runtime_one run_one
 
-# Simulator runtime, compiled once from a unit model and shared
-: >"$out/build.log"
+# The flow is a makefile, so that one set of job slots serves the conversions,
+# the compiler jobs of every model and the tests. A model's tests start as
+# soon as it is built, so the unit tests run while the cluster models compile.
 first=$(awk '$2 !~ /^dv\/top\// { print; exit }' "$out/builds.txt")
 [ -n "$first" ] || first=$(head -n 1 "$out/builds.txt")
-read -r key flist top params <<<"$first"
-mkdir -p "$out/obj/runtime"
-if convert_one "$key" "$flist" "$top" $params; then
-  mk="$out/obj/$key/V$top.mk"
-  runtime=$(make -s --no-print-directory -C "$(dirname "$mk")" -f "$(basename "$mk")" \
-    --eval 'print-runtime: ; @echo $(VK_GLOBAL_OBJS)' print-runtime)
-  if make -C "$(dirname "$mk")" -f "$(basename "$mk")" -j "$jobs" $runtime \
-      >"$out/obj/runtime.log" 2>&1; then
-    for object in $runtime; do cp "$(dirname "$mk")/$object" "$out/obj/runtime/"; done
-  else
-    echo "BUILD FAILED runtime ($out/obj/runtime.log)" | tee -a "$out/build.log"
-  fi
-fi
+read -r _ first_flist first_top first_params <<<"$first"
+# The runtime goes first, then the tests of the cluster models in the order
+# of the models, so their builds take the first job slots
+goals=$(awk 'NR == FNR { order[$1] = NR; next } { print order[$2], $1 }' \
+  "$out/builds.txt" "$out/tests.txt" | sort -s -n -k1,1 | awk '{ printf " run/%s.result", $2 }')
+{
+  echo "SHELL := /bin/bash"
+  echo "all: obj/runtime.done$goals"
+  echo "obj/runtime.done:"
+  echo "	+@runtime_one $first_flist $first_top $first_params; touch \$@"
+  while read -r key flist top params; do
+    echo "obj/$key.converted:"
+    echo "	@convert_one $key $flist $top $params; echo \$\$? >\$@"
+    echo "obj/$key.done: obj/$key.converted obj/runtime.done"
+    echo "	+@build_one $key $top; touch \$@"
+  done <"$out/builds.txt"
+  while read -r name key seed plus; do
+    echo "run/$name.result: obj/$key.done"
+    echo "	@run_one $name $key $seed $plus >\$@"
+  done <"$out/tests.txt"
+} >"$out/flow.mk"
 
-# Builds feed the runner through a pipe
-mkfifo "$out/ready"
-xargs -P "$run_jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/ready" | tee "$out/run.log" &
-runner=$!
-xargs -P "$jobs" -L 1 bash -c 'model_one "$@"' _ <"$out/builds.txt" >"$out/ready"
-wait "$runner"
-rm -f "$out/ready"
+start=$SECONDS
+(unset MAKEFLAGS MFLAGS MAKELEVEL; make -C "$OUT" -f flow.mk -k -j "$jobs" all) >"$out/make.log" 2>&1
+echo "coverage: flow took $((SECONDS - start))s on $jobs job slots"
+
+# Build and test status
+cat "$out"/obj/*.status 2>/dev/null >"$out/build.log"
+cat "$out"/obj/runtime.status 2>/dev/null | tee -a "$out/build.log"
+: >"$out/run.log"
+while read -r name _; do
+  if [ -s "$out/run/$name.result" ]; then
+    cat "$out/run/$name.result"
+  else
+    echo "FAIL   $name (never ran)"
+  fi
+done <"$out/tests.txt" >"$out/run.log"
+cat "$out/run.log"
 grep -v '^built' "$out/build.log"
 echo "coverage: $(grep -c '^built' "$out/build.log") of $(wc -l <"$out/builds.txt") models built"
+
+# Wall and CPU seconds of every step
+for file in "$out"/time/*; do
+  [ -f "$file" ] || continue
+  label=${file##*/}
+  tail -n 1 "$file" | awk -v kind="${label%%.*}" -v what="${label#*.}" \
+    '{ printf "%-8s %-48s %8.1f %8.1f\n", kind, what, $1, $2 + $3 }'
+done >"$out/times.txt"
 
 # Merge and annotate
 dats=$(ls "$out"/dat/*.dat 2>/dev/null)
@@ -164,10 +224,7 @@ while read -r _ name _; do
     bad=1
   fi
 done < <(grep '^FAIL' "$out/run.log")
-if [ "$(grep -c . "$out/run.log")" -ne "$(grep -c . "$out/tests.txt")" ]; then
-  echo "coverage: FAILED, some tests never ran"
-  bad=1
-fi
 [ $rc -eq 0 ] || bad=1
 [ $bad -eq 0 ] && echo "coverage: passed"
 exit $bad
+}
