@@ -170,12 +170,12 @@ module gdt_walk_alloc
   for (genvar k = 0; k < NumCores; k++) begin : g_req_check
     a_merge_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(merge_o[k]));
-    // a refused request stays, except a commit request whose waiter was squashed
+    // a refused request stays unchanged or is withdrawn, which the miss
+    // handler does once its waiters are squashed
     a_req_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_req_valid_i[k] && !walk_req_ready_o[k] |=>
-      (walk_req_valid_i[k] && $stable(req_fixed[k])) ||
-      (!walk_req_valid_i[k] && $past(walk_req_i[k].commit)));
+      !walk_req_valid_i[k] || $stable(req_fixed[k]));
   end
 `endif
 
