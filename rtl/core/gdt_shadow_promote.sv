@@ -202,33 +202,39 @@ module gdt_shadow_promote
   logic                 wc_valid_q;
   wc_fill_t             wc_q;
   wc_fill_t             wc_next;
-  logic [WalkFills-1:0] head_fills;
-  logic [WalkFills-1:0] head_fills_clean;
   logic                 fill_head_clean;
 
+  // The lowest fill of every entry is picked before the head is known, so
+  // the head only steers one AND-OR into the register.
+  logic [Entries-1:0][WalkFills-1:0] lowest_fill;
+  wc_entry_t                         lowest_entry [Entries];
+  logic [Entries-1:0]                lowest_clean;
+
   always_comb begin
-    wc_next          = '0;
-    head_fills       = '0;
-    head_fills_clean = '0;
-    fill_head_clean  = 1'b0;
     for (int i = 0; i < Entries; i++) begin
-      if (fill_head_o[i]) begin
-        head_fills       = fill_valid_i[i];
-        head_fills_clean = fill_clean_i[i];
-        fill_head_clean  = inv_hit_i[i];
-        wc_next.epoch    = inv_valid_i ? inv_epoch_i : epoch_i[i];
+      lowest_fill[i]  = '0;
+      lowest_entry[i] = '0;
+      for (int k = WalkFills - 1; k >= 0; k--) begin
+        if (fill_valid_i[i][k]) begin
+          lowest_fill[i]  = WalkFills'(1) << k;
+          lowest_entry[i] = fill_entry_i[i][k];
+        end
       end
+      lowest_clean[i] = inv_hit_i[i] || ((lowest_fill[i] & fill_clean_i[i]) != '0);
     end
-    fill_sent_o = '0;
-    for (int k = WalkFills - 1; k >= 0; k--) begin
-      if (head_fills[k]) fill_sent_o = WalkFills'(1) << k;
-    end
+  end
+
+  always_comb begin
+    wc_next         = '0;
+    fill_sent_o     = '0;
+    fill_head_clean = 1'b0;
     for (int i = 0; i < Entries; i++) begin
-      for (int k = 0; k < WalkFills; k++) begin
-        if (fill_head_o[i] && fill_sent_o[k]) wc_next.entry = fill_entry_i[i][k];
-      end
+      wc_next.entry   = wc_next.entry | (fill_head_o[i] ? lowest_entry[i] : '0);
+      wc_next.epoch   = wc_next.epoch |
+                        (fill_head_o[i] ? (inv_valid_i ? inv_epoch_i : epoch_i[i]) : '0);
+      fill_sent_o     = fill_sent_o | (fill_head_o[i] ? lowest_fill[i] : '0);
+      fill_head_clean = fill_head_clean || (fill_head_o[i] && lowest_clean[i]);
     end
-    fill_head_clean = fill_head_clean || ((fill_sent_o & head_fills_clean) != '0);
   end
 
   assign fill_load_o = (|fill_head_o) && !fill_head_clean && (!wc_valid_q || wc_fill_ready_i);
