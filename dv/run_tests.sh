@@ -67,8 +67,10 @@ run_one() {
   done
   start=$(date +%s)
   echo "$SIM_CMD -f $flist --top $top --seed $seed ${opts[*]}" >"$log"
-  (cd "$dir" && timeout "${TEST_TIMEOUT:-600}" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" \
-    "${opts[@]}" </dev/null) >>"$log" 2>&1
+  # wall and CPU seconds go to a file beside the log
+  local TIMEFORMAT='%R %U %S'
+  { time { (cd "$dir" && timeout "${TEST_TIMEOUT:-600}" $SIM_CMD -f "$flist" --top "$top" \
+    --seed "$seed" "${opts[@]}" </dev/null) >>"$log" 2>&1; }; } 2>"${log%.log}.time"
   rc=$?
   if [ $rc -eq 0 ] && tail -n 5 "$log" | grep -q '^TEST PASSED'; then
     result=pass
@@ -102,7 +104,7 @@ fi
 build="${BUILD_DIR:-build}/tests"
 jobs="${TEST_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}"
 mkdir -p "$build"
-rm -f "$build"/*.result
+rm -f "$build"/*.result "$build"/*.time
 known=$(sed -n 's/^- ``\([A-Za-z0-9_]*\)``: .*/\1/p' doc/known_issues.rst 2>/dev/null || true)
 
 # A timeout counts as a failure here, with the exit code of the time limit.
@@ -144,6 +146,9 @@ for name in "${names[@]}"; do
   fi
 done
 for f in "${fixed[@]}"; do echo "note: $f is listed as failing but passed"; done
+cpu=$(for name in "${names[@]}"; do tail -n 1 "$build/$name.time" 2>/dev/null; done |
+  awk '{ total += $2 + $3 } END { printf "%.0f", total }')
+echo "simulator CPU time of these tests: ${cpu}s"
 echo "$known_failed known failing (listed in doc/known_issues.rst)"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ] && [ $((passed + known_failed)) -gt 0 ]
