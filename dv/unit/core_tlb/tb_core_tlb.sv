@@ -37,6 +37,7 @@ module tb_core_tlb;
   int    p_guest        = 0;    // share of guest pages, looked up with V = 1
   int    p_modes        = 0;    // per mille, per cycle: new satp, vsatp and hgatp modes
   int    topup_cycles   = 4000; // directed requests after the random phase, at most
+  bit    fence_virt     = 0;    // a fence of a guest page is issued with V = 1
   bit    fence_wanted;
 
   // ---------------------------------------------------------------------------
@@ -830,6 +831,7 @@ module tb_core_tlb;
         offer_req.priv      = PrivS;
         offer_req.rs1_zero  = ($urandom_range(0, 3) == 0);
         offer_req.rs2_zero  = 1'b1;
+        offer_req.virt      = pages[fence_page].guest && fence_virt;
         offer_req.va[47:12] = pages[fence_page].base;
         if (pages[fence_page].level == Level2M) offer_req.va[20:12] = 9'($urandom());
         offer_req.va[63:48] = {16{offer_req.va[47]}};
@@ -1151,7 +1153,11 @@ module tb_core_tlb;
         errors++;
       end
       fence_scope = fence.scope;
-      if (fence.scope.kind != (requests[fence_id].req.rs1_zero ? ScopeAll : ScopeAddr) ||
+      // with V = 1 the scope is the guest space of the hgatp VMID
+      if (fence.scope.kind != (!requests[fence_id].req.rs1_zero ? ScopeAddr :
+                               requests[fence_id].req.virt ? ScopeVmid : ScopeAll) ||
+          fence.scope.virt != requests[fence_id].req.virt ||
+          (requests[fence_id].req.virt && fence.scope.vmid != vmid_t'(Vmid)) ||
           (!requests[fence_id].req.rs1_zero &&
            fence.scope.vpn != requests[fence_id].req.va[49:12])) begin
         $error("cycle %0d: fence scope does not match the request", cycle);
@@ -1203,6 +1209,9 @@ module tb_core_tlb;
       end
       "fence": begin
         p_fence = 15; num_cycles = 6000;
+      end
+      "fence_guest": begin
+        p_fence = 15; num_cycles = 6000; p_guest = 100; fence_virt = 1;
       end
       "remote": begin
         p_remote = 20; p_squash = 1;
