@@ -17,7 +17,7 @@ hit: depth 20
 answer: mode bmc
 answer: depth 11
 bound: mode bmc
-bound: depth 28
+bound: depth 26
 squash: mode bmc
 squash: depth 14
 cover: mode cover

@@ -9,7 +9,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 40
-timeout 600
+timeout 900
 
 [engines]
 prove: abc pdr

@@ -21,7 +21,7 @@ stickycover: depth 20
 wrapcover: depth 20
 cover: mode cover
 cover: depth 20
-timeout 900
+timeout 1200
 
 [engines]
 bmc: abc bmc3

@@ -257,8 +257,12 @@ module gdt_fence_engine_fv
     rst_ni && fence_done == '1);
   c_next_group_waits : cover property (@(posedge clk_i)
     rst_ni && fence_done[0] && open_q[1] && !sent_q[1]);
+  // Tightness of the bound, for the proof only: random stimulus does not
+  // line up the worst case
+`ifdef FORMAL
   c_done_at_bound : cover property (@(posedge clk_i)
     rst_ni && fence_done[0] && age_q[0] == WaitWidth'(DoneBound - 1));
+`endif
 
 endmodule
 

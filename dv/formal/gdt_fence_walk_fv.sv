@@ -621,10 +621,14 @@ module gdt_fence_walk_fv
     end
   end
 
+  // Reached by the three-context cover task; the random driver does not
+  // line it up
+`ifdef FORMAL
   if (Contexts > 2) begin : g_sticky
     c_sticky_mark : cover property (@(posedge clk_i)
       rst_ni && applied_q && sticky_held);
   end
+`endif
 
   c_cache_cleaned : cover property (@(posedge clk_i)
     rst_ni && apply_fence && cache_held);

@@ -60,7 +60,9 @@ f_scope_kind : assume property (@(posedge clk_i)
   int'(inv_kind_i) <= int'(ScopeGpa) && int'(fence_kind_i) <= int'(ScopeGpa));
 
 // With a start near the top, S is applied after the epoch wrapped
+`ifdef FORMAL
 if (EpochStart != 0) begin : g_wrap
   c_epoch_wrap : cover property (@(posedge clk_i)
     rst_ni && applied_q && fence_epoch_i < epoch_t'(EpochStart));
 end
+`endif

@@ -310,10 +310,13 @@ module gdt_miss_answer_fv
     track_waits |-> int'(lost_q) <= int'(Waiters - 1 + FenceQueue) + int'(scopes_q));
 `endif
 
+  // Tightness of the bound, for the proof only
+`ifdef FORMAL
   c_wait_long : cover property (@(posedge clk_i)
     rst_ni && track_answered && lost_q == count_t'(Waiters - 1 + FenceQueue));
   c_fence_acks : cover property (@(posedge clk_i)
     rst_ni && track_answered && acks_q == count_t'(FenceQueue));
+`endif
 
 endmodule
 

@@ -12,7 +12,7 @@ release: mode prove
 release: depth 4
 cover: mode cover
 cover: depth 20
-timeout 600
+timeout 1200
 
 [engines]
 prove: smtbmc yices
