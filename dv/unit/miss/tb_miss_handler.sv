@@ -1147,8 +1147,9 @@ module tb_miss_handler
 
   // A guest page the slice holds, with an access its entry cannot serve: a
   // write while D is clear, or one the G-stage refuses. When no page has
-  // one, a page stops allowing fetches at the G-stage, and when the slice
-  // does not hold the page it takes it now. Nothing is in flight, so no
+  // one, page 0 is mapped again so that the G-stage refuses fetches, and
+  // the slice takes the page if it does not hold it. An update that the
+  // walk model still owes the page is dropped. Nothing is in flight, so no
   // answer depends on the old mapping.
   task automatic topup_offer();
     access_e kinds [3] = '{AccFetch, AccLoad, AccStore};
@@ -1156,32 +1157,33 @@ module tb_miss_handler
     access_e pick_access;
     page_t   pg;
     pick_page = -1;
-    for (int pass = 0; pass < 2 && pick_page < 0; pass++) begin
-      for (int n = 0; n < num_active_pages && pick_page < 0; n++) begin
-        int p;
-        p  = (num_active_pages * 2 <= NumPages) ? n * 2 : n;
-        pg = page_at(p, cycle);
-        if (!(pg.valid && pg.guest && pg.perm.a && pg.g_valid) ||
-            ad_pending.exists(key_name(pg.base, pg.asid, 1'b0)) ||
-            ad_pending.exists(key_name(pg.base, pg.asid, 1'b1))) continue;
-        foreach (kinds[k]) begin
-          if (pick_page < 0 && ((ref_is_write(kinds[k]) && !pg.perm.d) ||
-                                !ref_g_allowed(pg.gperm, kinds[k], 1'b0))) begin
-            pick_page   = p;
-            pick_access = kinds[k];
-          end
-        end
-        if (pick_page < 0 && pass == 1) begin
+    for (int n = 0; n < num_active_pages && pick_page < 0; n++) begin
+      int p;
+      p  = (num_active_pages * 2 <= NumPages) ? n * 2 : n;
+      pg = page_at(p, cycle);
+      if (!(pg.valid && pg.guest && pg.perm.a && pg.g_valid)) continue;
+      foreach (kinds[k]) begin
+        if (pick_page < 0 && ((ref_is_write(kinds[k]) && !pg.perm.d) ||
+                              !ref_g_allowed(pg.gperm, kinds[k], 1'b0))) begin
           pick_page   = p;
-          pick_access = AccFetch;
-          pg.gperm.x  = 1'b0;
-          page_hist[p].push_back(pg);
-          page_start[p].push_back(cycle);
+          pick_access = kinds[k];
         end
       end
     end
-    if (pick_page < 0) return;
+    if (pick_page < 0) begin
+      pick_page   = 0;
+      pick_access = AccFetch;
+      pg          = page_at(0, cycle);
+      pg.valid    = 1'b1;
+      pg.perm.a   = 1'b1;
+      pg.g_valid  = 1'b1;
+      pg.gperm.x  = 1'b0;
+      page_hist[0].push_back(pg);
+      page_start[0].push_back(cycle);
+    end
     pg = page_at(pick_page, cycle);
+    ad_pending.delete(key_name(pg.base, pg.asid, 1'b0));
+    ad_pending.delete(key_name(pg.base, pg.asid, 1'b1));
     if (!pg.in_l2) begin
       pg.in_l2 = 1'b1;
       page_hist[pick_page].push_back(pg);
