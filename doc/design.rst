@@ -243,7 +243,9 @@ way and the slice's epoch. Lookups change no state.
 The grant of P1 depends on the miss handler's presentation, which arrives
 late in the cycle. The slice therefore registers every presented lookup
 with its three set hashes, and P2 picks the admitted one with the
-registered grant. The bank reservation table, the sweep windows and the
+registered grant. For the same reason the reservation table's flops hold
+only maintenance, and the reads of admitted lookups are added to it from the
+P2 to P4 registers. The bank reservation table, the sweep windows and the
 admission sit in ``gdt_slice_book``, the stages from P2 on in
 ``gdt_slice_probe``, and the banks with the valid and PLRU bits in
 ``gdt_l2_slice`` itself. The slice parts share their set and row helpers

@@ -59,7 +59,10 @@ module gdt_slice_book
 
   logic                                 sweep_run;
   logic      [PhaseWidth-1:0]           phase;
-  bank_mask_t [2:0]                     book_q;
+  bank_mask_t [2:0]                     maint_book_q;
+  bank_mask_t [1:0]                     p3_book_q;
+  bank_mask_t                           p4_book_q;
+  bank_mask_t [2:0]                     book;
   logic      [NumCores-1:0][NumCores-1:0] prio_q;
   logic      [NumCores-1:0]             refused_q;
   logic                                 admitted_q;
@@ -119,8 +122,8 @@ module gdt_slice_book
     probe_set_2m = '0;
     probe_set_1g = '0;
     for (int k = 0; k < Slots; k++) begin
-      probe_fits[k] = !book_q[1][bank_of(slot_set_4k_q[k])] &&
-                      !book_q[2][bank_of(slot_set_2m_q[k])];
+      probe_fits[k] = !book[1][bank_of(slot_set_4k_q[k])] &&
+                      !book[2][bank_of(slot_set_2m_q[k])];
       if (probe_pick_i[k]) begin
         probe_set_4k = probe_set_4k | slot_set_4k_q[k];
         probe_set_2m = probe_set_2m | slot_set_2m_q[k];
@@ -132,7 +135,7 @@ module gdt_slice_book
   assign probe_go = (|(probe_pick_i & probe_fits)) && &maint_window[3:1];
 
   assign fill_go = !probe_go && fill_valid_i && !fill_blocked_i &&
-                   maint_window[1] && maint_window[3] && !book_q[1][bank_of(fill_set_i)];
+                   maint_window[1] && maint_window[3] && !book[1][bank_of(fill_set_i)];
 
   always_comb begin
     maint_book = '0;
@@ -156,7 +159,6 @@ module gdt_slice_book
   logic [NumCores-1:0] candidate;
   logic [NumCores-1:0] grant;
   logic                admit;
-  bank_mask_t [3:1]    lookup_book;
   logic                window_open;
   logic                window_first;
 
@@ -172,8 +174,8 @@ module gdt_slice_book
       req_set_4k[c] = set_for_level(lk_req_i[c].vpn, Level4K);
       req_set_2m[c] = set_for_level(lk_req_i[c].vpn, Level2M);
       req_set_1g[c] = set_for_level(lk_req_i[c].vpn, Level1G);
-      fits[c] = !(book_q[1][bank_of(req_set_4k[c])] || maint_book[1][bank_of(req_set_4k[c])]) &&
-                !(book_q[2][bank_of(req_set_2m[c])] || maint_book[2][bank_of(req_set_2m[c])]) &&
+      fits[c] = !(book[1][bank_of(req_set_4k[c])] || maint_book[1][bank_of(req_set_4k[c])]) &&
+                !(book[2][bank_of(req_set_2m[c])] || maint_book[2][bank_of(req_set_2m[c])]) &&
                 !maint_book[3][bank_of(req_set_1g[c])];
       candidate[c] = lk_valid_i[c] && fits[c] && window_open;
       if (sweep_run && window_first) begin
@@ -196,17 +198,6 @@ module gdt_slice_book
 
   assign admit      = rst_ni && (|grant);
   assign lk_ready_o = rst_ni ? grant : '0;
-
-  always_comb begin
-    lookup_book = '0;
-    for (int c = 0; c < NumCores; c++) begin
-      if (grant[c]) begin
-        lookup_book[1] = lookup_book[1] | bank_bit(req_set_4k[c]);
-        lookup_book[2] = lookup_book[2] | bank_bit(req_set_2m[c]);
-        lookup_book[3] = lookup_book[3] | bank_bit(req_set_1g[c]);
-      end
-    end
-  end
 
   // Every presented lookup is registered, and the admitted one is picked at
   // P2 by the registered grant. The grant comes late in the cycle, and this
@@ -242,7 +233,9 @@ module gdt_slice_book
       refused_q  <= '0;
       admitted_q <= 1'b0;
       grant_q    <= '0;
-      book_q     <= '0;
+      maint_book_q <= '0;
+      p3_book_q    <= '0;
+      p4_book_q    <= '0;
     end else begin
       for (int c = 0; c < NumCores; c++) begin
         if (grant[c]) begin
@@ -257,17 +250,34 @@ module gdt_slice_book
       refused_q  <= lk_valid_i & ~grant;
       admitted_q <= admit;
       grant_q    <= grant;
-      book_q[0]  <= book_q[1] | maint_book[1] | lookup_book[1];
-      book_q[1]  <= book_q[2] | maint_book[2] | lookup_book[2];
-      book_q[2]  <= maint_book[3] | lookup_book[3];
+      maint_book_q[0] <= maint_book_q[1] | maint_book[1];
+      maint_book_q[1] <= maint_book_q[2] | maint_book[2];
+      maint_book_q[2] <= maint_book[3];
+      p3_book_q[0]    <= p2.valid ? bank_bit(p2.set_2m) : '0;
+      p3_book_q[1]    <= p2.valid ? bank_bit(p2.set_1g) : '0;
+      p4_book_q       <= p3_book_q[1];
+    end
+  end
+
+  // Bank use of this cycle and the next two. The table flops hold only
+  // maintenance, and the reads of admitted lookups are added from the P2 to
+  // P4 registers, so the late grant reaches no table flop.
+  always_comb begin
+    book[0] = maint_book_q[0] | p3_book_q[0] | p4_book_q;
+    book[1] = maint_book_q[1] | p3_book_q[1];
+    book[2] = maint_book_q[2];
+    if (p2.valid) begin
+      book[0] = book[0] | bank_bit(p2.set_4k);
+      book[1] = book[1] | bank_bit(p2.set_2m);
+      book[2] = book[2] | bank_bit(p2.set_1g);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Sweep reads take every unbooked bank in their phases
   // ---------------------------------------------------------------------------
-  assign sweep_read_o = sweep_phase_active[0] ? ~book_q[0] : '0;
-  assign booked_o     = book_q[0];
+  assign sweep_read_o = sweep_phase_active[0] ? ~book[0] : '0;
+  assign booked_o     = book[0];
 
   assign admit_o        = admit;
   assign probe_go_o     = probe_go;
@@ -288,17 +298,17 @@ module gdt_slice_book
   a_lookup_in_window : assert property (@(posedge clk_i) disable iff (!rst_ni)
     admit && sweep_run |-> !(|sweep_phase_active[3:1]));
 
-  // an admitted lookup finds its P2 read booked
-  a_lookup_booked : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lookup_valid_o |-> book_q[0][bank_of(lookup_set_4k_o)]);
+  // no maintenance holds the bank of an admitted lookup's P2 read
+  a_lookup_unshared : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_o |-> maint_book_q[0][bank_of(lookup_set_4k_o)] == 1'b0);
 
   // maintenance takes only free cycles, and one kind at a time
   a_probe_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    probe_go |-> !book_q[1][bank_of(probe_set_4k)] && !book_q[2][bank_of(probe_set_2m)]);
+    probe_go |-> !book[1][bank_of(probe_set_4k)] && !book[2][bank_of(probe_set_2m)]);
   a_fill_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_go |-> !probe_go && !book_q[1][bank_of(fill_set_i)]);
+    fill_go |-> !probe_go && !book[1][bank_of(fill_set_i)]);
   a_sweep_unbooked : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (sweep_read_o & book_q[0]) == '0);
+    (sweep_read_o & book[0]) == '0);
 `endif
 
 endmodule
