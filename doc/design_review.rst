@@ -383,4 +383,5 @@ paths were moved out of the RTL for timing.
        is freed in the same edge.
      - ``miss_walk_squash_held_1`` (fails without the fix),
        ``miss_walk_squash_held_merge_1`` (a merge in the squash cycle keeps
-       the request)
+       the request), ``top_squash_held_walk`` (fails without the fix),
+       ``top_squash_held_commit``
