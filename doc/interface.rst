@@ -521,9 +521,7 @@ slice holds the younger ones back, whichever slice they go to. With n older
 lookups of the same core waiting for an L2 answer when the lookup begins
 (n is at most 7), it is answered by T + 8 + 20 * (1 + 4 * (n + 1)), so k is
 at most 10 + 40 * (n + 1): T+108 and k = 50 when it is its core's only
-waiting lookup, T+668 and k = 330 at worst. A lookup whose slice answer a
-fence overtook is presented again, and its bound then counts from the cycle
-of that answer, with n taken at that cycle.
+waiting lookup, T+668 and k = 330 at worst.
 
 AXI5 master
 -----------

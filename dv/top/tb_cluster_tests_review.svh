@@ -256,7 +256,6 @@
   int sweep_checked;
   int sweep_over_seven;
   int sweep_at_start;
-  int sweep_restarted;
   int sweep_by_n [int];
 
   // Slice answers of a core by the VPN of their lookups
@@ -302,7 +301,6 @@
       int      slice;
       int      n = 0;
       int      same_slice = 0;
-      longint  start;
       longint  bound;
       if (rq.accept_cycle < from || !rq.answered || rq.path != PathL2) continue;
       if (!env.vpn_slice[core].exists(rv)) begin
@@ -310,20 +308,12 @@
         continue;
       end
       slice = env.vpn_slice[core][rv];
-
-      // a slice hit that a fence overtook starts the lookup again
-      start = rq.accept_cycle;
-      if (unused.exists(rv))
-        foreach (unused[rv][i])
-          if (unused[rv][i] > start && unused[rv][i] < rq.answer_cycle) start = unused[rv][i];
-      if (start != rq.accept_cycle) sweep_restarted++;
-
       for (int q = r - 1; q >= 0 && cm.mem_log[q].accept_cycle + 700 > rq.accept_cycle; q--) begin
         tb_instr older = cm.mem_log[q];
         vpn_t    qv    = older.req.va[49:12];
         if (older.accept_cycle >= rq.accept_cycle) continue;
         if (!older.missed && !(older.squashed && older.squash_cycle <= older.accept_cycle + 2)) continue;
-        if (!env.vpn_slice[core].exists(qv) || ends[q] < start + 2) continue;
+        if (!env.vpn_slice[core].exists(qv) || ends[q] < rq.accept_cycle + 2) continue;
         n++;
         if (env.vpn_slice[core][qv] == slice) same_slice++;
       end
@@ -338,7 +328,7 @@
           sweep_at_start++;
           break;
         end
-      bound = start + 8 + 20 * (1 + 4 * (n + 1));
+      bound = rq.accept_cycle + 8 + 20 * (1 + 4 * (n + 1));
       if (rq.answer_cycle > bound) begin
         string seen = "";
         foreach (env.slice_answers[core][i])
@@ -451,8 +441,7 @@
       $display("sweep bound: %0d L2 answers checked against their own n:%s; %0d waiting when their slice began a sweep; %0d counted more than 7 older lookups (taken as 7)",
                sweep_checked, line, sweep_at_start, sweep_over_seven);
     end
-    $display("sweep bound: largest k %0d over %0d L2 answers, %0d timed from a slice hit that a fence overtook",
-             k_max, env.hist.count(PathL2), sweep_restarted);
+    $display("sweep bound: largest k %0d over %0d L2 answers", k_max, env.hist.count(PathL2));
     require(env.hist.count(PathL2) > 200, "too few L2 answers during the sweeps");
     require(sweep_checked == env.hist.count(PathL2), $sformatf("%0d L2 answers but %0d checked against their own n",
                                                               env.hist.count(PathL2), sweep_checked));
