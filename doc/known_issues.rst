@@ -9,7 +9,16 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-No test is known to fail.
+- ``top_sweep_bound``: it now checks every L2 answer against the sweep bound
+  of the interface specification (Fences, Bounds) with the lookup's own n,
+  and some lookups are answered past it. In seed 63, core 1's lookup of
+  va 0x21000000af80 (n = 6) got a slice hit in time that was not used
+  (a fence overtook it, so it was presented again) and was answered 30
+  cycles past T + 8 + 20 * (1 + 4 * (n + 1)). The stated bound does not
+  allow for a slice answer that a fence drops during a sweep. Timing such a
+  lookup again from the dropped answer still left answers up to 151 cycles
+  late, so the rule that holds is not yet known. The worst case of the
+  specification (T+668) was not exceeded in the runs seen.
 
 Missed targets
 --------------
