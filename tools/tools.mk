@@ -8,7 +8,7 @@ SYNTH_CMD    ?= gatesyn tools/synth.tcl
 SYNTH_REPORT ?= python3 tools/synth_report.py
 SIM_RANDINIT ?= --two-state=random:{seed} --two-state-module {module}
 PNR_EXE      ?= $(shell command -v laypnr)
-EQUIV_CMD    ?= bash tools/equiv.sh
+PNR_EQUIV_CMD ?= bash tools/equiv.sh
 GATE_SIM_CMD ?= poppy sim -nospecify
 GATE_CELLS   ?= $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 PNR_WIRING_HOOK ?= $(abspath tools/wiring_check.tcl)
