@@ -60,7 +60,7 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	  { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 $(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
-	$(EQUIV_CMD) $(PNR_ABS)/$*/equiv gdt_layout_$* $(PNR_LIST) $(PNR_ABS)/$*/synth/stages \
+	$(PNR_EQUIV_CMD) $(PNR_ABS)/$*/equiv gdt_layout_$* $(PNR_LIST) $(PNR_ABS)/$*/synth/stages \
 	  $(PNR_ABS)/$*/flow/results/asap7/gdt_layout_$*/base/6_final.v $(PLATFORM_DIR)
 
 $(addprefix pnr-report-,$(PNR_UNITS)): pnr-report-%:
