@@ -274,19 +274,19 @@ module gdt_miss_entries
   // Lookups due next cycle, for the presentation register. An entry that is
   // not due now cannot be admitted now, so this cycle's admission, which the
   // slices decide late, is left out. So is this cycle's squash, which also
-  // arrives late. On the way into a lookup no waiter is answered and none
-  // merges in, so only a squash can take the last waiter.
+  // arrives late, and the withdrawal of a held walk request, which follows
+  // the squash. On the way into a lookup no waiter is answered and none
+  // merges in, so only a squash can take the last waiter, and the lookup
+  // registers whether one is left.
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       logic held;
-      logic walk_kept;
-      held      = |member_i[e];
-      walk_kept = !withdraw_i || (withdraw_index_i != entry_id_t'(e));
+      held = |member_i[e];
       case (state_q[e])
         EntLookup: retry_next_o[e] = held;
         EntSlice:  retry_next_o[e] = held && slice_valid_i && slice_drop_i &&
                                      (slice_index_i == entry_id_t'(e));
-        EntWalk:   retry_next_o[e] = held && walk_kept && walk_target_i[e] && walk_drop_i[e];
+        EntWalk:   retry_next_o[e] = held && walk_target_i[e] && walk_drop_i[e];
         EntAnswer: retry_next_o[e] = held && inv_apply_i && in_scope[e];
         default:   retry_next_o[e] = 1'b0;
       endcase

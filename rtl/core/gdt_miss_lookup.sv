@@ -77,6 +77,9 @@ module gdt_miss_lookup
   // its last waiter goes.
   logic               retry_found_d;
   entry_id_t          retry_index_d;
+  logic [Entries-1:0] retry_pick_d;
+  logic [Entries-1:0] entry_alive;
+  logic               retry_alive_d;
   logic               retry_found_q;
   logic               retry_alive_q;
   entry_id_t          retry_index_q;
@@ -91,12 +94,18 @@ module gdt_miss_lookup
     retry_found_d = 1'b0;
     retry_index_d = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (retry_next_i[e] && !(|(retry_next_i & older_than_i[e]))) begin
+      retry_pick_d[e] = retry_next_i[e] && !(|(retry_next_i & older_than_i[e]));
+      entry_alive[e]  = |live_next_i[e];
+      if (retry_pick_d[e]) begin
         retry_found_d = 1'b1;
         retry_index_d = entry_id_t'(e);
       end
     end
   end
+
+  // The squash reaches the live bits late, so they meet the one-hot pick in an
+  // AND-OR rather than behind the encoded index.
+  assign retry_alive_d = |(retry_pick_d & entry_alive);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,7 +113,7 @@ module gdt_miss_lookup
       retry_alive_q <= 1'b0;
     end else begin
       retry_found_q <= retry_found_d;
-      retry_alive_q <= |live_next_i[retry_index_d];
+      retry_alive_q <= retry_alive_d;
     end
   end
 
@@ -254,6 +263,8 @@ module gdt_miss_lookup
     !retry_found_q |-> !retry_found);
   a_retry_squashed : assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_found_q && !retry_alive_q |-> !lookup_i[retry_index_q]);
+  a_retry_pick_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(retry_pick_d));
   a_retry_key : assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_found_q |-> retry_vpn_q == vpn_i[retry_index_q] && retry_ctx_q == ctx_i[retry_index_q] &&
                       retry_slice_q == slice_hash(vpn_i[retry_index_q]));
