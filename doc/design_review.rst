@@ -385,3 +385,36 @@ paths were moved out of the RTL for timing.
        ``miss_walk_squash_held_merge_1`` (a merge in the squash cycle keeps
        the request), ``top_squash_held_walk`` (fails without the fix),
        ``top_squash_held_commit``
+   * - RC-T2
+     - The promotion order of the shadow buffer and the L1's slot choice
+       do not fit in one cycle. A stage between them must not lose a hit in
+       the cycle the entry moves, nor let a fence in either cycle miss the
+       entry.
+     - critical
+     - The head of each L1 stream is registered and written one cycle
+       later. The shadow entry stays valid through the write cycle, a fence
+       in the head cycle keeps the entry out of the stage, and one in the
+       write cycle meets the L1's same-cycle drop. The squash does not touch
+       the stage, because its owner has retired.
+     - ``l1_shadow_dr01_l1_4``, ``l1_shadow_dr01_shadow_5``,
+       ``top_promote_race``, ``fence_arrays`` and ``shadow_buffer`` proofs
+   * - RC-A1
+     - Request ready was withheld only in the cycle after a waiting walk
+       answer lost the refill lane. When another waiter took the lane, ready
+       rose again, so a stream of lookups could hold one answer back without
+       limit, and SINVAL forms accepted meanwhile overtook it past the fence
+       queue's depth.
+     - major
+     - Ready stays low while any live waiter is still pending, so at most
+       four fence acknowledgments and the other waiters go ahead of it
+       (interface specification, the refill lane's bound).
+     - ``miss_answer`` proof (fails at step 17 without the fix),
+       ``formal_miss_answer_release_18``, ``core_tlb`` bound proof with
+       SINVAL forms
+   * - RC-T3
+     - A walk-cache fill wrote its entry data through the scope check of
+       its landing cycle, which put the scope compare on the fill path.
+     - minor
+     - The data is written without the scope, and a fill that the landing
+       cycle's scope covers still takes its slot but leaves it invalid.
+     - ``walk_cache_*``, ``walk_warm_fence_2``, ``walk_cache`` proof

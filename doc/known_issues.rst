@@ -23,87 +23,126 @@ Failing tests
 Missed targets
 --------------
 
-- Coverage: ``make coverage`` fails, although the line and branch totals of
-  what ran pass 90% (see Checks not in CI yet below).
+- Clock. The cluster meets 533 MHz only by the layout estimate of
+  synthesis (+5 ps in the last ``make synth``), and paths miss it before
+  buffering repair by up to 494 ps in the core TLB, 196 ps in the walk
+  scheduler, 39 ps in the AXI master, 12 ps in the fabric port and 10 ps in
+  the slices. The core TLB's worst paths start at the retire pointer port
+  and end in the miss handler's waiters (-494) and the shadow buffer's
+  owners (-447). Its old worst path, the promotion order into the L1
+  insert (-506), passes a register stage now. The walk scheduler's worst
+  path is the walk-cache lookup (pick, probe select and compare in one
+  cycle). Registering the pick a cycle ahead met it with 434 ps to spare,
+  but ``top_ad_random_1core`` then answered 138 accesses instead of 283 on
+  the same seed, for a reason not found, so it was taken back. A second
+  attempt, an allocation hold that ignores the abandon, broke
+  ``walk_abandon_1`` and was taken back too. Both units have had their two
+  attempts.
+- Coverage: ``make coverage`` has not passed. No complete run was made on
+  the RTL of this release (see Checks not in CI yet).
+- CI run time and content: CI runs lint, elab, mutants and test, not
+  coverage and formal, which the requirements add once every unit runs at
+  the top level. From the measured CPU times, a CI run with coverage and
+  formal would take about 70 to 90 minutes on eight cores and 4.5 to 6 hours
+  with two job slots (dv/coverage/README.rst), past the 30-minute aim and
+  past CI's two-hour limit on two slots. No slow rows have been trimmed yet.
 
-Features not built
-------------------
+Layout
+------
 
-- ``make pnr`` (release 3) has not been run: no layout, equivalence check or
-  gate-level simulation exists yet.
+``make pnr`` lays out four units at the layout configuration
+(``LayoutCfg``, with 16-entry ITLBs and DTLBs and every other size as
+released): the core TLB, one whole slice with its eight fakeram7_64x256
+macros, the walk subsystem, and the shootdown engine with the tree and the
+fabric port. The flow, the equivalence step, the report script and the
+gate-level steps are in place, but ``make pnr`` has not run to its end on
+the RTL of this release, so no layout figure stands for it and the layout
+targets of the third release are not shown to be met. On the RTL before the
+timing work, the shootdown unit reached the end of the flow with its setup
+met by 309 ps at the slow corner and an empty DRC report, and the
+equivalence checker proved the routed netlists of the shootdown unit and the
+slice equal to their RTL. The core TLB's layout did not finish in that
+run. The full-size netlist of ``make synth`` passed ``top_smoke`` in the
+simulator and left reset from an unknown state with every control output
+known after 46 cycles (``make pnr``, its gate-level step). Hold slack at the
+fast corner has not been read from any finished run.
 
 Checks not in CI yet
 --------------------
 
-- ``make coverage``, ``make formal``, ``make model``, ``make xcheck`` and
-  ``make synth`` run from make but not in CI, because of their run time (see
-  the README for their figures). CI runs lint, elab, mutants and test.
-- ``make coverage`` fails. On the RTL with hardware A/D update it built 44
-  of its 46 models and ran 297 rows: 205 passed, 5 failed and 87 could not
-  run. The 87 are every ``top_*`` row of ``tb.f`` and ``tb_state.f``, whose
-  bench stopped in Verilator on two constructs of ``test_ad_hlv``. Both
-  were changed after that run (a scratch build with the change converted
-  and passed ``top_smoke`` and ``top_ad_hlv``), but the full run was not
-  repeated. The five failures (``core_tlb_guest_2``, ``core_tlb_modes_2``,
-  ``miss_guest_4``, ``miss_random_ad_3``, ``walk_ad_warm_3``) pass in the
-  simulator; under Verilator their random stream differs and their own
-  reach checks miss a case. On what ran, rtl/ reaches 99.0% of lines and
-  97.5% of branches. ``gdt_pkg`` (89.7% of lines, 50% of branches, mostly
-  because Verilator loses the counters of function arms that return) and
-  ``gdt_fence_slot`` (89.3% of branches, fence forms that no row that ran
-  issues) stay under 90%, and 6 of 36 cover points of the formal harnesses
-  are never hit in their simulation rows, which alone fails the target
-  (dv/coverage/README.rst).
+- ``make coverage``, ``make formal``, ``make pnr``, ``make model``,
+  ``make xcheck`` and ``make synth`` run from make but not in CI, because
+  of their run time.
+- ``make coverage`` was not run as a whole on this RTL. Its flow is now one
+  makefile with shared job slots, ``gdt_pkg`` functions return once (their
+  counters were lost before), and ``gdt_fence_slot`` reaches 105 of 105
+  lines and 28 of 28 branches over eleven top-level rows and the core TLB
+  fence rows. The ``tb.f`` cluster model builds under Verilator, and 24 of
+  26 of its top-level rows passed there on the sources before the slice
+  split. ``top_sweep_bound`` failed (listed above) and
+  ``top_random_4core_shared`` answered a load from L2 after 11 cycles, which
+  is not 8 + 2k. That row passes in the simulator, where its random stream
+  differs, and it has not been run again under Verilator on the final
+  sources. The ``tb_state.f`` model's conversion had not finished after 15
+  CPU minutes (4.6 for ``tb.f``), and ``tb_two.f`` converts but was not
+  compiled, so their rows are unverified under Verilator. Of the five rows
+  that failed only under Verilator, four now direct the cases their random
+  draw missed and pass there; ``walk_ad_warm_3`` still fails, because its
+  draw also builds the page tables and guest space 4 then holds no walk
+  that ends in an implicit guest-page fault. The last whole-tree figures
+  (99.0% of lines, 97.5% of branches of what ran) predate this release.
+  Four cover points of the formal harnesses are reached only by the proofs'
+  cover tasks, not in simulation: ``c_marked_hit_before`` and
+  ``c_marked_record_after`` (core arrays), ``c_marked_hit_after`` (slice)
+  and ``c_marked_result`` (walk scheduler).
+- ``make formal`` (53 tasks) passed on this RTL with four jobs in 31
+  minutes on a machine shared with other heavy jobs. The tasks add up to 99
+  minutes of run time.
 
 Weaknesses
 ----------
 
-- ``make formal`` was run once on the RTL with A/D update, and every task
-  passed except two of the core TLB. The squash task ran out of its time
-  limit on a loaded machine. The answer-bound task failed at frame 21
-  because two SINVAL acknowledgments and an L2 hit took the refill lane
-  ahead of a walk answer, which the specification allows (a SINVAL form is
-  answered as soon as it is queued). Its prompt environment now presents no
-  SINVAL forms and it passes at depth 36 instead of 40, so no bound is
-  proved with SINVAL traffic.
-- Most proofs are bounded. Unbounded: the switches, the engine's part of the
-  fence property and the walk cache's squash property. Bounded: the core TLB
-  answer and squash properties (depths 11 to 20 and 14), the fence property
-  at the core arrays (10), the miss handler (16), the slice (14) and the walk
-  scheduler (18), and the shadow buffer's fill stream (10). The walk
-  scheduler proof replaces the walker by a harness model, and with two
-  contexts it never reaches the sticky mark of a finished result, which only
-  the top-level tests exercise. The proofs never let epochs wrap.
-- The clock is met by the layout estimate of synthesis only, by 38 ps on
-  the RTL with A/D update (runs of nearly the same RTL gave 13, 19 and
-  82 ps), and paths miss it before buffering repair by up to 506 ps in the
-  core TLB (the shadow buffer's promotion order into the L1 insert), 236 ps
-  in the walk scheduler (walk-cache lookups), 218 ps in the event counters
-  and 185 ps in the slices (both from a miss entry's state through the
-  lookup presentation), 53 ps in the AXI master and 16 ps in the fabric
-  port. A register stage on the promotion
-  into the L1s would give margin, at one more cycle before a promoted
-  entry hits. No layout has been run.
-- ``gdt_shadow_buffer`` (about 820 lines with declarations and assertions)
-  is near the 600-line split point of the requirements.
-- A refill answer is counted as a walk answer, and so is not checked against
-  8 + 2k, when another walk happens to read the same last PTE while it
-  waits (cluster-wide IDs, or another 4 KiB page of the same superpage). A
-  hook that tells slice answers apart would close this.
-- The two counterexamples of the epoch-path model are covered by
-  ``walk_fence_1``, ``miss_fence_1`` and ``top_epoch_window``, but no
-  top-level test remaps pages under a group of several scopes that reach the
-  walker and a core in different cycles.
+- Unbounded proofs: the switches, the engine (its part of the fence
+  property, and an answer to every fence within 35 cycles), the walk
+  cache's squash property, and the refill lane's wait bound at the formal
+  size. Bounded: core TLB hit 20, answer 11, bound 26 (T+22 with SINVAL
+  forms, lookups accepted up to cycle 3), squash 14; the fence property at
+  the core arrays 10, miss handler 16, slice 14, walk scheduler 18 (12 with
+  three contexts), the epoch-wrap tasks 14 to 16; the shadow buffer 10 and
+  its fill stream 10. PDR on the core TLB squash and answer properties and
+  on the walk scheduler's fence property did not converge in 10 minutes,
+  and k-induction on them did not finish building its model.
+- The refill lane's wait bound (R + 20 + s, interface specification,
+  Answers) is proved at the formal size only. At the release size (16
+  waiters) the k-induction did not finish in 40 minutes, and the bound is
+  checked by the simulation row ``formal_miss_answer_release_18``.
+- The engine's 35-cycle answer bound assumes that every leaf acknowledges a
+  group within 12 cycles of its last scope, which is not proved for the
+  whole tree. The fence property at the core arrays runs without an epoch
+  wrap; the miss handler, slice and walk scheduler tasks wrap.
 - Four fences from four cores in the same cycle are acknowledged in 22
   cycles at the core (``top_shootdown_bound``), two short of the 24-cycle
   bound.
-- The sweep bound is checked against the worst case for each phase of
-  ``top_sweep_bound`` (n = 0 or n = 7), not against each request's own n, and
-  no test isolates a lookup already waiting when a sweep starts.
-- Planted bugs 7 and 8 of dv/planted/bugs.rst each remove one of a pair of
-  epoch checks and are not caught, because the other check of the pair
-  drops the same stale item. Each check alone is therefore untested at the
-  ports.
+- Planted bugs 7, 8 and 13 of dv/planted/bugs.rst each remove one of a pair
+  of epoch checks and are caught by no test. Bugs 7 and 8 change only
+  answers that the interface specification leaves free, so neither a test
+  nor a proof of unchanged outputs can show them. Bug 13 is left for an
+  equivalence proof that has not been run. Bug 14 (the other check of bug
+  8's pair) is caught by ``top_epoch_window``. Bug 11's line is gone.
+- The slice answer probe of the cluster bench counts a refill answer as an
+  L2 hit when a slice hit for its page came in the cycle before. A dropped
+  slice hit whose refill cycle a walk answer of the same page takes would be
+  miscounted, and no test has shown one. The two-cluster bench has no probe.
+- ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
+  about 45,000 cycles, and took 825 to 1,108 seconds on a loaded machine,
+  the slowest row of ``make test``.
+- The A/D verdict of a waiter is still computed twice, for every waiter
+  when an update outcome arrives (``gdt_miss_result``) and again for the
+  waiter answered (``gdt_miss_refill``). Keeping it per waiter (two bits a
+  slot) was written, but it made ``top_ad_random_1core`` answer 140
+  accesses instead of about 280 on the merged RTL, so it was left out.
+- ``gdt_fabric_port`` has about 623 lines of logic, just past the split
+  point.
 - When three shadow inserts arrive within two cycles, the walk insert is
   dropped. Only performance is lost, because the shadow buffer is a cache.
 - A full shadow buffer with a wrong-path burst leaves the same translations
@@ -145,14 +184,15 @@ Weaknesses
   page that is clean at every place takes up to six AtomicCompares. Only
   performance is lost, but the random A/D tests need longer runs than the
   others (``top_ad_random_1core`` runs 12,000 cycles).
-- A walk request whose waiters are all squashed while the scheduler holds
-  it back is still taken and then abandoned at once. Only a commit request
-  is withdrawn. Both are safe, because an abandoned walk sends no
-  AtomicCompare.
 - In the random miss-handler bench, a few seeds of the guest configurations
   do not reach the bench's own coverage goals (guest-page faults, G-stage
   updates, a repeated scope). The rows use seeds that reach them.
 - Mutant rows 2, 4, 21, 40, 48 and 56 left the table because their lines
   were rewritten by the A/D work. Row 40 had its own test,
-  ``walk_own_table_1``, which stays in the suite.
+  ``walk_own_table_1``, which stays in the suite. Rows 29 (a term of the
+  slice's bank reservation table) and 76 (the VS leaf's permissions in the
+  walker's update branch) left with their lines in the timing work and the
+  single leaf translation of the walker. No new draw has given the new
+  files (``gdt_shadow_promote``, ``gdt_slice_book``, ``gdt_slice_probe``)
+  rows of their own.
 
