@@ -171,6 +171,7 @@ module tb_cluster;
   // sweep state, so every L2 answer is classified by the path that served
   // it, and the walk requests of each core at the scheduler
   task automatic probe_slices();
+`ifndef GDT_GATE_LEVEL
     for (int c = 0; c < Cores; c++) begin
       env.probe_slice(c, !rst_ni, u_dut.slc_req_valid[c], u_dut.slc_req[c],
                       u_dut.slc_rsp_valid[c], u_dut.slc_rsp[c]);
@@ -179,6 +180,7 @@ module tb_cluster;
     end
     for (int s = 0; s < ReleaseCfg.NumSlices; s++)
       env.probe_sweep(s, !rst_ni, u_dut.sweep_busy[s]);
+`endif
   endtask
 
   task automatic check_idle_ports();

@@ -132,12 +132,16 @@
   // the records acknowledged before it, once no request accepted before it
   // is still waiting.
   function automatic int core_epoch(int core);
+`ifdef GDT_GATE_LEVEL
+    return 0;
+`else
     case (core)
       0: return int'(u_dut.g_core[0].u_core_tlb.epoch_q);
       1: return int'(u_dut.g_core[1].u_core_tlb.epoch_q);
       2: return int'(u_dut.g_core[2].u_core_tlb.epoch_q);
       default: return int'(u_dut.g_core[3].u_core_tlb.epoch_q);
     endcase
+`endif
   endfunction
 
   typedef struct {
