@@ -41,6 +41,28 @@ Missed targets
 Layout
 ------
 
+- Layout is done unit by unit (README, Measured results), and every unit
+  meets the layout targets at both corners. The slice crossbar, the APB
+  registers and the cluster as a whole are not laid out, and port delays
+  stand in for the neighbouring units. The figures come from runs of each
+  unit's steps, not from one ``make pnr`` call.
+- The equivalence check of the routed netlists runs with the rule on pulses
+  at clears turned off, because the reference holds the reset synchronizer
+  as one two-bit register. The clear pins of every routed netlist were
+  checked apart: each is reached only through buffers and inverters from
+  the synchronizer's last flop, a tie cell or ``rst_ni``.
+
+Checks not in CI yet).
+- CI run time and content: CI runs lint, elab, mutants and test, not
+  coverage and formal, which the requirements add once every unit runs at
+  the top level. From the measured CPU times, a CI run with coverage and
+  formal would take about 70 to 90 minutes on eight cores and 4.5 to 6 hours
+  with two job slots (dv/coverage/README.rst), past the 30-minute aim and
+  past CI's two-hour limit on two slots. No slow rows have been trimmed yet.
+
+Layout
+------
+
 ``make pnr`` lays out four units at the layout configuration
 (``LayoutCfg``, with 16-entry ITLBs and DTLBs and every other size as
 released): the core TLB, one whole slice with its eight fakeram7_64x256
