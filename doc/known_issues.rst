@@ -52,34 +52,6 @@ Layout
   checked apart: each is reached only through buffers and inverters from
   the synchronizer's last flop, a tie cell or ``rst_ni``.
 
-Checks not in CI yet).
-- CI run time and content: CI runs lint, elab, mutants and test, not
-  coverage and formal, which the requirements add once every unit runs at
-  the top level. From the measured CPU times, a CI run with coverage and
-  formal would take about 70 to 90 minutes on eight cores and 4.5 to 6 hours
-  with two job slots (dv/coverage/README.rst), past the 30-minute aim and
-  past CI's two-hour limit on two slots. No slow rows have been trimmed yet.
-
-Layout
-------
-
-``make pnr`` lays out four units at the layout configuration
-(``LayoutCfg``, with 16-entry ITLBs and DTLBs and every other size as
-released): the core TLB, one whole slice with its eight fakeram7_64x256
-macros, the walk subsystem, and the shootdown engine with the tree and the
-fabric port. The flow, the equivalence step, the report script and the
-gate-level steps are in place, but ``make pnr`` has not run to its end on
-the RTL of this release, so no layout figure stands for it and the layout
-targets of the third release are not shown to be met. On the RTL before the
-timing work, the shootdown unit reached the end of the flow with its setup
-met by 309 ps at the slow corner and an empty DRC report, and the
-equivalence checker proved the routed netlists of the shootdown unit and the
-slice equal to their RTL. The core TLB's layout did not finish in that
-run. The full-size netlist of ``make synth`` passed ``top_smoke`` in the
-simulator and left reset from an unknown state with every control output
-known after 46 cycles (``make pnr``, its gate-level step). Hold slack at the
-fast corner has not been read from any finished run.
-
 Checks not in CI yet
 --------------------
 
@@ -92,7 +64,7 @@ Checks not in CI yet
   lines and 28 of 28 branches over eleven top-level rows and the core TLB
   fence rows. The ``tb.f`` cluster model builds under Verilator, and 24 of
   26 of its top-level rows passed there on the sources before the slice
-  split. ``top_sweep_bound`` failed (listed above) and
+  split. ``top_sweep_bound`` failed there (see Weaknesses) and
   ``top_random_4core_shared`` answered a load from L2 after 11 cycles, which
   is not 8 + 2k. That row passes in the simulator, where its random stream
   differs, and it has not been run again under Verilator on the final
