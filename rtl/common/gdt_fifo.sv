@@ -3,19 +3,19 @@ module gdt_fifo #(
   parameter type         data_t = logic,
   parameter int unsigned Depth  = 4
 ) (
-  input  logic  clk_i,
-  input  logic  rst_ni,
-  input  logic  flush_i,
-  input  logic  push_valid_i,
-  output logic  push_ready_o,
-  input  data_t push_data_i,
-  output logic  pop_valid_o,
-  input  logic  pop_ready_i,
-  output data_t pop_data_o,
-  output logic [$clog2(Depth+1)-1:0] count_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic                        flush_i,
+  input  logic                        push_valid_i,
+  output logic                        push_ready_o,
+  input  data_t                       push_data_i,
+  output logic                        pop_valid_o,
+  input  logic                        pop_ready_i,
+  output data_t                       pop_data_o,
+  output logic  [$clog2(Depth+1)-1:0] count_o
 );
 
-  localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
 
   data_t                 storage_q [Depth];
@@ -48,8 +48,10 @@ module gdt_fifo #(
       count_q     <= '0;
     end else begin
       if (push) write_ptr_q <= next_ptr(write_ptr_q);
-      if (pop)  read_ptr_q  <= next_ptr(read_ptr_q);
-      case ({push, pop})
+      if (pop) read_ptr_q <= next_ptr(read_ptr_q);
+      case ({
+        push, pop
+      })
         2'b10:   count_q <= count_q + 1'b1;
         2'b01:   count_q <= count_q - 1'b1;
         default: ;
@@ -63,11 +65,13 @@ module gdt_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_q <= CountWidth'(Depth));
-  a_pop_when_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth));
+  a_pop_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     pop_ready_i && !pop_valid_o |-> count_q == '0);
-  a_push_held : assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  a_push_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     push_valid_i && !push_ready_o |=> push_valid_i);
 `endif
 

@@ -8,15 +8,15 @@ module gdt_ram_1p #(
   input  logic                 ce_i,
   input  logic                 we_i,
   input  logic [AddrWidth-1:0] addr_i,
-  input  logic [Width-1:0]     wdata_i,
-  output logic [Width-1:0]     rdata_o
+  input  logic [    Width-1:0] wdata_i,
+  output logic [    Width-1:0] rdata_o
 );
 
 `ifdef SYNTHESIS
 
   localparam int unsigned MacroDepth = 64;
   localparam int unsigned MacroWidth = 256;
-  localparam int unsigned Macros     = Width / MacroWidth;
+  localparam int unsigned Macros = Width / MacroWidth;
 
   if (Depth != MacroDepth || Width % MacroWidth != 0 || AddrWidth != 6) begin : g_bad_shape
     $error("gdt_ram_1p maps only to 64-deep rows of whole 256-bit macros");
@@ -50,7 +50,8 @@ module gdt_ram_1p #(
 
   assign rdata_o = rdata_q;
 
-  a_addr_in_range : assert property (@(posedge clk_i) ce_i |-> int'(addr_i) < Depth);
+  a_addr_in_range :
+  assert property (@(posedge clk_i) ce_i |-> int'(addr_i) < Depth);
 
 `endif
 

@@ -2,11 +2,11 @@
 module gdt_rr_arb #(
   parameter int unsigned N = 4
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic [N-1:0] req_i,
-  input  logic         advance_i,   // the grant was taken this cycle
-  output logic [N-1:0] grant_o,
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  logic [                    N-1:0] req_i,
+  input  logic                             advance_i,   // the grant was taken this cycle
+  output logic [                    N-1:0] grant_o,
   output logic [$clog2(N > 1 ? N : 2)-1:0] grant_idx_o
 );
 
@@ -41,10 +41,10 @@ module gdt_rr_arb #(
   end
 
 `ifndef SYNTHESIS
-  a_onehot_grant : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(grant_o));
-  a_grant_requested : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (grant_o & ~req_i) == '0);
+  a_onehot_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  a_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
 `endif
 
 endmodule

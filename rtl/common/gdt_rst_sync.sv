@@ -11,7 +11,7 @@ module gdt_rst_sync #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) sync_q <= '0;
-    else         sync_q <= {sync_q[Stages-2:0], 1'b1};
+    else sync_q <= {sync_q[Stages-2:0], 1'b1};
   end
 
   assign rst_no = sync_q[Stages-1];

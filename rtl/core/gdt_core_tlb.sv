@@ -11,64 +11,64 @@ module gdt_core_tlb
   parameter type         req_t  = core_req_t,
   parameter type         rsp_t  = core_rsp_t
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  ctrl_t        ctrl_i,
+  input logic  clk_i,
+  input logic  rst_ni,
+  input ctrl_t ctrl_i,
 
   // core port
-  input  logic         req_valid_i,
-  output logic         req_ready_o,
-  input  req_t         req_i,
-  output logic         hit_valid_o,      // exactly T+2
-  output rsp_t         hit_o,
-  output logic         refill_valid_o,
-  output rsp_t         refill_o,
-  input  rob_idx_t     retire_ptr_i,
-  input  logic         squash_valid_i,
-  input  rob_idx_t     squash_idx_i,
-  input  csr_t         csr_i,
+  input  logic     req_valid_i,
+  output logic     req_ready_o,
+  input  req_t     req_i,
+  output logic     hit_valid_o,     // exactly T+2
+  output rsp_t     hit_o,
+  output logic     refill_valid_o,
+  output rsp_t     refill_o,
+  input  rob_idx_t retire_ptr_i,
+  input  logic     squash_valid_i,
+  input  rob_idx_t squash_idx_i,
+  input  csr_t     csr_i,
 
   // slice lookups: present/admit, presented only in T+2+2j. The answer
   // arrives on slc_rsp_* exactly 5 cycles after the admit cycle, and the
   // refill lane carries it one cycle later (T+8+2k).
-  output logic         slc_req_valid_o,
-  input  logic         slc_req_ready_i,
-  output slice_req_t   slc_req_o,
-  input  logic         slc_rsp_valid_i,
-  input  slice_rsp_t   slc_rsp_i,
+  output logic       slc_req_valid_o,
+  input  logic       slc_req_ready_i,
+  output slice_req_t slc_req_o,
+  input  logic       slc_rsp_valid_i,
+  input  slice_rsp_t slc_rsp_i,
 
   // promotion records to the slices (valid/ready)
-  output logic         prm_valid_o,
-  input  logic         prm_ready_i,
-  output promo_t       prm_o,
+  output logic   prm_valid_o,
+  input  logic   prm_ready_i,
+  output promo_t prm_o,
 
   // walk-cache fills to the walk scheduler (valid/ready), in retire order
-  output logic         wc_fill_valid_o,
-  input  logic         wc_fill_ready_i,
-  output wc_fill_t     wc_fill_o,
+  output logic     wc_fill_valid_o,
+  input  logic     wc_fill_ready_i,
+  output wc_fill_t wc_fill_o,
 
   // walks (valid/ready); results are broadcast to every core and always sunk
-  output logic         walk_req_valid_o,
-  input  logic         walk_req_ready_i,
-  output walk_req_t    walk_req_o,
-  input  logic         walk_rsp_valid_i,
-  input  walk_rsp_t    walk_rsp_i,
-  output logic [MaxMissEntries-1:0] miss_live_o,     // entry still has a live waiter
+  output logic walk_req_valid_o,
+  input logic walk_req_ready_i,
+  output walk_req_t walk_req_o,
+  input logic walk_rsp_valid_i,
+  input walk_rsp_t walk_rsp_i,
+  output logic [MaxMissEntries-1:0] miss_live_o,  // entry still has a live waiter
   output logic [MaxMissEntries-1:0] miss_nonspec_o,  // oldest live waiter is at the head or not speculative
 
   // fences to the shootdown engine (valid/ready), sent only when the fence's
   // ROB index equals the retire pointer; fence_done_i pulses once per fence
-  output logic         fence_valid_o,
-  input  logic         fence_ready_i,
-  output fence_req_t   fence_o,
-  input  logic         fence_done_i,
+  output logic       fence_valid_o,
+  input  logic       fence_ready_i,
+  output fence_req_t fence_o,
+  input  logic       fence_done_i,
 
   // tree leaf
-  input  logic         inv_valid_i,
-  input  inv_flit_t    inv_flit_i,
-  output logic         ack_valid_o,
-  input  logic         ack_ready_i,
-  output inv_flit_t    ack_flit_o,
+  input  logic      inv_valid_i,
+  input  inv_flit_t inv_flit_i,
+  output logic      ack_valid_o,
+  input  logic      ack_ready_i,
+  output inv_flit_t ack_flit_o,
 
   output core_events_t events_o
 );
@@ -160,15 +160,15 @@ module gdt_core_tlb
     decode.gmxr     = csr_i.mstatus_mxr;
     if (req_i.virt) begin
       canonical = guest_sv39 ? canonical_sv39 : canonical_sv48;
-      if (guest_bad)         decode.kind = KindFault;
-      else if (guest_bare)   decode.kind = KindBare;
+      if (guest_bad) decode.kind = KindFault;
+      else if (guest_bare) decode.kind = KindBare;
       else if (guest_g_only) decode.kind = gpa_in_range ? KindLookup : KindGuest;
-      else                   decode.kind = canonical ? KindLookup : KindFault;
+      else decode.kind = canonical ? KindLookup : KindFault;
     end else begin
       canonical = host_sv39 ? canonical_sv39 : canonical_sv48;
       if ((req_i.priv == PrivM) || host_bare) decode.kind = KindBare;
-      else if (host_bad || !canonical)        decode.kind = KindFault;
-      else                                    decode.kind = KindLookup;
+      else if (host_bad || !canonical) decode.kind = KindFault;
+      else decode.kind = KindLookup;
     end
   end
 
@@ -368,11 +368,11 @@ module gdt_core_tlb
     case (s2_decode_q.kind)
       KindBare: begin
         if (s2_req_q.va[XLEN-1:PaWidth] != '0) answer.cause = access_fault_cause(s2_req_q.access);
-        else                                   answer.pa    = s2_req_q.va[PaWidth-1:0];
+        else answer.pa = s2_req_q.va[PaWidth-1:0];
       end
       KindLookup: begin
         if (!hit_perm_ok) answer.cause = page_fault_cause(s2_req_q.access);
-        else              answer.pa    = make_pa(hit_entry, s2_req_q.va);
+        else answer.pa = make_pa(hit_entry, s2_req_q.va);
       end
       KindGuest: begin
         answer.cause = guest_page_fault_cause(s2_req_q.access);
@@ -530,22 +530,33 @@ module gdt_core_tlb
   end
 
 `ifndef SYNTHESIS
-  a_ready_low_in_fence : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fence_busy |-> !req_ready_o);
-  a_hit_or_miss : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hit_valid_o |-> !miss_valid);
-  a_scopes_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ready_low_in_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_busy |-> !req_ready_o);
+  a_hit_or_miss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_valid_o |-> !miss_valid);
+  a_scopes_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     inv_valid_i |-> inv_flit_i.kind == FlitScope || inv_flit_i.leaf != leaf_id_t'(CoreId));
-  a_one_group_acked : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_one_group_acked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     inv_apply && inv_flit_i.last |-> !ack_pending_q || ack_ready_i);
-  a_ack_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(ack_flit_o));
-  a_prm_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(prm_o));
-  a_wc_fill_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wc_fill_valid_o && !wc_fill_ready_i |=> wc_fill_valid_o && $stable(wc_fill_o));
-  a_inflight_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inflight <= 2'd2);
+  a_ack_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(
+    ack_flit_o
+  ));
+  a_prm_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(
+    prm_o
+  ));
+  a_wc_fill_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wc_fill_valid_o && !wc_fill_ready_i |=> wc_fill_valid_o && $stable(
+    wc_fill_o
+  ));
+  a_inflight_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight <= 2'd2);
 `endif
 
 endmodule

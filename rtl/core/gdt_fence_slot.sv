@@ -10,24 +10,24 @@ module gdt_fence_slot
   parameter int unsigned CoreId     = 0,
   parameter int unsigned QueueDepth = 4
 ) (
-  input  logic       clk_i,
-  input  logic       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // accepted fence (T)
-  input  logic       accept_i,
-  input  logic [PageOffWidth+VpnWidth-1:PageOffWidth-2] rs1_i,  // page of a VA or GPA/4
-  input  asid_t      rs2_i,
-  input  logic       rs1_zero_i,
-  input  logic       rs2_zero_i,
-  input  access_e    access_i,
-  input  logic       virt_i,
-  input  rob_idx_t   rob_i,
-  input  vmid_t      vmid_i,
-  output logic       busy_o,
+  input  logic                                              accept_i,
+  input  logic     [PageOffWidth+VpnWidth-1:PageOffWidth-2] rs1_i,       // page of a VA or GPA/4
+  input  asid_t                                             rs2_i,
+  input  logic                                              rs1_zero_i,
+  input  logic                                              rs2_zero_i,
+  input  access_e                                           access_i,
+  input  logic                                              virt_i,
+  input  rob_idx_t                                          rob_i,
+  input  vmid_t                                             vmid_i,
+  output logic                                              busy_o,
 
-  input  rob_idx_t   retire_ptr_i,
-  input  logic       squash_valid_i,
-  input  rob_idx_t   squash_idx_i,
+  input rob_idx_t retire_ptr_i,
+  input logic     squash_valid_i,
+  input rob_idx_t squash_idx_i,
 
   // shootdown engine
   output logic       fence_valid_o,
@@ -36,23 +36,22 @@ module gdt_fence_slot
   input  logic       fence_done_i,
 
   // answer through the refill lane
-  output logic       ack_valid_o,
-  output rob_idx_t   ack_rob_o,
-  input  logic       ack_taken_i
+  output logic     ack_valid_o,
+  output rob_idx_t ack_rob_o,
+  input  logic     ack_taken_i
 );
 
   localparam int unsigned PtrWidth = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
 
   typedef logic [PageOffWidth+VpnWidth-1:PageOffWidth-2] fence_addr_t;
   typedef logic [PtrWidth-1:0] ptr_t;
-  typedef logic [PtrWidth:0]   count_t;
+  typedef logic [PtrWidth:0] count_t;
 
   // Scope of a fence. The VVMA forms (and SFENCE.VMA with V = 1) use the VMID
   // of hgatp. HFENCE.GVMA takes its VMID from rs2, and rs1 holds the guest
   // physical address shifted right by two, so its page is rs1[47:10].
   function automatic scope_t fence_scope(access_e access, fence_addr_t rs1, asid_t rs2,
-                                         logic rs1_zero, logic rs2_zero, logic virt,
-                                         vmid_t vmid);
+                                         logic rs1_zero, logic rs2_zero, logic virt, vmid_t vmid);
     scope_t scope;
     scope      = '0;
     scope.vpn  = rs1[PageOffWidth+VpnWidth-1:PageOffWidth];
@@ -62,18 +61,18 @@ module gdt_fence_slot
       AccHfenceVvma, AccHinvalVvma: begin
         scope.virt = 1'b1;
         if (rs1_zero && rs2_zero) scope.kind = ScopeVmid;
-        else if (rs1_zero)        scope.kind = ScopeAsid;
-        else if (rs2_zero)        scope.kind = ScopeAddr;
-        else                      scope.kind = ScopeAddrAsid;
+        else if (rs1_zero) scope.kind = ScopeAsid;
+        else if (rs2_zero) scope.kind = ScopeAddr;
+        else scope.kind = ScopeAddrAsid;
       end
       AccHfenceGvma, AccHinvalGvma: begin
         scope.virt = 1'b1;
         scope.asid = '0;
         scope.vpn  = rs1[PageOffWidth+VpnWidth-3:PageOffWidth-2];
         scope.vmid = vmid_t'(rs2);
-        if (rs2_zero)       scope.kind = ScopeAll;
-        else if (rs1_zero)  scope.kind = ScopeVmid;
-        else                scope.kind = ScopeGpa;
+        if (rs2_zero) scope.kind = ScopeAll;
+        else if (rs1_zero) scope.kind = ScopeVmid;
+        else scope.kind = ScopeGpa;
         if (rs2_zero || rs1_zero) scope.vpn = '0;
       end
       AccSfenceWInval, AccSfenceInvalIr: begin
@@ -86,9 +85,9 @@ module gdt_fence_slot
         scope.virt = virt;
         if (!virt) scope.vmid = '0;
         if (rs1_zero && rs2_zero) scope.kind = virt ? ScopeVmid : ScopeAll;
-        else if (rs1_zero)        scope.kind = ScopeAsid;
-        else if (rs2_zero)        scope.kind = ScopeAddr;
-        else                      scope.kind = ScopeAddrAsid;
+        else if (rs1_zero) scope.kind = ScopeAsid;
+        else if (rs2_zero) scope.kind = ScopeAddr;
+        else scope.kind = ScopeAddrAsid;
       end
     endcase
     if (rs1_zero && !(access inside {AccHfenceGvma, AccHinvalGvma})) scope.vpn = '0;
@@ -175,8 +174,7 @@ module gdt_fence_slot
     ack_idx  = head_q;
     ack_any  = 1'b0;
     for (int unsigned k = 0; k < QueueDepth; k++) begin
-      if (!ack_any && answer_now[wrap(int'(head_q) + k)] &&
-          !squash_hit[wrap(int'(head_q) + k)]) begin
+      if (!ack_any && answer_now[wrap(int'(head_q)+k)] && !squash_hit[wrap(int'(head_q)+k)]) begin
         ack_any  = 1'b1;
         ack_idx  = wrap(int'(head_q) + k);
       end
@@ -227,7 +225,7 @@ module gdt_fence_slot
         answer_n[tail]  = answered_at_queue(access_i);
         started_n[tail] = 1'b0;
         silent_n[tail]  = 1'b0;
-        holds_q[tail]   <= !answered_at_queue(access_i);
+        holds_q[tail] <= !answered_at_queue(access_i);
       end
 
       valid_q   <= valid_n;
@@ -255,21 +253,30 @@ module gdt_fence_slot
   assign busy_o = ((valid_q & holds_q) != '0) || (full && is_fence(access_i));
 
 `ifndef SYNTHESIS
-  a_accept_when_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    accept_i |-> !busy_o);
-  a_fence_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fence_valid_o && !fence_ready_i |=> fence_valid_o && $stable(fence_o));
-  a_done_when_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fence_done_i |-> sent_q && !done_q);
-  a_taken_when_offered : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ack_taken_i |-> ack_valid_o);
-  a_count_matches : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_q <= count_t'(QueueDepth) && $countones(valid_q) == int'(count_q));
-  a_sent_is_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_accept_when_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_i |-> !busy_o);
+  a_fence_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_valid_o && !fence_ready_i |=> fence_valid_o && $stable(
+    fence_o
+  ));
+  a_done_when_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_done_i |-> sent_q && !done_q);
+  a_taken_when_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_taken_i |-> ack_valid_o);
+  a_count_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q <= count_t'(QueueDepth) && $countones(
+    valid_q
+  ) == int'(count_q));
+  a_sent_is_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     sent_q |-> valid_q[head_q] && started_q[head_q]);
-  a_no_answer_when_squashed : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ack_valid_o |-> !(squash_valid_i && rob_squashed(ack_rob_o, squash_idx_i, retire_ptr_i) &&
-                      !started_q[ack_idx]));
+  a_no_answer_when_squashed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_valid_o |-> !(squash_valid_i && rob_squashed(
+    ack_rob_o, squash_idx_i, retire_ptr_i
+  ) && !started_q[ack_idx]));
 `endif
 
 endmodule

@@ -6,14 +6,14 @@ module gdt_hit_pick
 #(
   parameter int unsigned Entries = 16
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  logic [Entries-1:0] usable_i,
-  input  logic [Entries-1:0] perm_good_i,
-  input  tlb_entry_t         entry_i [Entries],
-  output logic               hit_o,
-  output logic               hit_perm_ok_o,
-  output tlb_entry_t         hit_entry_o
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic       [Entries-1:0] usable_i,
+  input  logic       [Entries-1:0] perm_good_i,
+  input  tlb_entry_t               entry_i      [Entries],
+  output logic                     hit_o,
+  output logic                     hit_perm_ok_o,
+  output tlb_entry_t               hit_entry_o
 );
 
   logic [Entries-1:0] select;
@@ -58,8 +58,8 @@ module gdt_hit_pick
   assign hit_entry_o   = hit_entry_q;
 
 `ifndef SYNTHESIS
-  a_one_select : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(select_q));
+  a_one_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select_q));
 `endif
 
 endmodule

@@ -8,19 +8,19 @@ module gdt_l1_tlb
 #(
   parameter int unsigned Entries = 64
 ) (
-  input  logic       clk_i,
-  input  logic       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // lookup, compared in T+1
-  input  logic       lookup_valid_i,
-  input  vpn_t       lookup_vpn_i,
-  input  tlb_ctx_t   lookup_ctx_i,
-  input  logic       lookup_shared_i,
-  input  access_e    lookup_access_i,
-  input  priv_e      lookup_priv_i,
-  input  logic       lookup_sum_i,
-  input  logic       lookup_mxr_i,
-  input  logic       lookup_gmxr_i,
+  input logic     lookup_valid_i,
+  input vpn_t     lookup_vpn_i,
+  input tlb_ctx_t lookup_ctx_i,
+  input logic     lookup_shared_i,
+  input access_e  lookup_access_i,
+  input priv_e    lookup_priv_i,
+  input logic     lookup_sum_i,
+  input logic     lookup_mxr_i,
+  input logic     lookup_gmxr_i,
 
   // selected hit in T+2
   output logic       hit_o,
@@ -28,12 +28,12 @@ module gdt_l1_tlb
   output tlb_entry_t hit_entry_o,
 
   // invalidation compare
-  input  logic       inv_valid_i,
-  input  scope_t     inv_scope_i,
+  input logic   inv_valid_i,
+  input scope_t inv_scope_i,
 
   // promotion
-  input  logic       insert_valid_i,
-  input  tlb_entry_t insert_entry_i
+  input logic       insert_valid_i,
+  input tlb_entry_t insert_entry_i
 );
 
   localparam int unsigned IdxWidth = (Entries > 1) ? $clog2(Entries) : 1;
@@ -160,12 +160,12 @@ module gdt_l1_tlb
     end
   end
 
-  a_target_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    insert_ok |-> $onehot(target));
-  a_no_duplicate : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    duplicate == '0);
-  a_rr_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    int'(rr_ptr_q) < Entries);
+  a_target_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) insert_ok |-> $onehot(target));
+  a_no_duplicate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) duplicate == '0);
+  a_rr_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(rr_ptr_q) < Entries);
 `endif
 
 endmodule

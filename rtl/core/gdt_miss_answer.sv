@@ -5,64 +5,64 @@
 module gdt_miss_answer
   import gdt_pkg::*;
 #(
-  parameter type         rsp_t   = core_rsp_t,
-  parameter int unsigned Entries = 8,
-  parameter int unsigned Waiters = 16,
+  parameter  type         rsp_t         = core_rsp_t,
+  parameter  int unsigned Entries       = 8,
+  parameter  int unsigned Waiters       = 16,
   localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
   localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  rob_idx_t                        retire_ptr_i,
-  input  logic                            squash_valid_i,
-  input  rob_idx_t                        squash_idx_i,
-  input  logic                            inv_apply_i,
+  input logic     clk_i,
+  input logic     rst_ni,
+  input rob_idx_t retire_ptr_i,
+  input logic     squash_valid_i,
+  input rob_idx_t squash_idx_i,
+  input logic     inv_apply_i,
 
   // waiters
-  input  logic [Waiters-1:0]              pending_i,
-  input  logic [Waiters-1:0]              live_i,
-  input  logic [Waiters-1:0]              squash_i,
-  input  logic [Waiters-1:0][Waiters-1:0] older_i,
-  input  logic [EntryIdWidth-1:0]         entry_i  [Waiters],
-  input  rob_idx_t [Waiters-1:0]          rob_i,
-  input  access_e                         access_i [Waiters],
-  input  priv_e                           priv_i   [Waiters],
-  input  logic [Waiters-1:0]              sum_i,
-  input  logic [Waiters-1:0]              mxr_i,
-  input  logic [Waiters-1:0]              gmxr_i,
-  input  logic [PageOffWidth-1:0]         offset_i [Waiters],
+  input logic     [     Waiters-1:0]              pending_i,
+  input logic     [     Waiters-1:0]              live_i,
+  input logic     [     Waiters-1:0]              squash_i,
+  input logic     [     Waiters-1:0][Waiters-1:0] older_i,
+  input logic     [EntryIdWidth-1:0]              entry_i  [Waiters],
+  input rob_idx_t [     Waiters-1:0]              rob_i,
+  input access_e                                  access_i [Waiters],
+  input priv_e                                    priv_i   [Waiters],
+  input logic     [     Waiters-1:0]              sum_i,
+  input logic     [     Waiters-1:0]              mxr_i,
+  input logic     [     Waiters-1:0]              gmxr_i,
+  input logic     [PageOffWidth-1:0]              offset_i [Waiters],
 
   // held results
-  input  logic [Entries-1:0]              answer_i,
-  input  vpn_t                            vpn_i      [Entries],
-  input  tlb_entry_t                      trans_i    [Entries],
-  input  logic [Entries-1:0]              fault_i,
-  input  cause_e                          cause_i    [Entries],
-  input  pa_t                             gpa_i      [Entries],
-  input  logic [Entries-1:0]              implicit_i,
-  input  logic [Entries-1:0]              update_i,
-  input  ad_kind_e                        ad_kind_i  [Entries],
+  input logic       [Entries-1:0] answer_i,
+  input vpn_t                     vpn_i     [Entries],
+  input tlb_entry_t               trans_i   [Entries],
+  input logic       [Entries-1:0] fault_i,
+  input cause_e                   cause_i   [Entries],
+  input pa_t                      gpa_i     [Entries],
+  input logic       [Entries-1:0] implicit_i,
+  input logic       [Entries-1:0] update_i,
+  input ad_kind_e                 ad_kind_i [Entries],
 
   // L2 hit answered in this cycle
-  input  logic                            slice_answer_i,
-  input  logic [EntryIdWidth-1:0]         slice_index_i,
-  input  logic [WaiterIdWidth-1:0]        slice_waiter_i,
-  input  tlb_entry_t                      slice_entry_i,
+  input logic                           slice_answer_i,
+  input logic       [ EntryIdWidth-1:0] slice_index_i,
+  input logic       [WaiterIdWidth-1:0] slice_waiter_i,
+  input tlb_entry_t                     slice_entry_i,
 
-  input  logic                            fence_ack_valid_i,
-  input  rob_idx_t                        fence_ack_rob_i,
-  output logic                            fence_ack_taken_o,
+  input  logic     fence_ack_valid_i,
+  input  rob_idx_t fence_ack_rob_i,
+  output logic     fence_ack_taken_o,
 
   // waiter answered in this cycle
-  output logic                            answer_valid_o,
-  output logic [WaiterIdWidth-1:0]        answer_index_o,
-  output logic                            hold_o,
+  output logic                     answer_valid_o,
+  output logic [WaiterIdWidth-1:0] answer_index_o,
+  output logic                     hold_o,
 
-  output logic                            refill_valid_o,
-  output rsp_t                            refill_o
+  output logic refill_valid_o,
+  output rsp_t refill_o
 );
 
-  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [EntryIdWidth-1:0] entry_id_t;
   typedef logic [WaiterIdWidth-1:0] waiter_id_t;
 
   typedef struct packed {
@@ -192,41 +192,41 @@ module gdt_miss_answer
   end
 
   gdt_miss_refill #(
-    .rsp_t (rsp_t)
+    .rsp_t(rsp_t)
   ) u_refill (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .retire_ptr_i    (retire_ptr_i),
-    .squash_valid_i  (squash_valid_i),
-    .squash_idx_i    (squash_idx_i),
-    .load_i          (slice_answer_i || fence_ack_valid_i || pending_take),
-    .fence_ack_i     (fence_ack_taken_o),
-    .fence_ack_rob_i (fence_ack_rob_i),
-    .slice_i         (slice_answer_i),
-    .slice_rob_i     (rob_i[slice_waiter_i]),
-    .slice_access_i  (access_i[slice_waiter_i]),
-    .slice_priv_i    (priv_i[slice_waiter_i]),
-    .slice_sum_i     (sum_i[slice_waiter_i]),
-    .slice_mxr_i     (mxr_i[slice_waiter_i]),
-    .slice_gmxr_i    (gmxr_i[slice_waiter_i]),
-    .slice_va_i      (slice_va),
-    .slice_trans_i   (slice_entry_i),
-    .rob_i           (held.rob),
-    .access_i        (held.access),
-    .priv_i          (held.priv),
-    .sum_i           (held.sum),
-    .mxr_i           (held.mxr),
-    .gmxr_i          (held.gmxr),
-    .va_i            (held.va),
-    .trans_i         (held.trans),
-    .fault_i         (held.fault),
-    .fault_kind_i    (held.cause),
-    .gpa_i           (held.gpa),
-    .implicit_i      (held.implicit),
-    .update_i        (held.update),
-    .ad_kind_i       (held.ad_kind),
-    .refill_valid_o  (refill_valid_o),
-    .refill_o        (refill_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .retire_ptr_i   (retire_ptr_i),
+    .squash_valid_i (squash_valid_i),
+    .squash_idx_i   (squash_idx_i),
+    .load_i         (slice_answer_i || fence_ack_valid_i || pending_take),
+    .fence_ack_i    (fence_ack_taken_o),
+    .fence_ack_rob_i(fence_ack_rob_i),
+    .slice_i        (slice_answer_i),
+    .slice_rob_i    (rob_i[slice_waiter_i]),
+    .slice_access_i (access_i[slice_waiter_i]),
+    .slice_priv_i   (priv_i[slice_waiter_i]),
+    .slice_sum_i    (sum_i[slice_waiter_i]),
+    .slice_mxr_i    (mxr_i[slice_waiter_i]),
+    .slice_gmxr_i   (gmxr_i[slice_waiter_i]),
+    .slice_va_i     (slice_va),
+    .slice_trans_i  (slice_entry_i),
+    .rob_i          (held.rob),
+    .access_i       (held.access),
+    .priv_i         (held.priv),
+    .sum_i          (held.sum),
+    .mxr_i          (held.mxr),
+    .gmxr_i         (held.gmxr),
+    .va_i           (held.va),
+    .trans_i        (held.trans),
+    .fault_i        (held.fault),
+    .fault_kind_i   (held.cause),
+    .gpa_i          (held.gpa),
+    .implicit_i     (held.implicit),
+    .update_i       (held.update),
+    .ad_kind_i      (held.ad_kind),
+    .refill_valid_o (refill_valid_o),
+    .refill_o       (refill_o)
   );
 
   // a pending waiter is known to exist from the oldest pick
@@ -234,16 +234,19 @@ module gdt_miss_answer
   assign unused_bits = ^{first_found};
 
 `ifndef SYNTHESIS
-  a_pending_in_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_pending_in_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     pending_take |-> answer_i[entry_i[pick_index]]);
-  a_pending_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_found == (|(pending_i & live_i)));
-  a_answer_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_pending_pick_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_found == (|(pending_i & live_i)));
+  a_answer_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     pending_take |-> pending_i[pick_index] && !squash_i[pick_index]);
-  a_slice_not_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_slice_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     slice_answer_i |-> !pending_i[slice_waiter_i]);
-  a_hold_while_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_left != '0 |=> hold_o);
+  a_hold_while_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_left != '0 |=> hold_o);
 `endif
 
 endmodule

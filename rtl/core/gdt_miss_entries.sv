@@ -10,87 +10,87 @@
 module gdt_miss_entries
   import gdt_pkg::*;
 #(
-  parameter int unsigned Entries = 8,
-  parameter int unsigned Waiters = 16,
+  parameter  int unsigned Entries       = 8,
+  parameter  int unsigned Waiters       = 16,
   localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
   localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // allocation of a new miss
-  input  logic                    alloc_i,
-  input  logic [EntryIdWidth-1:0] alloc_index_i,
-  input  vpn_t                    alloc_vpn_i,
-  input  tlb_ctx_t                alloc_ctx_i,
-  input  logic                    alloc_needs_d_i,
-  input  logic                    alloc_admit_i,    // its lookup is admitted in the same cycle
+  input logic                        alloc_i,
+  input logic     [EntryIdWidth-1:0] alloc_index_i,
+  input vpn_t                        alloc_vpn_i,
+  input tlb_ctx_t                    alloc_ctx_i,
+  input logic                        alloc_needs_d_i,
+  input logic                        alloc_admit_i,    // its lookup is admitted in the same cycle
 
   // lookup admitted this cycle
-  input  logic                    admit_i,
-  input  logic [EntryIdWidth-1:0] admit_index_i,
+  input logic                    admit_i,
+  input logic [EntryIdWidth-1:0] admit_index_i,
 
   // slice answer
-  input  logic                    slice_valid_i,
-  input  logic [EntryIdWidth-1:0] slice_index_i,
-  input  logic                    slice_drop_i,
-  input  logic                    slice_usable_i,
-  input  logic                    slice_answer_i,
-  input  tlb_entry_t              slice_entry_i,
+  input logic                          slice_valid_i,
+  input logic       [EntryIdWidth-1:0] slice_index_i,
+  input logic                          slice_drop_i,
+  input logic                          slice_usable_i,
+  input logic                          slice_answer_i,
+  input tlb_entry_t                    slice_entry_i,
 
   // walk request and result
-  input  logic                    walk_load_i,
-  input  logic [EntryIdWidth-1:0] walk_index_i,
-  input  logic                    walk_commit_i,
-  input  logic [WaiterIdWidth-1:0] walk_waiter_i,
-  input  logic                    withdraw_i,       // held walk request withdrawn
-  input  logic [EntryIdWidth-1:0] withdraw_index_i,
-  input  logic [Entries-1:0]      walk_target_i,
-  input  logic [Entries-1:0]      walk_drop_i,
-  input  walk_rsp_t               walk_rsp_i,
-  input  logic [Waiters-1:0]      walk_refused_i,   // answered now from an update outcome
+  input logic                          walk_load_i,
+  input logic      [ EntryIdWidth-1:0] walk_index_i,
+  input logic                          walk_commit_i,
+  input logic      [WaiterIdWidth-1:0] walk_waiter_i,
+  input logic                          withdraw_i,        // held walk request withdrawn
+  input logic      [ EntryIdWidth-1:0] withdraw_index_i,
+  input logic      [      Entries-1:0] walk_target_i,
+  input logic      [      Entries-1:0] walk_drop_i,
+  input walk_rsp_t                     walk_rsp_i,
+  input logic      [      Waiters-1:0] walk_refused_i,    // answered now from an update outcome
 
   // leaf
-  input  logic                    inv_apply_i,
-  input  scope_t                  inv_scope_i,
+  input logic   inv_apply_i,
+  input scope_t inv_scope_i,
 
   // waiters
-  input  logic [Waiters-1:0]      member_i    [Entries],
-  input  logic [Waiters-1:0]      live_next_i [Entries],
-  input  logic [Waiters-1:0]      pending_i,
-  output logic [Waiters-1:0]      pending_set_o,
-  output logic [Waiters-1:0]      pending_clear_o,
+  input  logic [Waiters-1:0] member_i       [Entries],
+  input  logic [Waiters-1:0] live_next_i    [Entries],
+  input  logic [Waiters-1:0] pending_i,
+  output logic [Waiters-1:0] pending_set_o,
+  output logic [Waiters-1:0] pending_clear_o,
 
   // state by kind
-  output logic [Entries-1:0]      free_o,
-  output logic [Entries-1:0]      lookup_o,      // waits to present its L2 lookup
-  output logic [Entries-1:0]      slice_o,       // lookup admitted, slice answer outstanding
-  output logic [Entries-1:0]      walk_req_o,    // L2 missed, walk request not yet issued
-  output logic [Entries-1:0]      walk_o,        // walk request issued, result outstanding
-  output logic [Entries-1:0]      answer_o,      // holds a result, waiters being answered
-  output logic [Entries-1:0]      park_o,        // waits for a waiter at the retire pointer
-  output logic [Entries-1:0]      commit_o,      // walk request or walk is a commit walk
-  output logic [WaiterIdWidth-1:0] commit_waiter_o [Entries],
+  output logic [Entries-1:0] free_o,
+  output logic [Entries-1:0] lookup_o,  // waits to present its L2 lookup
+  output logic [Entries-1:0] slice_o,  // lookup admitted, slice answer outstanding
+  output logic [Entries-1:0] walk_req_o,  // L2 missed, walk request not yet issued
+  output logic [Entries-1:0] walk_o,  // walk request issued, result outstanding
+  output logic [Entries-1:0] answer_o,  // holds a result, waiters being answered
+  output logic [Entries-1:0] park_o,  // waits for a waiter at the retire pointer
+  output logic [Entries-1:0] commit_o,  // walk request or walk is a commit walk
+  output logic [WaiterIdWidth-1:0] commit_waiter_o[Entries],
 
-  output logic [Entries-1:0]      due_o,         // a waiting lookup may present this cycle
-  output logic [Entries-1:0]      retry_next_o,  // due next cycle, unless this cycle's squash frees it
-  output logic [Entries-1:0]      poison_o,
-  output logic [Entries-1:0]      older_than_o [Entries],   // [e][i]: i was allocated before e
+  output logic [Entries-1:0] due_o,  // a waiting lookup may present this cycle
+  output logic [Entries-1:0] retry_next_o,  // due next cycle, unless this cycle's squash frees it
+  output logic [Entries-1:0] poison_o,
+  output logic [Entries-1:0] older_than_o[Entries],  // [e][i]: i was allocated before e
 
   // key and result
-  output vpn_t                    vpn_o      [Entries],
-  output tlb_ctx_t                ctx_o      [Entries],
-  output logic [Entries-1:0]      needs_d_o,
-  output tlb_entry_t              trans_o    [Entries],
-  output logic [Entries-1:0]      fault_o,
-  output cause_e                  cause_o    [Entries],
-  output pa_t                     gpa_o      [Entries],
-  output logic [Entries-1:0]      implicit_o,
-  output logic [Entries-1:0]      update_o,
-  output ad_kind_e                ad_kind_o  [Entries]
+  output vpn_t                     vpn_o     [Entries],
+  output tlb_ctx_t                 ctx_o     [Entries],
+  output logic       [Entries-1:0] needs_d_o,
+  output tlb_entry_t               trans_o   [Entries],
+  output logic       [Entries-1:0] fault_o,
+  output cause_e                   cause_o   [Entries],
+  output pa_t                      gpa_o     [Entries],
+  output logic       [Entries-1:0] implicit_o,
+  output logic       [Entries-1:0] update_o,
+  output ad_kind_e                 ad_kind_o [Entries]
 );
 
-  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [EntryIdWidth-1:0] entry_id_t;
   typedef logic [WaiterIdWidth-1:0] waiter_id_t;
 
   typedef enum logic [2:0] {
@@ -360,50 +360,66 @@ module gdt_miss_entries
   assign unused_bits = ^{walk_rsp_i};
 
 `ifndef SYNTHESIS
-  logic [Waiters-1:0] member_past [Entries];
+  logic [Waiters-1:0] member_past[Entries];
 
   always_ff @(posedge clk_i) begin
     member_past <= member_i;
   end
 
-  a_alloc_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i |-> state_q[alloc_index_i] == EntFree);
-  a_slice_outstanding : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_slice_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     slice_valid_i |-> state_q[slice_index_i] == EntSlice);
-  a_walk_load_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_walk_load_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_load_i |-> state_q[walk_index_i] inside {EntWalkReq, EntPark});
-  a_pending_set_new : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (pending_set_o & pending_i) == '0);
-  a_commit_from_park : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_pending_set_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_set_o & pending_i) == '0);
+  a_commit_from_park :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_load_i |-> walk_commit_i == (state_q[walk_index_i] == EntPark));
-  a_commit_waiter_member : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_commit_waiter_member :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_load_i && walk_commit_i |-> member_i[walk_index_i][walk_waiter_i]);
-  a_withdraw_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_withdraw_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     withdraw_i |-> walk_o[withdraw_index_i] && !walk_target_i[withdraw_index_i]);
-  a_withdraw_no_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_withdraw_no_waiter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     withdraw_i |-> live_next_i[withdraw_index_i] == '0);
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_assert
-    a_state_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_state_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[e] inside {EntFree, EntLookup, EntSlice, EntWalkReq, EntWalk, EntAnswer,
                          EntPark});
-    a_retry_next : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_retry_next :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       (retry_next_o[e] && (|live_next_i[e])) == (state_d[e] == EntLookup && due_d[e]));
-    a_walk_target_state : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_walk_target_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_target_i[e] |-> state_q[e] == EntWalk);
-    a_free_no_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_free_no_waiter :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[e] == EntFree |-> member_i[e] == '0);
-    a_park_not_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_park_not_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[e] == EntPark |-> (member_i[e] & pending_i) == '0);
-    a_park_no_result : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_park_no_result :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[e] == EntPark |-> !walk_target_i[e] &&
                                 !(slice_valid_i && slice_index_i == entry_id_t'(e)));
-    a_park_after_update : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_park_after_update :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[e] != EntPark && state_d[e] == EntPark |->
         update_q[e] || (walk_target_i[e] && walk_update));
     // a commit walk keeps exactly the waiters it was sent with
-    a_commit_no_new_member : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_o[e] && $past(commit_o[e]) |-> (member_i[e] & ~member_past[e]) == '0);
+    a_commit_no_new_member :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o[e] && $past(
+      commit_o[e]
+    ) |-> (member_i[e] & ~member_past[e]) == '0);
   end
 `endif
 

@@ -13,22 +13,22 @@ module gdt_miss_handler
   parameter int unsigned CoreId = 0,
   parameter type         rsp_t  = core_rsp_t
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  ctrl_t        ctrl_i,
-  input  csr_t         csr_i,
+  input logic  clk_i,
+  input logic  rst_ni,
+  input ctrl_t ctrl_i,
+  input csr_t  csr_i,
 
   // T+2 miss from the lookup pipeline: the request missed the L1 and the
   // shadow buffer (or a store found D clear) and needs a translation. The
   // miss handler must take it in this cycle; gdt_core_tlb only accepts a
   // request at T when room_o allowed it. A miss that this cycle's squash
   // covers still comes, and gets an entry and a lookup but no waiter.
-  input  logic         miss_valid_i,
-  input  core_req_t    miss_req_i,
-  input  tlb_ctx_t     miss_ctx_i,
-  input  logic         miss_sum_i,
-  input  logic         miss_mxr_i,
-  input  logic         miss_gmxr_i,
+  input logic      miss_valid_i,
+  input core_req_t miss_req_i,
+  input tlb_ctx_t  miss_ctx_i,
+  input logic      miss_sum_i,
+  input logic      miss_mxr_i,
+  input logic      miss_gmxr_i,
 
   // Room for new requests, judged by gdt_core_tlb together with the number
   // of requests in T+1 and T+2 (inflight_i, 0 to 2). room_o: a request of
@@ -36,62 +36,62 @@ module gdt_miss_handler
   // equals the retire pointer (uses the reserved entry and waiter slot).
   // hold_o: the refill lane has answers waiting and wants a free cycle, so
   // gdt_core_tlb withholds ready this cycle.
-  input  logic [1:0]   inflight_i,
-  output logic         room_o,
-  output logic         room_head_o,
-  output logic         hold_o,
+  input  logic [1:0] inflight_i,
+  output logic       room_o,
+  output logic       room_head_o,
+  output logic       hold_o,
 
-  input  rob_idx_t     retire_ptr_i,
-  input  logic         squash_valid_i,
-  input  rob_idx_t     squash_idx_i,
+  input rob_idx_t retire_ptr_i,
+  input logic     squash_valid_i,
+  input rob_idx_t squash_idx_i,
 
   // refill lane, owned here. L2-hit answers take their fixed cycle; fence
   // acknowledgments go first in free cycles, then walk answers.
-  output logic         refill_valid_o,
-  output rsp_t         refill_o,
-  input  logic         fence_ack_valid_i,
-  input  rob_idx_t     fence_ack_rob_i,
-  output logic         fence_ack_taken_o,
+  output logic     refill_valid_o,
+  output rsp_t     refill_o,
+  input  logic     fence_ack_valid_i,
+  input  rob_idx_t fence_ack_rob_i,
+  output logic     fence_ack_taken_o,
 
   // every translation that reaches the miss handler, owned by its oldest
   // live waiter per L1 (an owner is valid only when such a waiter exists)
-  output logic         shadow_ins_valid_o,
-  output shadow_ins_t  shadow_ins_o,
+  output logic        shadow_ins_valid_o,
+  output shadow_ins_t shadow_ins_o,
 
   // slices, walks (same rules as the gdt_core_tlb ports)
-  output logic         slc_req_valid_o,
-  input  logic         slc_req_ready_i,
-  output slice_req_t   slc_req_o,
-  input  logic         slc_rsp_valid_i,
-  input  slice_rsp_t   slc_rsp_i,
-  output logic         walk_req_valid_o,
-  input  logic         walk_req_ready_i,
-  output walk_req_t    walk_req_o,
-  input  logic         walk_rsp_valid_i,
-  input  walk_rsp_t    walk_rsp_i,
-  output logic [MaxMissEntries-1:0] miss_live_o,
-  output logic [MaxMissEntries-1:0] miss_nonspec_o,
+  output logic                            slc_req_valid_o,
+  input  logic                            slc_req_ready_i,
+  output slice_req_t                      slc_req_o,
+  input  logic                            slc_rsp_valid_i,
+  input  slice_rsp_t                      slc_rsp_i,
+  output logic                            walk_req_valid_o,
+  input  logic                            walk_req_ready_i,
+  output walk_req_t                       walk_req_o,
+  input  logic                            walk_rsp_valid_i,
+  input  walk_rsp_t                       walk_rsp_i,
+  output logic       [MaxMissEntries-1:0] miss_live_o,
+  output logic       [MaxMissEntries-1:0] miss_nonspec_o,
 
   // leaf: the core's current epoch (kept by gdt_core_tlb) and the scope being
   // applied this cycle
-  input  epoch_t       epoch_i,
-  input  logic         inv_apply_i,
-  input  scope_t       inv_scope_i,
+  input epoch_t epoch_i,
+  input logic   inv_apply_i,
+  input scope_t inv_scope_i,
 
-  output logic         l2_hit_event_o,
+  output logic                          l2_hit_event_o,
   output logic [ConflictCountWidth-1:0] conflict_count_o,
-  output logic         walk_event_o
+  output logic                          walk_event_o
 );
 
-  localparam int unsigned Entries          = Cfg.MissEntries;
-  localparam int unsigned Waiters          = Cfg.WaiterSlots;
-  localparam int unsigned WaiterIdWidth    = (Waiters > 1) ? $clog2(Waiters) : 1;
-  localparam int unsigned EntryIdWidth     = (Entries > 1) ? $clog2(Entries) : 1;
-  localparam int unsigned EntryCountWidth  = $clog2(Entries + 1);
+  localparam int unsigned Entries = Cfg.MissEntries;
+  localparam int unsigned Waiters = Cfg.WaiterSlots;
+  localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1;
+  localparam int unsigned EntryIdWidth = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned EntryCountWidth = $clog2(Entries + 1);
   localparam int unsigned WaiterCountWidth = $clog2(Waiters + 1);
 
   typedef logic [WaiterIdWidth-1:0] waiter_id_t;
-  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [EntryIdWidth-1:0] entry_id_t;
 
   typedef struct packed {
     logic      found;
@@ -231,62 +231,62 @@ module gdt_miss_handler
     .Entries(Entries),
     .Waiters(Waiters)
   ) u_entries (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .alloc_i        (new_alloc),
-    .alloc_index_i  (free_entry_pick.index),
-    .alloc_vpn_i    (new_vpn),
-    .alloc_ctx_i    (miss_ctx_i),
-    .alloc_needs_d_i(new_needs_d),
-    .alloc_admit_i  (present_new && lookup_admit),
-    .admit_i        (lookup_admit),
-    .admit_index_i  (lookup_entry),
-    .slice_valid_i  (slc_rsp_valid_i),
-    .slice_index_i  (slice_entry),
-    .slice_drop_i   (slice_drop),
-    .slice_usable_i (slice_usable),
-    .slice_answer_i (slice_answer),
-    .slice_entry_i  (slc_rsp_i.entry),
-    .walk_load_i    (walk_load),
-    .walk_index_i   (walk_load_entry),
-    .walk_commit_i  (walk_load_commit),
-    .walk_waiter_i  (walk_load_waiter),
-    .withdraw_i     (walk_withdraw),
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .alloc_i         (new_alloc),
+    .alloc_index_i   (free_entry_pick.index),
+    .alloc_vpn_i     (new_vpn),
+    .alloc_ctx_i     (miss_ctx_i),
+    .alloc_needs_d_i (new_needs_d),
+    .alloc_admit_i   (present_new && lookup_admit),
+    .admit_i         (lookup_admit),
+    .admit_index_i   (lookup_entry),
+    .slice_valid_i   (slc_rsp_valid_i),
+    .slice_index_i   (slice_entry),
+    .slice_drop_i    (slice_drop),
+    .slice_usable_i  (slice_usable),
+    .slice_answer_i  (slice_answer),
+    .slice_entry_i   (slc_rsp_i.entry),
+    .walk_load_i     (walk_load),
+    .walk_index_i    (walk_load_entry),
+    .walk_commit_i   (walk_load_commit),
+    .walk_waiter_i   (walk_load_waiter),
+    .withdraw_i      (walk_withdraw),
     .withdraw_index_i(walk_withdraw_entry),
-    .walk_target_i  (walk_target),
-    .walk_drop_i    (walk_drop),
-    .walk_rsp_i     (walk_rsp_i),
-    .walk_refused_i (walk_refused),
-    .inv_apply_i    (inv_apply_i),
-    .inv_scope_i    (inv_scope_i),
-    .member_i       (wt_member),
-    .live_next_i    (wt_live_next),
-    .pending_i      (wt_pending),
-    .pending_set_o  (pending_set),
-    .pending_clear_o(pending_clear),
-    .free_o         (ent_free),
-    .lookup_o       (ent_lookup),
-    .slice_o        (ent_slice),
-    .walk_req_o     (ent_walk_req),
-    .walk_o         (ent_walk),
-    .answer_o       (ent_answer),
-    .park_o         (ent_park),
-    .commit_o       (ent_commit),
-    .commit_waiter_o(ent_commit_waiter),
-    .due_o          (ent_due),
-    .retry_next_o   (ent_retry_next),
-    .poison_o       (ent_poison),
-    .older_than_o   (ent_older_than),
-    .vpn_o          (ent_vpn),
-    .ctx_o          (ent_ctx),
-    .needs_d_o      (ent_needs_d),
-    .trans_o        (ent_trans),
-    .fault_o        (ent_fault),
-    .cause_o        (ent_cause),
-    .gpa_o          (ent_gpa),
-    .implicit_o     (ent_implicit),
-    .update_o       (ent_update),
-    .ad_kind_o      (ent_ad_kind)
+    .walk_target_i   (walk_target),
+    .walk_drop_i     (walk_drop),
+    .walk_rsp_i      (walk_rsp_i),
+    .walk_refused_i  (walk_refused),
+    .inv_apply_i     (inv_apply_i),
+    .inv_scope_i     (inv_scope_i),
+    .member_i        (wt_member),
+    .live_next_i     (wt_live_next),
+    .pending_i       (wt_pending),
+    .pending_set_o   (pending_set),
+    .pending_clear_o (pending_clear),
+    .free_o          (ent_free),
+    .lookup_o        (ent_lookup),
+    .slice_o         (ent_slice),
+    .walk_req_o      (ent_walk_req),
+    .walk_o          (ent_walk),
+    .answer_o        (ent_answer),
+    .park_o          (ent_park),
+    .commit_o        (ent_commit),
+    .commit_waiter_o (ent_commit_waiter),
+    .due_o           (ent_due),
+    .retry_next_o    (ent_retry_next),
+    .poison_o        (ent_poison),
+    .older_than_o    (ent_older_than),
+    .vpn_o           (ent_vpn),
+    .ctx_o           (ent_ctx),
+    .needs_d_o       (ent_needs_d),
+    .trans_o         (ent_trans),
+    .fault_o         (ent_fault),
+    .cause_o         (ent_cause),
+    .gpa_o           (ent_gpa),
+    .implicit_o      (ent_implicit),
+    .update_o        (ent_update),
+    .ad_kind_o       (ent_ad_kind)
   );
 
   // ---------------------------------------------------------------------------
@@ -318,8 +318,7 @@ module gdt_miss_handler
 
   // The incoming request is never retired either, so it takes the waiter
   // table's one-subtract squash rule.
-  function automatic logic squash_covers(rob_idx_t idx, rob_idx_t squash_idx,
-                                         rob_idx_t retire_ptr);
+  function automatic logic squash_covers(rob_idx_t idx, rob_idx_t squash_idx, rob_idx_t retire_ptr);
     rob_idx_t distance;
     distance = rob_idx_t'(idx - squash_idx);
     return (rob_idx_t'(squash_idx + 1'b1) == retire_ptr) ||
@@ -495,34 +494,34 @@ module gdt_miss_handler
   end
 
   gdt_miss_insert #(
-    .Waiters (Waiters)
+    .Waiters(Waiters)
   ) u_insert (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .retire_ptr_i       (retire_ptr_i),
-    .squash_valid_i     (squash_valid_i),
-    .squash_idx_i       (squash_idx_i),
-    .inv_apply_i        (inv_apply_i),
-    .inv_scope_i        (inv_scope_i),
-    .waiter_fetch_i     (wt_fetch),
-    .waiter_squash_i    (wt_squash),
-    .waiter_rob_i       (wt_rob),
-    .waiter_older_i     (wt_older),
-    .slice_valid_i      (slice_answer),
-    .slice_waiters_i    (wt_member[slice_entry]),
-    .slice_entry_i      (slc_rsp_i.entry),
-    .slice_id_i         (slice_hash(ent_vpn[slice_entry])),
-    .slice_set_i        (slc_rsp_i.set),
-    .slice_way_i        (slc_rsp_i.way),
-    .slice_epoch_i      (slc_rsp_i.epoch),
-    .walk_valid_i       (walk_success),
-    .walk_waiters_i     (walk_waiters),
-    .walk_entry_i       (walk_rsp_i.entry),
-    .walk_fills_i       (walk_rsp_i.fills),
-    .walk_slice_i       (walk_slice),
-    .walk_epoch_i       (walk_rsp_i.epoch),
-    .shadow_ins_valid_o (shadow_ins_valid_o),
-    .shadow_ins_o       (shadow_ins_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .retire_ptr_i      (retire_ptr_i),
+    .squash_valid_i    (squash_valid_i),
+    .squash_idx_i      (squash_idx_i),
+    .inv_apply_i       (inv_apply_i),
+    .inv_scope_i       (inv_scope_i),
+    .waiter_fetch_i    (wt_fetch),
+    .waiter_squash_i   (wt_squash),
+    .waiter_rob_i      (wt_rob),
+    .waiter_older_i    (wt_older),
+    .slice_valid_i     (slice_answer),
+    .slice_waiters_i   (wt_member[slice_entry]),
+    .slice_entry_i     (slc_rsp_i.entry),
+    .slice_id_i        (slice_hash(ent_vpn[slice_entry])),
+    .slice_set_i       (slc_rsp_i.set),
+    .slice_way_i       (slc_rsp_i.way),
+    .slice_epoch_i     (slc_rsp_i.epoch),
+    .walk_valid_i      (walk_success),
+    .walk_waiters_i    (walk_waiters),
+    .walk_entry_i      (walk_rsp_i.entry),
+    .walk_fills_i      (walk_rsp_i.fills),
+    .walk_slice_i      (walk_slice),
+    .walk_epoch_i      (walk_rsp_i.epoch),
+    .shadow_ins_valid_o(shadow_ins_valid_o),
+    .shadow_ins_o      (shadow_ins_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -601,40 +600,54 @@ module gdt_miss_handler
 
   assign new_is_head = miss_req_i.rob == retire_ptr_i;
 
-  a_miss_has_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    new_alloc |-> free_entry_pick.found);
-  a_miss_has_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    new_waiter |-> free_waiter_found);
-  a_reserve_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_miss_has_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_alloc |-> free_entry_pick.found);
+  a_miss_has_waiter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_waiter |-> free_waiter_found);
+  a_reserve_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     new_alloc && !new_is_head |-> free_entries >= EntryCountWidth'(2));
-  a_reserve_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_reserve_waiter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     new_waiter && !new_is_head |-> free_waiters >= WaiterCountWidth'(2));
-  a_miss_not_fence : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    miss_valid_i |-> !is_fence(miss_req_i.access));
-  a_new_squash_rule : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_miss_not_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_valid_i |-> !is_fence(
+    miss_req_i.access
+  ));
+  a_new_squash_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     miss_valid_i |-> new_squashed == (squash_valid_i &&
-                                      rob_squashed(miss_req_i.rob, squash_idx_i, retire_ptr_i)));
-  a_no_merge_parked : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                      rob_squashed(
+    miss_req_i.rob, squash_idx_i, retire_ptr_i
+  )));
+  a_no_merge_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     new_merge |-> !ent_park[merge_pick.index]);
-  a_no_merge_commit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_no_merge_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     new_merge |-> !ent_commit[merge_pick.index]);
-  a_held_request_key : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_held_request_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_req_valid_o |-> walk_req_o.commit == ent_commit[walk_req_o.miss[EntryIdWidth-1:0]] &&
                          walk_req_o.vpn == ent_vpn[walk_req_o.miss[EntryIdWidth-1:0]] &&
                          walk_req_o.ctx == ent_ctx[walk_req_o.miss[EntryIdWidth-1:0]] &&
                          walk_req_o.needs_d == ent_needs_d[walk_req_o.miss[EntryIdWidth-1:0]]);
-  a_update_not_inserted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_success |-> !walk_rsp_i.update);
+  a_update_not_inserted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_success |-> !walk_rsp_i.update);
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_assert
-    a_walk_not_outstanding : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_walk_not_outstanding :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_req_valid_o && walk_req_o.miss == miss_id_t'(e) |-> ent_walk[e]);
-    a_park_no_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_park_no_walk :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       ent_park[e] |-> !miss_live_o[e] &&
                       !(walk_req_valid_o && walk_req_o.miss == miss_id_t'(e)));
-    a_commit_live_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_commit_live_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       miss_live_o[e] && ent_commit[e] |-> wt_rob[ent_commit_waiter[e]] == retire_ptr_i);
-    a_commit_squashed_not_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_commit_squashed_not_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       ent_commit[e] && wt_squash[ent_commit_waiter[e]] |=> !miss_live_o[e]);
   end
 `endif

@@ -8,36 +8,36 @@ module gdt_miss_insert
 #(
   parameter int unsigned Waiters = 16
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  rob_idx_t                 retire_ptr_i,
-  input  logic                     squash_valid_i,
-  input  rob_idx_t                 squash_idx_i,
-  input  logic                     inv_apply_i,
-  input  scope_t                   inv_scope_i,
+  input logic     clk_i,
+  input logic     rst_ni,
+  input rob_idx_t retire_ptr_i,
+  input logic     squash_valid_i,
+  input rob_idx_t squash_idx_i,
+  input logic     inv_apply_i,
+  input scope_t   inv_scope_i,
 
-  input  logic     [Waiters-1:0]   waiter_fetch_i,
-  input  logic     [Waiters-1:0]   waiter_squash_i,   // covered by this cycle's squash
-  input  rob_idx_t [Waiters-1:0]   waiter_rob_i,
-  input  logic [Waiters-1:0][Waiters-1:0] waiter_older_i,   // [i][j]: waiter i is older
+  input logic     [Waiters-1:0]              waiter_fetch_i,
+  input logic     [Waiters-1:0]              waiter_squash_i,  // covered by this cycle's squash
+  input rob_idx_t [Waiters-1:0]              waiter_rob_i,
+  input logic     [Waiters-1:0][Waiters-1:0] waiter_older_i,   // [i][j]: waiter i is older
 
-  input  logic                     slice_valid_i,
-  input  logic     [Waiters-1:0]   slice_waiters_i,
-  input  tlb_entry_t               slice_entry_i,
-  input  slice_id_t                slice_id_i,
-  input  set_idx_t                 slice_set_i,
-  input  way_t                     slice_way_i,
-  input  epoch_t                   slice_epoch_i,
+  input logic                     slice_valid_i,
+  input logic       [Waiters-1:0] slice_waiters_i,
+  input tlb_entry_t               slice_entry_i,
+  input slice_id_t                slice_id_i,
+  input set_idx_t                 slice_set_i,
+  input way_t                     slice_way_i,
+  input epoch_t                   slice_epoch_i,
 
-  input  logic                     walk_valid_i,
-  input  logic     [Waiters-1:0]   walk_waiters_i,
-  input  tlb_entry_t               walk_entry_i,
-  input  wc_fills_t                walk_fills_i,
-  input  slice_id_t                walk_slice_i,
-  input  epoch_t                   walk_epoch_i,
+  input logic                     walk_valid_i,
+  input logic       [Waiters-1:0] walk_waiters_i,
+  input tlb_entry_t               walk_entry_i,
+  input wc_fills_t                walk_fills_i,
+  input slice_id_t                walk_slice_i,
+  input epoch_t                   walk_epoch_i,
 
-  output logic                     shadow_ins_valid_o,
-  output shadow_ins_t              shadow_ins_o
+  output logic        shadow_ins_valid_o,
+  output shadow_ins_t shadow_ins_o
 );
 
   localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1;
@@ -55,47 +55,47 @@ module gdt_miss_insert
   waiter_id_t walk_data_index;
 
   gdt_miss_oldest #(
-    .Width      (Waiters),
-    .IndexWidth (WaiterIdWidth)
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
   ) u_slice_fetch (
-    .rst_ni       (rst_ni),
-    .mask_i       (slice_waiters_i & waiter_fetch_i),
-    .older_i      (waiter_older_i),
-    .found_o      (slice_fetch_found),
-    .index_o      (slice_fetch_index)
+    .rst_ni (rst_ni),
+    .mask_i (slice_waiters_i & waiter_fetch_i),
+    .older_i(waiter_older_i),
+    .found_o(slice_fetch_found),
+    .index_o(slice_fetch_index)
   );
 
   gdt_miss_oldest #(
-    .Width      (Waiters),
-    .IndexWidth (WaiterIdWidth)
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
   ) u_slice_data (
-    .rst_ni       (rst_ni),
-    .mask_i       (slice_waiters_i & ~waiter_fetch_i),
-    .older_i      (waiter_older_i),
-    .found_o      (slice_data_found),
-    .index_o      (slice_data_index)
+    .rst_ni (rst_ni),
+    .mask_i (slice_waiters_i & ~waiter_fetch_i),
+    .older_i(waiter_older_i),
+    .found_o(slice_data_found),
+    .index_o(slice_data_index)
   );
 
   gdt_miss_oldest #(
-    .Width      (Waiters),
-    .IndexWidth (WaiterIdWidth)
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
   ) u_walk_fetch (
-    .rst_ni       (rst_ni),
-    .mask_i       (walk_waiters_i & waiter_fetch_i),
-    .older_i      (waiter_older_i),
-    .found_o      (walk_fetch_found),
-    .index_o      (walk_fetch_index)
+    .rst_ni (rst_ni),
+    .mask_i (walk_waiters_i & waiter_fetch_i),
+    .older_i(waiter_older_i),
+    .found_o(walk_fetch_found),
+    .index_o(walk_fetch_index)
   );
 
   gdt_miss_oldest #(
-    .Width      (Waiters),
-    .IndexWidth (WaiterIdWidth)
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
   ) u_walk_data (
-    .rst_ni       (rst_ni),
-    .mask_i       (walk_waiters_i & ~waiter_fetch_i),
-    .older_i      (waiter_older_i),
-    .found_o      (walk_data_found),
-    .index_o      (walk_data_index)
+    .rst_ni (rst_ni),
+    .mask_i (walk_waiters_i & ~waiter_fetch_i),
+    .older_i(waiter_older_i),
+    .found_o(walk_data_found),
+    .index_o(walk_data_index)
   );
 
   // Held owners follow squashes, and a held translation follows the leaf.
@@ -228,15 +228,20 @@ module gdt_miss_insert
                                shadow_filtered.dtlb_owner_valid);
 
 `ifndef SYNTHESIS
-  a_insert_owned : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_insert_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     shadow_ins_valid_o |-> shadow_ins_o.itlb_owner_valid || shadow_ins_o.dtlb_owner_valid);
-  a_insert_owner_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_insert_owner_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     shadow_ins_valid_o && squash_valid_i |->
       !(shadow_ins_o.itlb_owner_valid &&
-        rob_squashed(shadow_ins_o.itlb_owner, squash_idx_i, retire_ptr_i)) &&
-      !(shadow_ins_o.dtlb_owner_valid &&
-        rob_squashed(shadow_ins_o.dtlb_owner, squash_idx_i, retire_ptr_i)));
-  a_fills_of_walks_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rob_squashed(
+    shadow_ins_o.itlb_owner, squash_idx_i, retire_ptr_i
+  )) && !(shadow_ins_o.dtlb_owner_valid && rob_squashed(
+    shadow_ins_o.dtlb_owner, squash_idx_i, retire_ptr_i
+  )));
+  a_fills_of_walks_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     shadow_ins_valid_o && !shadow_ins_o.from_walk |-> shadow_ins_o.fills.valid == '0);
 `endif
 

@@ -5,66 +5,66 @@
 module gdt_miss_lookup
   import gdt_pkg::*;
 #(
-  parameter int unsigned Entries = 8,
-  parameter int unsigned Waiters = 16,
-  parameter int unsigned CoreId  = 0,
+  parameter  int unsigned Entries       = 8,
+  parameter  int unsigned Waiters       = 16,
+  parameter  int unsigned CoreId        = 0,
   localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
   localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  ctrl_t                           ctrl_i,
+  input logic  clk_i,
+  input logic  rst_ni,
+  input ctrl_t ctrl_i,
 
   // entries
-  input  logic [Entries-1:0]              lookup_i,
-  input  logic [Entries-1:0]              slice_i,
-  input  logic [Entries-1:0]              due_i,
-  input  logic [Entries-1:0]              retry_next_i,
-  input  logic [Waiters-1:0]              live_next_i [Entries],
-  input  logic [Entries-1:0]              poison_i,
-  input  logic [Entries-1:0]              older_than_i [Entries],
-  input  vpn_t                            vpn_i        [Entries],
-  input  tlb_ctx_t                        ctx_i        [Entries],
+  input logic     [Entries-1:0] lookup_i,
+  input logic     [Entries-1:0] slice_i,
+  input logic     [Entries-1:0] due_i,
+  input logic     [Entries-1:0] retry_next_i,
+  input logic     [Waiters-1:0] live_next_i [Entries],
+  input logic     [Entries-1:0] poison_i,
+  input logic     [Entries-1:0] older_than_i[Entries],
+  input vpn_t                   vpn_i       [Entries],
+  input tlb_ctx_t               ctx_i       [Entries],
 
   // new miss that takes a free entry this cycle
-  input  logic                            new_alloc_i,
-  input  logic [EntryIdWidth-1:0]         new_index_i,
-  input  vpn_t                            new_vpn_i,
-  input  tlb_ctx_t                        new_ctx_i,
+  input logic                        new_alloc_i,
+  input logic     [EntryIdWidth-1:0] new_index_i,
+  input vpn_t                        new_vpn_i,
+  input tlb_ctx_t                    new_ctx_i,
 
   // waiters
-  input  logic [Waiters-1:0]              member_i  [Entries],
-  input  logic [Waiters-1:0]              live_of_i [Entries],
-  input  logic [Waiters-1:0]              squash_i,
-  input  access_e                         access_i  [Waiters],
-  input  logic [Waiters-1:0]              gmxr_i,
-  input  logic [Waiters-1:0][Waiters-1:0] older_i,
+  input logic    [Waiters-1:0]              member_i [Entries],
+  input logic    [Waiters-1:0]              live_of_i[Entries],
+  input logic    [Waiters-1:0]              squash_i,
+  input access_e                            access_i [Waiters],
+  input logic    [Waiters-1:0]              gmxr_i,
+  input logic    [Waiters-1:0][Waiters-1:0] older_i,
 
-  input  epoch_t                          epoch_i,
-  input  logic                            inv_apply_i,
+  input epoch_t epoch_i,
+  input logic   inv_apply_i,
 
-  output logic                            slc_req_valid_o,
-  input  logic                            slc_req_ready_i,
-  output slice_req_t                      slc_req_o,
-  input  logic                            slc_rsp_valid_i,
-  input  slice_rsp_t                      slc_rsp_i,
+  output logic       slc_req_valid_o,
+  input  logic       slc_req_ready_i,
+  output slice_req_t slc_req_o,
+  input  logic       slc_rsp_valid_i,
+  input  slice_rsp_t slc_rsp_i,
 
   // lookup admitted this cycle
-  output logic                            admit_o,
-  output logic [EntryIdWidth-1:0]         admit_index_o,
-  output logic                            present_new_o,
+  output logic                    admit_o,
+  output logic [EntryIdWidth-1:0] admit_index_o,
+  output logic                    present_new_o,
 
   // slice answer and the waiter it answers first
-  output logic [EntryIdWidth-1:0]         slice_index_o,
-  output logic                            slice_drop_o,
-  output logic                            slice_usable_o,
-  output logic                            slice_answer_o,
-  output logic [WaiterIdWidth-1:0]        slice_waiter_o,
+  output logic [ EntryIdWidth-1:0] slice_index_o,
+  output logic                     slice_drop_o,
+  output logic                     slice_usable_o,
+  output logic                     slice_answer_o,
+  output logic [WaiterIdWidth-1:0] slice_waiter_o,
 
-  output logic [ConflictCountWidth-1:0]   conflict_count_o   // one cycle late
+  output logic [ConflictCountWidth-1:0] conflict_count_o  // one cycle late
 );
 
-  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [EntryIdWidth-1:0] entry_id_t;
   typedef logic [WaiterIdWidth-1:0] waiter_id_t;
 
   // Retries of a cycle's parity go oldest first, and a new miss is younger
@@ -257,38 +257,51 @@ module gdt_miss_lookup
     end
   end
 
-  a_retry_registered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_retry_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_present |-> retry_found && retry_index_q == retry_index);
-  a_retry_none : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !retry_found_q |-> !retry_found);
-  a_retry_squashed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_retry_none :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !retry_found_q |-> !retry_found);
+  a_retry_squashed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_found_q && !retry_alive_q |-> !lookup_i[retry_index_q]);
-  a_retry_pick_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(retry_pick_d));
-  a_retry_key : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_retry_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(retry_pick_d));
+  a_retry_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_found_q |-> retry_vpn_q == vpn_i[retry_index_q] && retry_ctx_q == ctx_i[retry_index_q] &&
-                      retry_slice_q == slice_hash(vpn_i[retry_index_q]));
+                      retry_slice_q == slice_hash(
+    vpn_i[retry_index_q]
+  ));
 
-  a_slice_answer_timing : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_slice_answer_timing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_rsp_valid_i == pipe_valid_q[LookupLatency-1]);
-  a_slice_answer_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_slice_answer_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_rsp_valid_i |-> slc_rsp_i.miss == miss_id_t'(pipe_entry_q[LookupLatency-1]) &&
                         slc_rsp_i.core == core_id_t'(CoreId) &&
                         slice_i[slice_index_o]);
-  a_lookup_parity : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_lookup_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_req_valid_o && retry_present |-> lookup_i[retry_index_q] && due_i[retry_index_q]);
-  a_retry_has_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (retry_cand & ~has_waiter) == '0);
-  a_slice_pick_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_retry_has_waiter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (retry_cand & ~has_waiter) == '0);
+  a_slice_pick_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_rsp_valid_i |-> primary_found == (|live_of_i[slice_index_o]));
-  a_one_lookup : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_one_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_req_valid_o |-> !(present_new_o && retry_present));
-  a_conflict_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_conflict_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     conflict_count_o <= ConflictCountWidth'(Entries + 4));
-  a_admit_has_candidate : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    admit_o |-> new_alloc_i || (|retry_cand));
-  a_slice_answer_usable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slice_answer_o |-> entry_usable(slc_rsp_i.entry, access_i[oldest], gmxr_i[oldest]));
+  a_admit_has_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_o |-> new_alloc_i || (|retry_cand));
+  a_slice_answer_usable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_answer_o |-> entry_usable(
+    slc_rsp_i.entry, access_i[oldest], gmxr_i[oldest]
+  ));
 `endif
 
 endmodule

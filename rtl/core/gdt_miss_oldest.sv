@@ -3,11 +3,11 @@ module gdt_miss_oldest #(
   parameter int unsigned Width      = 16,
   parameter int unsigned IndexWidth = (Width > 1) ? $clog2(Width) : 1
 ) (
-  input  logic                          rst_ni,    // for the check only
-  input  logic [Width-1:0]              mask_i,
-  input  logic [Width-1:0][Width-1:0]   older_i,   // [i][j]: slot i is older than slot j
-  output logic                          found_o,
-  output logic [IndexWidth-1:0]         index_o
+  input  logic                             rst_ni,   // for the check only
+  input  logic [     Width-1:0]            mask_i,
+  input  logic [     Width-1:0][Width-1:0] older_i,  // [i][j]: slot i is older than slot j
+  output logic                             found_o,
+  output logic [IndexWidth-1:0]            index_o
 );
 
   logic [Width-1:0] oldest;
@@ -45,10 +45,12 @@ module gdt_miss_oldest #(
     end
   end
 
-  a_one_oldest : assert final (!checked ||
-                               ($onehot0(oldest) && ((mask_i == '0) || $onehot(oldest))));
-  a_pick_in_mask : assert final (!checked || !found_o || pick_masked);
-  a_none_older : assert final (!checked || !found_o || !pick_beaten);
+  a_one_oldest :
+  assert final (!checked || ($onehot0(oldest) && ((mask_i == '0) || $onehot(oldest))));
+  a_pick_in_mask :
+  assert final (!checked || !found_o || pick_masked);
+  a_none_older :
+  assert final (!checked || !found_o || !pick_beaten);
 `endif
 
 endmodule

@@ -4,45 +4,45 @@ module gdt_miss_refill
 #(
   parameter type rsp_t = core_rsp_t
 ) (
-  input  logic            clk_i,
-  input  logic            rst_ni,
-  input  rob_idx_t        retire_ptr_i,
-  input  logic            squash_valid_i,
-  input  rob_idx_t        squash_idx_i,
+  input logic     clk_i,
+  input logic     rst_ni,
+  input rob_idx_t retire_ptr_i,
+  input logic     squash_valid_i,
+  input rob_idx_t squash_idx_i,
 
-  input  logic            load_i,
-  input  logic            fence_ack_i,
-  input  rob_idx_t        fence_ack_rob_i,
+  input logic     load_i,
+  input logic     fence_ack_i,
+  input rob_idx_t fence_ack_rob_i,
 
   // an L2 hit and its waiter, which take the cycle when slice_i is set
-  input  logic            slice_i,
-  input  rob_idx_t        slice_rob_i,
-  input  access_e         slice_access_i,
-  input  priv_e           slice_priv_i,
-  input  logic            slice_sum_i,
-  input  logic            slice_mxr_i,
-  input  logic            slice_gmxr_i,
-  input  logic [XLEN-1:0] slice_va_i,
-  input  tlb_entry_t      slice_trans_i,
+  input logic                  slice_i,
+  input rob_idx_t              slice_rob_i,
+  input access_e               slice_access_i,
+  input priv_e                 slice_priv_i,
+  input logic                  slice_sum_i,
+  input logic                  slice_mxr_i,
+  input logic                  slice_gmxr_i,
+  input logic       [XLEN-1:0] slice_va_i,
+  input tlb_entry_t            slice_trans_i,
 
   // a held result and its waiter
-  input  rob_idx_t        rob_i,
-  input  access_e         access_i,
-  input  priv_e           priv_i,
-  input  logic            sum_i,
-  input  logic            mxr_i,
-  input  logic            gmxr_i,
-  input  logic [XLEN-1:0] va_i,
-  input  tlb_entry_t      trans_i,
-  input  logic            fault_i,
-  input  cause_e          fault_kind_i,
-  input  pa_t             gpa_i,
-  input  logic            implicit_i,
-  input  logic            update_i,      // refused by an update outcome
-  input  ad_kind_e        ad_kind_i,
+  input rob_idx_t              rob_i,
+  input access_e               access_i,
+  input priv_e                 priv_i,
+  input logic                  sum_i,
+  input logic                  mxr_i,
+  input logic                  gmxr_i,
+  input logic       [XLEN-1:0] va_i,
+  input tlb_entry_t            trans_i,
+  input logic                  fault_i,
+  input cause_e                fault_kind_i,
+  input pa_t                   gpa_i,
+  input logic                  implicit_i,
+  input logic                  update_i,      // refused by an update outcome
+  input ad_kind_e              ad_kind_i,
 
-  output logic            refill_valid_o,
-  output rsp_t            refill_o
+  output logic refill_valid_o,
+  output rsp_t refill_o
 );
 
   logic refill_valid_q;
@@ -53,10 +53,9 @@ module gdt_miss_refill
   // because its waiters differ in their offsets, except for an implicit
   // access, where it names the page-table entry itself.
   function automatic rsp_t answer_for(rob_idx_t rob, access_e access, priv_e priv, logic sum,
-                                      logic mxr, logic gmxr, logic [XLEN-1:0] va,
-                                      tlb_entry_t trans, logic fault, cause_e fault_kind,
-                                      pa_t gpa, logic implicit, logic update,
-                                      ad_kind_e ad_kind);
+                                      logic mxr, logic gmxr, logic [XLEN-1:0] va, tlb_entry_t trans,
+                                      logic fault, cause_e fault_kind, pa_t gpa, logic implicit,
+                                      logic update, ad_kind_e ad_kind);
     rsp_t            answer;
     logic [XLEN-1:0] access_gpa;
     access_gpa       = {{(XLEN - PaWidth){1'b0}}, gpa[PaWidth-1:PageOffWidth],
@@ -153,17 +152,25 @@ module gdt_miss_refill
   assign refill_o = refill_q;
 
 `ifndef SYNTHESIS
-  a_no_squashed_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_no_squashed_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     refill_valid_o && squash_valid_i |->
-      !rob_squashed(refill_o.rob, squash_idx_i, retire_ptr_i));
-  a_gpa_only_guest_fault : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !rob_squashed(
+    refill_o.rob, squash_idx_i, retire_ptr_i
+  ));
+  a_gpa_only_guest_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     refill_valid_q && !(refill_q.cause inside {CauseFetchGuestPage, CauseLoadGuestPage,
                                                CauseStoreGuestPage}) |->
       refill_q.gpa == '0 && !refill_q.implicit);
-  a_update_refused : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_update_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_i && !fence_ack_i && !slice_i && update_i |->
-      ad_verdict(ad_kind_i, trans_i, access_i, priv_i, sum_i, mxr_i, gmxr_i) != AdNeeded);
-  a_fence_ack_plain : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ad_verdict(
+    ad_kind_i, trans_i, access_i, priv_i, sum_i, mxr_i, gmxr_i
+  ) != AdNeeded);
+  a_fence_ack_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     refill_valid_q && refill_q.fence_ack |-> refill_q.cause == CauseNone);
 `endif
 

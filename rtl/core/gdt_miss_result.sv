@@ -9,27 +9,27 @@ module gdt_miss_result
   parameter int unsigned Waiters = 16,
   parameter int unsigned CoreId  = 0
 ) (
-  input  logic                clk_i,    // for the checks only
-  input  logic                rst_ni,
-  input  logic                walk_rsp_valid_i,
-  input  walk_rsp_t           walk_rsp_i,
-  input  epoch_t              epoch_i,
-  input  logic                inv_apply_i,
+  input logic      clk_i,             // for the checks only
+  input logic      rst_ni,
+  input logic      walk_rsp_valid_i,
+  input walk_rsp_t walk_rsp_i,
+  input epoch_t    epoch_i,
+  input logic      inv_apply_i,
 
-  input  vpn_t                vpn_i     [Entries],
-  input  logic [Waiters-1:0]  member_i  [Entries],
-  input  access_e             access_i  [Waiters],
-  input  priv_e               priv_i    [Waiters],
-  input  logic [Waiters-1:0]  sum_i,
-  input  logic [Waiters-1:0]  mxr_i,
-  input  logic [Waiters-1:0]  gmxr_i,
+  input vpn_t                  vpn_i   [Entries],
+  input logic    [Waiters-1:0] member_i[Entries],
+  input access_e               access_i[Waiters],
+  input priv_e                 priv_i  [Waiters],
+  input logic    [Waiters-1:0] sum_i,
+  input logic    [Waiters-1:0] mxr_i,
+  input logic    [Waiters-1:0] gmxr_i,
 
-  output logic [Entries-1:0]  target_o,
-  output logic [Entries-1:0]  drop_o,
-  output logic                success_o,   // a translation for the shadow buffer
-  output logic [Waiters-1:0]  refused_o,   // waiters an update outcome answers
-  output logic [Waiters-1:0]  waiters_o,   // every waiter of the targets
-  output slice_id_t           slice_o
+  output logic      [Entries-1:0] target_o,
+  output logic      [Entries-1:0] drop_o,
+  output logic                    success_o,  // a translation for the shadow buffer
+  output logic      [Waiters-1:0] refused_o,  // waiters an update outcome answers
+  output logic      [Waiters-1:0] waiters_o,  // every waiter of the targets
+  output slice_id_t               slice_o
 );
 
   // Walk results are judged by epoch alone, unlike slice answers. The
@@ -55,8 +55,8 @@ module gdt_miss_result
   always_comb begin
     for (int unsigned w = 0; w < Waiters; w++) begin
       refused_o[w] = walk_rsp_i.update && !walk_rsp_i.fault &&
-                     (ad_verdict(walk_rsp_i.ad_kind, walk_rsp_i.entry, access_i[w], priv_i[w],
-                                 sum_i[w], mxr_i[w], gmxr_i[w]) != AdNeeded);
+        (ad_verdict(walk_rsp_i.ad_kind, walk_rsp_i.entry, access_i[w], priv_i[w], sum_i[w],
+                    mxr_i[w], gmxr_i[w]) != AdNeeded);
     end
   end
 
@@ -79,16 +79,19 @@ module gdt_miss_result
   assign unused_bits = ^{walk_rsp_i};
 
 `ifndef SYNTHESIS
-  a_targets_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_targets_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_rsp_valid_i |-> (MaxMissEntries'(walk_rsp_i.targets[CoreId]) &
                           ~MaxMissEntries'((1 << Entries) - 1)) == '0);
-  a_update_not_fault : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_update_not_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_rsp_valid_i && (|(target_o & ~drop_o)) && walk_rsp_i.update |-> !walk_rsp_i.fault);
-  a_update_no_fills : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_update_no_fills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_rsp_valid_i && (|(target_o & ~drop_o)) && walk_rsp_i.update |->
       walk_rsp_i.fills.valid == '0);
-  a_update_no_shadow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    success_o |-> !walk_rsp_i.update);
+  a_update_no_shadow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) success_o |-> !walk_rsp_i.update);
 `endif
 
 endmodule

@@ -5,58 +5,58 @@
 module gdt_miss_waiters
   import gdt_pkg::*;
 #(
-  parameter int unsigned Entries = 8,
-  parameter int unsigned Waiters = 16,
+  parameter  int unsigned Entries          = 8,
+  parameter  int unsigned Waiters          = 16,
   localparam int unsigned EntryIdWidth     = (Entries > 1) ? $clog2(Entries) : 1,
   localparam int unsigned WaiterIdWidth    = (Waiters > 1) ? $clog2(Waiters) : 1,
   localparam int unsigned WaiterCountWidth = $clog2(Waiters + 1)
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  rob_idx_t                        retire_ptr_i,
-  input  logic                            squash_valid_i,
-  input  rob_idx_t                        squash_idx_i,
+  input logic     clk_i,
+  input logic     rst_ni,
+  input rob_idx_t retire_ptr_i,
+  input logic     squash_valid_i,
+  input rob_idx_t squash_idx_i,
 
   // new waiter
-  input  logic                            new_valid_i,
-  input  logic [EntryIdWidth-1:0]         new_entry_i,
-  input  core_req_t                       new_req_i,
-  input  logic                            new_sum_i,
-  input  logic                            new_mxr_i,
-  input  logic                            new_gmxr_i,
+  input logic                         new_valid_i,
+  input logic      [EntryIdWidth-1:0] new_entry_i,
+  input core_req_t                    new_req_i,
+  input logic                         new_sum_i,
+  input logic                         new_mxr_i,
+  input logic                         new_gmxr_i,
 
   // answered waiter and the pending changes of the entry table
-  input  logic                            answer_valid_i,
-  input  logic [WaiterIdWidth-1:0]        answer_index_i,
-  input  logic [Waiters-1:0]              pending_set_i,
-  input  logic [Waiters-1:0]              pending_clear_i,
+  input logic                     answer_valid_i,
+  input logic [WaiterIdWidth-1:0] answer_index_i,
+  input logic [      Waiters-1:0] pending_set_i,
+  input logic [      Waiters-1:0] pending_clear_i,
 
   // table
-  output logic [Waiters-1:0]              pending_o,
-  output logic [EntryIdWidth-1:0]         entry_o  [Waiters],
-  output rob_idx_t [Waiters-1:0]          rob_o,
-  output access_e                         access_o [Waiters],
-  output priv_e                           priv_o   [Waiters],
-  output logic [Waiters-1:0]              sum_o,
-  output logic [Waiters-1:0]              mxr_o,
-  output logic [Waiters-1:0]              gmxr_o,
-  output logic [Waiters-1:0]              spec_o,
-  output logic [PageOffWidth-1:0]         offset_o [Waiters],
-  output logic [Waiters-1:0][Waiters-1:0] older_o,   // [i][j]: waiter i is older than waiter j
+  output logic [Waiters-1:0] pending_o,
+  output logic [EntryIdWidth-1:0] entry_o[Waiters],
+  output rob_idx_t [Waiters-1:0] rob_o,
+  output access_e access_o[Waiters],
+  output priv_e priv_o[Waiters],
+  output logic [Waiters-1:0] sum_o,
+  output logic [Waiters-1:0] mxr_o,
+  output logic [Waiters-1:0] gmxr_o,
+  output logic [Waiters-1:0] spec_o,
+  output logic [PageOffWidth-1:0] offset_o[Waiters],
+  output logic [Waiters-1:0][Waiters-1:0] older_o,  // [i][j]: waiter i is older than waiter j
 
   // liveness
-  output logic [Waiters-1:0]              squash_o,
-  output logic [Waiters-1:0]              live_o,
-  output logic [Waiters-1:0]              member_o       [Entries],
-  output logic [Waiters-1:0]              live_of_o      [Entries],
-  output logic [Waiters-1:0]              live_next_of_o [Entries],
+  output logic [Waiters-1:0] squash_o,
+  output logic [Waiters-1:0] live_o,
+  output logic [Waiters-1:0] member_o      [Entries],
+  output logic [Waiters-1:0] live_of_o     [Entries],
+  output logic [Waiters-1:0] live_next_of_o[Entries],
 
   // free slots
-  output logic [WaiterCountWidth-1:0]     free_count_o,
-  output logic                            free_found_o
+  output logic [WaiterCountWidth-1:0] free_count_o,
+  output logic                        free_found_o
 );
 
-  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [EntryIdWidth-1:0] entry_id_t;
   typedef logic [WaiterIdWidth-1:0] waiter_id_t;
 
   logic [Waiters-1:0]              valid_q;
@@ -198,26 +198,31 @@ module gdt_miss_waiters
   always_comb begin
     for (int unsigned w = 0; w < Waiters; w++) begin
       squash_ref[w] = valid_q[w] && squash_valid_i &&
-                      rob_squashed(rob_q[w], squash_idx_i, retire_ptr_i);
+        rob_squashed(rob_q[w], squash_idx_i, retire_ptr_i);
     end
   end
 
-  a_squash_rule : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (squash_o & valid_q) == squash_ref);
-  a_new_has_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    new_valid_i |-> free_found_o);
-  a_answer_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_squash_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (squash_o & valid_q) == squash_ref);
+  a_new_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_valid_i |-> free_found_o);
+  a_answer_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     answer_valid_i |-> valid_q[answer_index_i] && !squash_o[answer_index_i]);
-  a_answered_freed : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    answer_valid_i |=> !valid_q[$past(answer_index_i)]);
-  a_pending_disjoint : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (pending_set_i & pending_clear_i) == '0);
+  a_answered_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_valid_i |=> !valid_q[$past(
+    answer_index_i
+  )]);
+  a_pending_disjoint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_set_i & pending_clear_i) == '0);
 
   for (genvar w = 0; w < Waiters; w++) begin : g_waiter_assert
-    a_pending_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pending_q[w] |-> valid_q[w]);
-    a_waiter_not_retired : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[w] |-> !rob_retired(rob_q[w], retire_ptr_i));
+    a_pending_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[w] |-> valid_q[w]);
+    a_waiter_not_retired :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[w] |-> !rob_retired(
+      rob_q[w], retire_ptr_i
+    ));
   end
 `endif
 

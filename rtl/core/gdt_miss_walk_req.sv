@@ -8,54 +8,54 @@
 module gdt_miss_walk_req
   import gdt_pkg::*;
 #(
-  parameter int unsigned Entries = 8,
-  parameter int unsigned Waiters = 16,
-  parameter int unsigned CoreId  = 0,
+  parameter  int unsigned Entries       = 8,
+  parameter  int unsigned Waiters       = 16,
+  parameter  int unsigned CoreId        = 0,
   localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
   localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  ctrl_t                           ctrl_i,
-  input  csr_t                            csr_i,
-  input  rob_idx_t                        retire_ptr_i,
+  input logic     clk_i,
+  input logic     rst_ni,
+  input ctrl_t    ctrl_i,
+  input csr_t     csr_i,
+  input rob_idx_t retire_ptr_i,
 
   // entries that missed the slice, and their keys
-  input  logic [Entries-1:0]              ready_i,
-  input  logic [Entries-1:0]              park_i,
-  input  vpn_t                            vpn_i     [Entries],
-  input  tlb_ctx_t                        ctx_i     [Entries],
-  input  logic [Entries-1:0]              needs_d_i,
+  input logic     [Entries-1:0] ready_i,
+  input logic     [Entries-1:0] park_i,
+  input vpn_t                   vpn_i    [Entries],
+  input tlb_ctx_t               ctx_i    [Entries],
+  input logic     [Entries-1:0] needs_d_i,
 
   // waiters
-  input  logic [Waiters-1:0]              member_i  [Entries],
-  input  logic [Waiters-1:0]              live_of_i [Entries],
-  input  logic [Waiters-1:0]              live_next_of_i [Entries],
-  input  logic [Waiters-1:0]              squash_i,
-  input  logic [EntryIdWidth-1:0]         entry_i   [Waiters],
-  input  rob_idx_t [Waiters-1:0]          rob_i,
-  input  logic [Waiters-1:0]              spec_i,
-  input  access_e                         access_i  [Waiters],
-  input  priv_e                           priv_i    [Waiters],
-  input  logic [Waiters-1:0]              sum_i,
-  input  logic [Waiters-1:0]              mxr_i,
-  input  logic [Waiters-1:0][Waiters-1:0] older_i,
+  input logic     [     Waiters-1:0]              member_i      [Entries],
+  input logic     [     Waiters-1:0]              live_of_i     [Entries],
+  input logic     [     Waiters-1:0]              live_next_of_i[Entries],
+  input logic     [     Waiters-1:0]              squash_i,
+  input logic     [EntryIdWidth-1:0]              entry_i       [Waiters],
+  input rob_idx_t [     Waiters-1:0]              rob_i,
+  input logic     [     Waiters-1:0]              spec_i,
+  input access_e                                  access_i      [Waiters],
+  input priv_e                                    priv_i        [Waiters],
+  input logic     [     Waiters-1:0]              sum_i,
+  input logic     [     Waiters-1:0]              mxr_i,
+  input logic     [     Waiters-1:0][Waiters-1:0] older_i,
 
   // entry taken into the request register this cycle
-  output logic                            load_o,
-  output logic [EntryIdWidth-1:0]         load_index_o,
-  output logic                            load_commit_o,
-  output logic [WaiterIdWidth-1:0]        load_waiter_o,
-  output logic                            withdraw_o,
-  output logic [EntryIdWidth-1:0]         withdraw_index_o,
-  output logic [Entries-1:0]              nonspec_o,  // oldest live waiter is at the head or not speculative
+  output logic load_o,
+  output logic [EntryIdWidth-1:0] load_index_o,
+  output logic load_commit_o,
+  output logic [WaiterIdWidth-1:0] load_waiter_o,
+  output logic withdraw_o,
+  output logic [EntryIdWidth-1:0] withdraw_index_o,
+  output logic [Entries-1:0] nonspec_o,  // oldest live waiter is at the head or not speculative
 
-  output logic                            walk_req_valid_o,
-  input  logic                            walk_req_ready_i,
-  output walk_req_t                       walk_req_o
+  output logic      walk_req_valid_o,
+  input  logic      walk_req_ready_i,
+  output walk_req_t walk_req_o
 );
 
-  typedef logic [EntryIdWidth-1:0]  entry_id_t;
+  typedef logic [EntryIdWidth-1:0] entry_id_t;
   typedef logic [WaiterIdWidth-1:0] waiter_id_t;
 
   // oldest waiter of a ready entry, or a parked waiter at the head
@@ -74,13 +74,13 @@ module gdt_miss_walk_req
     end
     for (int unsigned e = 0; e < Entries; e++) begin
       if (ready_i[e]) ready_waiters = ready_waiters | member_i[e];
-      if (park_i[e])  ready_waiters = ready_waiters | (member_i[e] & at_head);
+      if (park_i[e]) ready_waiters = ready_waiters | (member_i[e] & at_head);
     end
   end
 
   gdt_miss_oldest #(
-    .Width      (Waiters),
-    .IndexWidth (WaiterIdWidth)
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
   ) u_oldest (
     .rst_ni (rst_ni),
     .mask_i (ready_waiters),
@@ -193,7 +193,8 @@ module gdt_miss_walk_req
       walk_req_q.commit     <= pick_commit;
       walk_req_q.access     <= pick_commit ? access_i[oldest_index] : access_e'('0);
       walk_req_q.priv       <= pick_commit ? priv_i[oldest_index] : priv_e'('0);
-      walk_req_q.sum        <= pick_commit && sum_i[oldest_index];
+      // the formatter reads a bare .sum on the left as an array method
+      {walk_req_q.sum}      <= pick_commit && sum_i[oldest_index];
       walk_req_q.mxr        <= pick_commit && mxr_i[oldest_index];
     end else if (walk_req_valid_q) begin
       walk_req_q.age <= (queued_age < held_age) ? queued_age : held_age;
@@ -216,36 +217,49 @@ module gdt_miss_walk_req
     walk_req_fixed.age = '0;
   end
 
-  a_walk_req_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_walk_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_req_valid_o && !walk_req_ready_i && !withdraw |=>
-      walk_req_valid_o && $stable(walk_req_fixed));
-  a_withdraw_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_req_valid_o && $stable(
+    walk_req_fixed
+  ));
+  a_withdraw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     withdraw |-> walk_req_valid_o && !walk_req_ready_i &&
                  live_next_of_i[held_entry_q] == '0);
-  a_withdrawn : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    withdraw |=> !walk_req_valid_o);
-  a_held_commit_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_withdrawn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) withdraw |=> !walk_req_valid_o);
+  a_held_commit_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_req_valid_o && walk_req_o.commit |-> member_i[held_entry_q][held_waiter_q] &&
                                              rob_i[held_waiter_q] == retire_ptr_i);
-  a_held_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_held_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_req_valid_o |-> walk_req_o.miss == miss_id_t'(held_entry_q));
-  a_walk_req_age : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_walk_req_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_req_valid_o && !walk_req_ready_i && pick_found |=>
-    walk_req_o.age <= $past(queued_age));
-  a_walk_pick_candidate : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_o.age <= $past(
+    queued_age
+  ));
+  a_walk_pick_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_found |-> (ready_i[pick_index] || park_i[pick_index]) && (|live_of_i[pick_index]));
-  a_commit_at_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_commit_at_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_o && pick_commit |-> rob_i[oldest_index] == retire_ptr_i &&
                               member_i[pick_index][oldest_index]);
-  a_commit_oldest : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_commit_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_o && pick_commit |=> walk_req_o.commit && walk_req_o.nonspec &&
                               walk_req_o.age == '0);
-  a_plain_fields_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_plain_fields_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_req_valid_o && !walk_req_o.commit |->
       walk_req_o.access == access_e'('0) && walk_req_o.priv == priv_e'('0) &&
       !walk_req_o.sum && !walk_req_o.mxr);
-  a_ready_not_parked : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ready_i & park_i) == '0);
+  a_ready_not_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_i & park_i) == '0);
 `endif
 
 endmodule

@@ -2,13 +2,13 @@
 module gdt_order_matrix #(
   parameter int unsigned Entries = 16
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  input  logic [Entries-1:0]               pending_i,
-  input  logic [Entries-1:0]               push_i,
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic [Entries-1:0]              pending_i,
+  input  logic [Entries-1:0]              push_i,
   // order_i[i][j]: slot i goes before slot j when both are pushed together
-  input  logic [Entries-1:0][Entries-1:0]  order_i,
-  output logic [Entries-1:0]               head_o
+  input  logic [Entries-1:0][Entries-1:0] order_i,
+  output logic [Entries-1:0]              head_o
 );
 
   // The pushes of a cycle are registered and folded into the matrix in the
@@ -84,14 +84,14 @@ module gdt_order_matrix #(
     end
   end
 
-  a_head_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(head_o));
-  a_head_when_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |pending_i |-> |head_o);
-  a_order_antisymmetric : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_order_conflict == '0);
-  a_push_not_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (push_i & pending_i) == '0);
+  a_head_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(head_o));
+  a_head_when_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |pending_i |-> |head_o);
+  a_order_antisymmetric :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_order_conflict == '0);
+  a_push_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (push_i & pending_i) == '0);
 `endif
 
 endmodule

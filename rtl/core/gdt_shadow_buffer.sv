@@ -11,51 +11,51 @@ module gdt_shadow_buffer
   parameter int unsigned Entries = 16,
   parameter int unsigned CoreId  = 0
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // lookup, compared in T+1
-  input  logic        lookup_valid_i,
-  input  vpn_t        lookup_vpn_i,
-  input  tlb_ctx_t    lookup_ctx_i,
-  input  logic        lookup_shared_i,
-  input  access_e     lookup_access_i,
-  input  priv_e       lookup_priv_i,
-  input  logic        lookup_sum_i,
-  input  logic        lookup_mxr_i,
-  input  logic        lookup_gmxr_i,
-  input  rob_idx_t    lookup_rob_i,
+  input logic     lookup_valid_i,
+  input vpn_t     lookup_vpn_i,
+  input tlb_ctx_t lookup_ctx_i,
+  input logic     lookup_shared_i,
+  input access_e  lookup_access_i,
+  input priv_e    lookup_priv_i,
+  input logic     lookup_sum_i,
+  input logic     lookup_mxr_i,
+  input logic     lookup_gmxr_i,
+  input rob_idx_t lookup_rob_i,
 
   // selected hit in T+2
-  output logic        hit_o,
-  output logic        hit_perm_ok_o,
-  output tlb_entry_t  hit_entry_o,
+  output logic       hit_o,
+  output logic       hit_perm_ok_o,
+  output tlb_entry_t hit_entry_o,
 
-  input  rob_idx_t    retire_ptr_i,
-  input  logic        squash_valid_i,
-  input  rob_idx_t    squash_idx_i,
+  input rob_idx_t retire_ptr_i,
+  input logic     squash_valid_i,
+  input rob_idx_t squash_idx_i,
 
   // new translations from the miss handler
-  input  logic        ins_valid_i,
-  input  shadow_ins_t ins_i,
+  input logic        ins_valid_i,
+  input shadow_ins_t ins_i,
 
   // leaf
-  input  epoch_t      epoch_i,
-  input  logic        inv_valid_i,
-  input  scope_t      inv_scope_i,
-  input  epoch_t      inv_epoch_i,
+  input epoch_t epoch_i,
+  input logic   inv_valid_i,
+  input scope_t inv_scope_i,
+  input epoch_t inv_epoch_i,
 
   // promotion
-  output logic        itlb_ins_valid_o,
-  output tlb_entry_t  itlb_ins_entry_o,
-  output logic        dtlb_ins_valid_o,
-  output tlb_entry_t  dtlb_ins_entry_o,
-  output logic        prm_valid_o,
-  input  logic        prm_ready_i,
-  output promo_t      prm_o,
-  output logic        wc_fill_valid_o,
-  input  logic        wc_fill_ready_i,
-  output wc_fill_t    wc_fill_o
+  output logic       itlb_ins_valid_o,
+  output tlb_entry_t itlb_ins_entry_o,
+  output logic       dtlb_ins_valid_o,
+  output tlb_entry_t dtlb_ins_entry_o,
+  output logic       prm_valid_o,
+  input  logic       prm_ready_i,
+  output promo_t     prm_o,
+  output logic       wc_fill_valid_o,
+  input  logic       wc_fill_ready_i,
+  output wc_fill_t   wc_fill_o
 );
 
   typedef enum logic [1:0] {
@@ -79,10 +79,10 @@ module gdt_shadow_buffer
     return (state == OwnerRetired) || (state == OwnerDone);
   endfunction
 
-  function automatic logic entry_needed(owner_state_e itlb, owner_state_e dtlb,
-                                        logic slice_done, logic fills_left);
+  function automatic logic entry_needed(owner_state_e itlb, owner_state_e dtlb, logic slice_done,
+                                        logic fills_left);
     return owner_live(itlb) || owner_live(dtlb) ||
-           ((!slice_done || fills_left) && (owner_retired(itlb) || owner_retired(dtlb)));
+      ((!slice_done || fills_left) && (owner_retired(itlb) || owner_retired(dtlb)));
   endfunction
 
   // state
@@ -112,7 +112,7 @@ module gdt_shadow_buffer
   always_comb begin
     for (int k = 0; k < WalkFills; k++) begin
       ins_fill_keep[k] = ins_i.fills.valid[k] &&
-                         !(inv_valid_i && wc_scope_match(inv_scope_i, ins_i.fills.entry[k]));
+        !(inv_valid_i && wc_scope_match(inv_scope_i, ins_i.fills.entry[k]));
     end
     for (int i = 0; i < Entries; i++) begin
       for (int k = 0; k < WalkFills; k++) begin
@@ -168,7 +168,7 @@ module gdt_shadow_buffer
   // lie within the ROB window, so the sign of their difference orders them.
   // We compare registered indices here, and the retire pointer only picks
   // among the results.
-  localparam int unsigned Owners      = 2 * Entries + 2;
+  localparam int unsigned Owners = 2 * Entries + 2;
   localparam int unsigned InsItlbSlot = 2 * Entries;
   localparam int unsigned InsDtlbSlot = 2 * Entries + 1;
 
@@ -239,7 +239,7 @@ module gdt_shadow_buffer
             owner_younger[i][j][a][b] = rob_first[a * Entries + i][b * Entries + j] ||
                                         (rob_same[a * Entries + i][b * Entries + j] && (j < i));
           end
-          owner_ins_first[i][a][b] = rob_first[InsItlbSlot + b][a * Entries + i];
+          owner_ins_first[i][a][b] = rob_first[InsItlbSlot+b][a*Entries+i];
         end
       end
     end
@@ -272,8 +272,7 @@ module gdt_shadow_buffer
                             (dtlb_owner_q[i].state inside {OwnerSpec, OwnerNone});
     end
 
-    ins_age_by_dtlb = ins_dtlb_spec &&
-                      (!ins_itlb_spec || rob_first[InsDtlbSlot][InsItlbSlot]);
+    ins_age_by_dtlb = ins_dtlb_spec && (!ins_itlb_spec || rob_first[InsDtlbSlot][InsItlbSlot]);
 
     for (int i = 0; i < Entries; i++) begin
       held_youngest[i] = held_replaceable[i];
@@ -403,12 +402,14 @@ module gdt_shadow_buffer
         dtlb = '{state: OwnerSpec, rob: lookup_rob_i};
       end
 
-      if (squash_valid_i && itlb.state == OwnerSpec &&
-          rob_squashed(itlb.rob, squash_idx_i, retire_ptr_i)) begin
+      if (squash_valid_i && itlb.state == OwnerSpec && rob_squashed(
+          itlb.rob, squash_idx_i, retire_ptr_i
+        )) begin
         itlb.state = OwnerNone;
       end
-      if (squash_valid_i && dtlb.state == OwnerSpec &&
-          rob_squashed(dtlb.rob, squash_idx_i, retire_ptr_i)) begin
+      if (squash_valid_i && dtlb.state == OwnerSpec && rob_squashed(
+          dtlb.rob, squash_idx_i, retire_ptr_i
+        )) begin
         dtlb.state = OwnerNone;
       end
 
@@ -503,9 +504,8 @@ module gdt_shadow_buffer
         for (int a = 0; a < 4; a++) begin
           for (int b = 0; b < 4; b++) begin
             key_first[i][j][a][b] =
-                rob_first[key_slot(key_source_e'(a), i)][key_slot(key_source_e'(b), j)] ||
-                (rob_same[key_slot(key_source_e'(a), i)][key_slot(key_source_e'(b), j)] &&
-                 (i < j));
+              rob_first[key_slot(key_source_e'(a), i)][key_slot(key_source_e'(b), j)] ||
+              (rob_same[key_slot(key_source_e'(a), i)][key_slot(key_source_e'(b), j)] && (i < j));
           end
         end
       end
@@ -645,7 +645,7 @@ module gdt_shadow_buffer
   // an entry may outlive its owners by the cycle of its staged L1 insert
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) promoted_q <= '0;
-    else         promoted_q <= itlb_head | dtlb_head;
+    else promoted_q <= itlb_head | dtlb_head;
   end
 
   always_comb begin
@@ -662,17 +662,20 @@ module gdt_shadow_buffer
     end
   end
 
-  a_no_unretired_promotion : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    promote_unretired == '0);
-  a_entry_has_owner : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stale_entry == '0);
-  a_insert_slot_free_or_speculative : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ins_ok |-> $onehot(ins_slot) && ((ins_slot & valid_q & ~replaceable) == '0));
-  a_insert_here : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ins_here == (ins_ok ? ins_slot : '0));
-  a_fills_from_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fills_not_walk == '0);
-  a_insert_fills_from_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_no_unretired_promotion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) promote_unretired == '0);
+  a_entry_has_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stale_entry == '0);
+  a_insert_slot_free_or_speculative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_ok |-> $onehot(
+    ins_slot
+  ) && ((ins_slot & valid_q & ~replaceable) == '0));
+  a_insert_here :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_here == (ins_ok ? ins_slot : '0));
+  a_fills_from_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fills_not_walk == '0);
+  a_insert_fills_from_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     ins_valid_i && !ins_i.from_walk |-> ins_i.fills.valid == '0);
 
   // the victim picked before retirement is the youngest of what is left
@@ -706,11 +709,11 @@ module gdt_shadow_buffer
     end
   end
 
-  a_push_by_state : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_wrong == '0);
+  a_push_by_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_wrong == '0);
 
-  a_victim_after_retire : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    youngest == youngest_now);
+  a_victim_after_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) youngest == youngest_now);
 
   // the claim order agrees with ages wherever the owner is still speculative
   logic [Entries-1:0] claim_order_wrong;
@@ -726,7 +729,8 @@ module gdt_shadow_buffer
     end
   end
 
-  a_claim_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_claim_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_valid_i |-> claim_order_wrong == '0);
 `endif
 

@@ -9,56 +9,56 @@ module gdt_shadow_promote
   parameter int unsigned Entries = 16,
   parameter int unsigned CoreId  = 0
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // streams of the entries
-  input  logic [Entries-1:0]                itlb_pending_i,
-  input  logic [Entries-1:0]                dtlb_pending_i,
-  input  logic [Entries-1:0]                slice_pending_i,
-  input  logic [Entries-1:0]                fill_pending_i,
-  input  logic [Entries-1:0]                itlb_push_i,
-  input  logic [Entries-1:0]                dtlb_push_i,
-  input  logic [Entries-1:0]                slice_push_i,
-  input  logic [Entries-1:0]                fill_push_i,
-  input  logic [Entries-1:0][Entries-1:0]   itlb_order_i,
-  input  logic [Entries-1:0][Entries-1:0]   dtlb_order_i,
-  input  logic [Entries-1:0][Entries-1:0]   slice_order_i,
-  output logic [Entries-1:0]                itlb_head_o,
-  output logic [Entries-1:0]                dtlb_head_o,
-  output logic [Entries-1:0]                slice_head_o,
-  output logic [Entries-1:0]                fill_head_o,
+  input  logic [  Entries-1:0]              itlb_pending_i,
+  input  logic [  Entries-1:0]              dtlb_pending_i,
+  input  logic [  Entries-1:0]              slice_pending_i,
+  input  logic [  Entries-1:0]              fill_pending_i,
+  input  logic [  Entries-1:0]              itlb_push_i,
+  input  logic [  Entries-1:0]              dtlb_push_i,
+  input  logic [  Entries-1:0]              slice_push_i,
+  input  logic [  Entries-1:0]              fill_push_i,
+  input  logic [  Entries-1:0][Entries-1:0] itlb_order_i,
+  input  logic [  Entries-1:0][Entries-1:0] dtlb_order_i,
+  input  logic [  Entries-1:0][Entries-1:0] slice_order_i,
+  output logic [  Entries-1:0]              itlb_head_o,
+  output logic [  Entries-1:0]              dtlb_head_o,
+  output logic [  Entries-1:0]              slice_head_o,
+  output logic [  Entries-1:0]              fill_head_o,
   output logic                              prm_load_o,
   output logic                              fill_load_o,
   output logic [WalkFills-1:0]              fill_sent_o,
 
   // entries
-  input  tlb_entry_t                        entry_i      [Entries],
-  input  epoch_t                            epoch_i      [Entries],
-  input  logic [Entries-1:0]                from_walk_i,
-  input  slice_id_t                         slice_i      [Entries],
-  input  set_idx_t                          set_i        [Entries],
-  input  way_t                              way_i        [Entries],
-  input  logic [Entries-1:0][WalkFills-1:0] fill_valid_i,
-  input  wc_entry_t [WalkFills-1:0]         fill_entry_i [Entries],
+  input tlb_entry_t                                entry_i     [Entries],
+  input epoch_t                                    epoch_i     [Entries],
+  input logic       [  Entries-1:0]                from_walk_i,
+  input slice_id_t                                 slice_i     [Entries],
+  input set_idx_t                                  set_i       [Entries],
+  input way_t                                      way_i       [Entries],
+  input logic       [  Entries-1:0][WalkFills-1:0] fill_valid_i,
+  input wc_entry_t  [WalkFills-1:0]                fill_entry_i[Entries],
 
   // leaf scope of this cycle
-  input  logic [Entries-1:0]                inv_hit_i,
-  input  logic [Entries-1:0][WalkFills-1:0] fill_clean_i,
-  input  logic                              inv_valid_i,
-  input  epoch_t                            inv_epoch_i,
+  input logic   [Entries-1:0]                inv_hit_i,
+  input logic   [Entries-1:0][WalkFills-1:0] fill_clean_i,
+  input logic                                inv_valid_i,
+  input epoch_t                              inv_epoch_i,
 
   // promotion ports
-  output logic                              itlb_ins_valid_o,
-  output tlb_entry_t                        itlb_ins_entry_o,
-  output logic                              dtlb_ins_valid_o,
-  output tlb_entry_t                        dtlb_ins_entry_o,
-  output logic                              prm_valid_o,
-  input  logic                              prm_ready_i,
-  output promo_t                            prm_o,
-  output logic                              wc_fill_valid_o,
-  input  logic                              wc_fill_ready_i,
-  output wc_fill_t                          wc_fill_o
+  output logic       itlb_ins_valid_o,
+  output tlb_entry_t itlb_ins_entry_o,
+  output logic       dtlb_ins_valid_o,
+  output tlb_entry_t dtlb_ins_entry_o,
+  output logic       prm_valid_o,
+  input  logic       prm_ready_i,
+  output promo_t     prm_o,
+  output logic       wc_fill_valid_o,
+  input  logic       wc_fill_ready_i,
+  output wc_fill_t   wc_fill_o
 );
 
   // stream order
@@ -271,20 +271,29 @@ module gdt_shadow_promote
     end
   end
 
-  a_cleaned_not_staged : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_cleaned_not_staged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(itlb_cleaned_q && itlb_ins_valid_o) && !(dtlb_cleaned_q && dtlb_ins_valid_o));
-  a_itlb_stage_from_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_itlb_stage_from_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (itlb_head_o == '0) |=> !itlb_ins_valid_o);
-  a_dtlb_stage_from_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_dtlb_stage_from_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (dtlb_head_o == '0) |=> !dtlb_ins_valid_o);
-  a_prm_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(prm_o));
-  a_wc_fill_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wc_fill_valid_o && !wc_fill_ready_i |=> wc_fill_valid_o && $stable(wc_fill_o));
-  a_fill_sent_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_load_o |-> $onehot(fill_sent_o));
-  a_fill_stream_follows_slice : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fill_push_i & ~slice_push_i) == '0);
+  a_prm_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prm_valid_o && !prm_ready_i |=> prm_valid_o && $stable(
+    prm_o
+  ));
+  a_wc_fill_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wc_fill_valid_o && !wc_fill_ready_i |=> wc_fill_valid_o && $stable(
+    wc_fill_o
+  ));
+  a_fill_sent_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_load_o |-> $onehot(fill_sent_o));
+  a_fill_stream_follows_slice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fill_push_i & ~slice_push_i) == '0);
 `endif
 
 endmodule

@@ -4,70 +4,70 @@ package gdt_pkg;
   // ---------------------------------------------------------------------------
   // Fixed field widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned XLEN           = 64;
-  localparam int unsigned PaWidth        = 56;
-  localparam int unsigned PpnWidth       = 44;
+  localparam int unsigned XLEN = 64;
+  localparam int unsigned PaWidth = 56;
+  localparam int unsigned PpnWidth = 44;
   // VA[49:12]. Sv48 copies bit 47 into 49:48, and a guest physical page of
   // Sv48x4 (or a guest VA under vsatp Bare) uses every bit.
-  localparam int unsigned VpnWidth       = 38;
-  localparam int unsigned GpaWidth       = 50;   // Sv48x4 guest physical address
-  localparam int unsigned AsidWidth      = 16;
-  localparam int unsigned VmidWidth      = 14;
-  localparam int unsigned RobIdxWidth    = 8;    // 128-entry ROB plus lap bit
-  localparam int unsigned EpochWidth     = 8;
-  localparam int unsigned CoreIdWidth    = 2;
+  localparam int unsigned VpnWidth = 38;
+  localparam int unsigned GpaWidth = 50;  // Sv48x4 guest physical address
+  localparam int unsigned AsidWidth = 16;
+  localparam int unsigned VmidWidth = 14;
+  localparam int unsigned RobIdxWidth = 8;  // 128-entry ROB plus lap bit
+  localparam int unsigned EpochWidth = 8;
+  localparam int unsigned CoreIdWidth = 2;
   localparam int unsigned ClusterIdWidth = 4;
-  localparam int unsigned PageOffWidth   = 12;
-  localparam int unsigned LevelWidth     = 2;
-  localparam int unsigned SetHashWidth   = 8;
+  localparam int unsigned PageOffWidth = 12;
+  localparam int unsigned LevelWidth = 2;
+  localparam int unsigned SetHashWidth = 8;
 
   // Structure limits, used to size fields that travel between units
-  localparam int unsigned MaxCores       = 4;
-  localparam int unsigned MaxSlices      = 4;
+  localparam int unsigned MaxCores = 4;
+  localparam int unsigned MaxSlices = 4;
   localparam int unsigned MaxMissEntries = 8;
-  localparam int unsigned MaxContexts    = 8;
-  localparam int unsigned MaxWays        = 4;
-  localparam int unsigned MaxLeaves      = 10;
-  localparam int unsigned MaxSwitches    = MaxLeaves - 1;
+  localparam int unsigned MaxContexts = 8;
+  localparam int unsigned MaxWays = 4;
+  localparam int unsigned MaxLeaves = 10;
+  localparam int unsigned MaxSwitches = MaxLeaves - 1;
 
-  localparam int unsigned MissIdWidth    = $clog2(MaxMissEntries);
-  localparam int unsigned SliceIdWidth   = $clog2(MaxSlices);
-  localparam int unsigned CtxIdWidth     = $clog2(MaxContexts);
-  localparam int unsigned WayWidth       = $clog2(MaxWays);
-  localparam int unsigned LeafIdWidth    = $clog2(MaxLeaves);
-  localparam int unsigned NodeIdWidth    = $clog2(MaxLeaves + MaxSwitches);
+  localparam int unsigned MissIdWidth = $clog2(MaxMissEntries);
+  localparam int unsigned SliceIdWidth = $clog2(MaxSlices);
+  localparam int unsigned CtxIdWidth = $clog2(MaxContexts);
+  localparam int unsigned WayWidth = $clog2(MaxWays);
+  localparam int unsigned LeafIdWidth = $clog2(MaxLeaves);
+  localparam int unsigned NodeIdWidth = $clog2(MaxLeaves + MaxSwitches);
 
   // AXI5 master
-  localparam int unsigned AxiIdWidth     = 3;
-  localparam int unsigned AxiAddrWidth   = PaWidth;
-  localparam int unsigned AxiDataWidth   = 64;
-  localparam int unsigned AxiUserWidth   = 1;
+  localparam int unsigned AxiIdWidth = 3;
+  localparam int unsigned AxiAddrWidth = PaWidth;
+  localparam int unsigned AxiDataWidth = 64;
+  localparam int unsigned AxiUserWidth = 1;
 
   // APB4
-  localparam int unsigned ApbAddrWidth   = 12;
-  localparam int unsigned ApbDataWidth   = 32;
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
 
   // Fabric port
-  localparam int unsigned FabricWidth    = 64;
+  localparam int unsigned FabricWidth = 64;
 
   // Tree ratio registers
-  localparam int unsigned RatioWidth     = 8;
-  localparam int unsigned CountWidth     = 4;
+  localparam int unsigned RatioWidth = 8;
+  localparam int unsigned CountWidth = 4;
 
-  typedef logic [RobIdxWidth-1:0]    rob_idx_t;
-  typedef logic [EpochWidth-1:0]     epoch_t;
-  typedef logic [VpnWidth-1:0]       vpn_t;
-  typedef logic [PpnWidth-1:0]       ppn_t;
-  typedef logic [PaWidth-1:0]        pa_t;
-  typedef logic [AsidWidth-1:0]      asid_t;
-  typedef logic [VmidWidth-1:0]      vmid_t;
-  typedef logic [CoreIdWidth-1:0]    core_id_t;
-  typedef logic [MissIdWidth-1:0]    miss_id_t;
-  typedef logic [SliceIdWidth-1:0]   slice_id_t;
-  typedef logic [CtxIdWidth-1:0]     ctx_id_t;
-  typedef logic [WayWidth-1:0]       way_t;
-  typedef logic [SetHashWidth-1:0]   set_idx_t;
-  typedef logic [LeafIdWidth-1:0]    leaf_id_t;
+  typedef logic [RobIdxWidth-1:0] rob_idx_t;
+  typedef logic [EpochWidth-1:0] epoch_t;
+  typedef logic [VpnWidth-1:0] vpn_t;
+  typedef logic [PpnWidth-1:0] ppn_t;
+  typedef logic [PaWidth-1:0] pa_t;
+  typedef logic [AsidWidth-1:0] asid_t;
+  typedef logic [VmidWidth-1:0] vmid_t;
+  typedef logic [CoreIdWidth-1:0] core_id_t;
+  typedef logic [MissIdWidth-1:0] miss_id_t;
+  typedef logic [SliceIdWidth-1:0] slice_id_t;
+  typedef logic [CtxIdWidth-1:0] ctx_id_t;
+  typedef logic [WayWidth-1:0] way_t;
+  typedef logic [SetHashWidth-1:0] set_idx_t;
+  typedef logic [LeafIdWidth-1:0] leaf_id_t;
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -129,74 +129,74 @@ package gdt_pkg;
   `include "gdt_tree_table.svh"
 
   localparam gdt_cfg_t ReleaseCfg = '{
-    NumCores:           4,
-    ItlbEntries:        48,
-    DtlbEntries:        64,
-    ShadowEntries:      16,
-    MissEntries:        8,
-    WaiterSlots:        16,
-    NumSlices:          4,
-    SliceSets:          256,
-    SliceWays:          4,
-    SliceBanks:         4,
-    WalkContexts:       8,
+    NumCores: 4,
+    ItlbEntries: 48,
+    DtlbEntries: 64,
+    ShadowEntries: 16,
+    MissEntries: 8,
+    WaiterSlots: 16,
+    NumSlices: 4,
+    SliceSets: 256,
+    SliceWays: 4,
+    SliceBanks: 4,
+    WalkContexts: 8,
     VsWalkCacheEntries: 32,
-    GWalkCacheEntries:  32,
-    GpaCacheEntries:    64,
-    RobIdxBits:         RobIdxWidth,
-    EpochBits:          EpochWidth,
-    NumLeaves:          10,
-    NumSwitches:        9,
-    Tree:               ReleaseTree
+    GWalkCacheEntries: 32,
+    GpaCacheEntries: 64,
+    RobIdxBits: RobIdxWidth,
+    EpochBits: EpochWidth,
+    NumLeaves: 10,
+    NumSwitches: 9,
+    Tree: ReleaseTree
   };
 
   // Layout build: the release cluster with 16-entry ITLBs and DTLBs, so that
   // each core TLB fits a unit layout. Slices, walk caches and the tree are
   // full size.
   localparam gdt_cfg_t LayoutCfg = '{
-    NumCores:           4,
-    ItlbEntries:        16,
-    DtlbEntries:        16,
-    ShadowEntries:      16,
-    MissEntries:        8,
-    WaiterSlots:        16,
-    NumSlices:          4,
-    SliceSets:          256,
-    SliceWays:          4,
-    SliceBanks:         4,
-    WalkContexts:       8,
+    NumCores: 4,
+    ItlbEntries: 16,
+    DtlbEntries: 16,
+    ShadowEntries: 16,
+    MissEntries: 8,
+    WaiterSlots: 16,
+    NumSlices: 4,
+    SliceSets: 256,
+    SliceWays: 4,
+    SliceBanks: 4,
+    WalkContexts: 8,
     VsWalkCacheEntries: 32,
-    GWalkCacheEntries:  32,
-    GpaCacheEntries:    64,
-    RobIdxBits:         RobIdxWidth,
-    EpochBits:          EpochWidth,
-    NumLeaves:          10,
-    NumSwitches:        9,
-    Tree:               ReleaseTree
+    GWalkCacheEntries: 32,
+    GpaCacheEntries: 64,
+    RobIdxBits: RobIdxWidth,
+    EpochBits: EpochWidth,
+    NumLeaves: 10,
+    NumSwitches: 9,
+    Tree: ReleaseTree
   };
 
   // Two cores, one eight-entry slice (two sets of four ways) and two walk
   // contexts, with five leaves and a tree table of its own
   localparam gdt_cfg_t FormalCfg = '{
-    NumCores:           2,
-    ItlbEntries:        4,
-    DtlbEntries:        4,
-    ShadowEntries:      4,
-    MissEntries:        2,
-    WaiterSlots:        4,
-    NumSlices:          1,
-    SliceSets:          2,
-    SliceWays:          4,
-    SliceBanks:         2,
-    WalkContexts:       2,
+    NumCores: 2,
+    ItlbEntries: 4,
+    DtlbEntries: 4,
+    ShadowEntries: 4,
+    MissEntries: 2,
+    WaiterSlots: 4,
+    NumSlices: 1,
+    SliceSets: 2,
+    SliceWays: 4,
+    SliceBanks: 2,
+    WalkContexts: 2,
     VsWalkCacheEntries: 4,
-    GWalkCacheEntries:  4,
-    GpaCacheEntries:    4,
-    RobIdxBits:         RobIdxWidth,
-    EpochBits:          EpochWidth,
-    NumLeaves:          5,
-    NumSwitches:        4,
-    Tree:               FormalTree
+    GWalkCacheEntries: 4,
+    GpaCacheEntries: 4,
+    RobIdxBits: RobIdxWidth,
+    EpochBits: EpochWidth,
+    NumLeaves: 5,
+    NumSwitches: 4,
+    Tree: FormalTree
   };
 
   // ---------------------------------------------------------------------------
@@ -328,7 +328,7 @@ package gdt_pkg;
     logic     vs_bare;    // vsatp Bare: no VS-stage permission check
   } tlb_entry_t;
 
-  localparam int unsigned TlbEntryWidth   = $bits(tlb_entry_t);
+  localparam int unsigned TlbEntryWidth = $bits(tlb_entry_t);
   localparam int unsigned SliceEntryWidth = 128;
 
   // Context of a lookup. Entries match when vpn, context and level agree.
@@ -394,8 +394,8 @@ package gdt_pkg;
   // Lookup match of a valid entry. The probe carries the page, the context
   // tags and, in level, the top level of the walk, so an Sv39 walk never
   // takes a level-3 entry.
-  function automatic logic wc_lookup_match(wc_entry_t entry, wc_entry_t probe,
-                                           logic shared_ids, logic g_mxr);
+  function automatic logic wc_lookup_match(wc_entry_t entry, wc_entry_t probe, logic shared_ids,
+                                           logic g_mxr);
     vpn_t mask;
     logic page_ok;
     logic asid_ok;
@@ -602,11 +602,10 @@ package gdt_pkg;
 
   // Walk helpers
   localparam int unsigned WalkIndexWidth = 9;
-  localparam int unsigned PteAddrLsbs    = 3;
+  localparam int unsigned PteAddrLsbs = 3;
   localparam int unsigned NestedReadLimit = 24;
 
-  function automatic logic [WalkIndexWidth-1:0] walk_index(vpn_t vpn,
-                                                           logic [LevelWidth-1:0] level);
+  function automatic logic [WalkIndexWidth-1:0] walk_index(vpn_t vpn, logic [LevelWidth-1:0] level);
     return vpn[WalkIndexWidth*level+:WalkIndexWidth];
   endfunction
 
@@ -681,9 +680,9 @@ package gdt_pkg;
   // A walk ends before its first read on a refused mode, on a vsatp root
   // beyond the guest physical width, and with both vsatp and hgatp Bare.
   function automatic logic walk_start_ends(walk_info_t info);
-    return !walk_mode_ok(info) || (info.virt && (info.mode == SatpBare) && !walk_g_translated(info)) ||
-           (walk_g_translated(info) && (info.mode != SatpBare) &&
-            gpa_too_wide(walk_root_table(info)));
+    return !walk_mode_ok(info) ||
+      (info.virt && (info.mode == SatpBare) && !walk_g_translated(info)) ||
+      (walk_g_translated(info) && (info.mode != SatpBare) && gpa_too_wide(walk_root_table(info)));
   endfunction
 
   function automatic walk_end_t walk_start_result(walk_info_t info);
@@ -756,8 +755,8 @@ package gdt_pkg;
   // acknowledgment, a reset notice and its answer are one flit each. Every
   // flit names its destination and source cluster, and the bits a kind does
   // not use are zero.
-  localparam int unsigned NumClusters     = 1 << ClusterIdWidth;
-  localparam int unsigned TagWidth        = 4;
+  localparam int unsigned NumClusters = 1 << ClusterIdWidth;
+  localparam int unsigned TagWidth = 4;
   localparam int unsigned FabricBodyWidth = FabricWidth - 4 - 2 * ClusterIdWidth - TagWidth;
 
   typedef enum logic [3:0] {
@@ -841,10 +840,10 @@ package gdt_pkg;
   } axi_r_t;
 
   localparam logic [5:0] AxiAtopCompare = 6'b110001;
-  localparam logic [1:0] AxiBurstIncr   = 2'b01;
-  localparam logic [1:0] AxiBurstWrap   = 2'b10;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [1:0] AxiBurstWrap = 2'b10;
 
-  localparam logic [1:0] AxiRespOkay   = 2'b00;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespExOkay = 2'b01;
   localparam logic [1:0] AxiRespSlvErr = 2'b10;
   localparam logic [1:0] AxiRespDecErr = 2'b11;
@@ -884,7 +883,7 @@ package gdt_pkg;
   endfunction
 
   function automatic logic rob_retired(rob_idx_t idx, rob_idx_t retire_ptr);
-    return rob_age(idx, retire_ptr)[RobIdxWidth-1];
+    return rob_age(idx, retire_ptr) [RobIdxWidth-1];
   endfunction
 
   // Squash index S covers X when X is younger than S. S may be the retire
@@ -893,8 +892,7 @@ package gdt_pkg;
   // squash index and the retire pointer arrive late: an unretired index lies
   // less than half the range ahead of the retire pointer, so its difference
   // to a squash index that does too orders the two.
-  function automatic logic rob_squashed(rob_idx_t idx, rob_idx_t squash_idx,
-                                        rob_idx_t retire_ptr);
+  function automatic logic rob_squashed(rob_idx_t idx, rob_idx_t squash_idx, rob_idx_t retire_ptr);
     rob_idx_t age_idx;
     rob_idx_t age_squash;
     rob_idx_t ahead;
@@ -953,8 +951,8 @@ package gdt_pkg;
   endfunction
 
   // Lookup match of a valid entry against a VPN and context
-  function automatic logic entry_match(tlb_entry_t entry, vpn_t vpn,
-                                       tlb_ctx_t ctx, logic shared_ids);
+  function automatic logic entry_match(tlb_entry_t entry, vpn_t vpn, tlb_ctx_t ctx,
+                                       logic shared_ids);
     logic vpn_ok;
     logic asid_ok;
     logic vmid_ok;
@@ -1039,33 +1037,32 @@ package gdt_pkg;
 
   function automatic cause_e page_fault_cause(access_e access);
     cause_e cause;
-    if (is_fetch(access))      cause = CauseFetchPage;
+    if (is_fetch(access)) cause = CauseFetchPage;
     else if (is_write(access)) cause = CauseStorePage;
-    else                       cause = CauseLoadPage;
+    else cause = CauseLoadPage;
     return cause;
   endfunction
 
   function automatic cause_e access_fault_cause(access_e access);
     cause_e cause;
-    if (is_fetch(access))      cause = CauseFetchAccess;
+    if (is_fetch(access)) cause = CauseFetchAccess;
     else if (is_write(access)) cause = CauseStoreAccess;
-    else                       cause = CauseLoadAccess;
+    else cause = CauseLoadAccess;
     return cause;
   endfunction
 
   // Single-stage permission check. A clear A, or a clear D for a write, is
   // reported separately because it is a miss in the TLBs and a fault (or an
   // update) at the walker.
-  function automatic logic perm_ok(perm_t perm, access_e access, priv_e priv,
-                                   logic sum, logic mxr);
+  function automatic logic perm_ok(perm_t perm, access_e access, priv_e priv, logic sum, logic mxr);
     logic priv_ok;
     logic type_ok;
     if (priv == PrivU) priv_ok = perm.u;
-    else               priv_ok = !perm.u || (sum && !is_fetch(access));
-    if (is_fetch(access))      type_ok = perm.x;
+    else priv_ok = !perm.u || (sum && !is_fetch(access));
+    if (is_fetch(access)) type_ok = perm.x;
     else if (is_write(access)) type_ok = perm.w;
     else if (access == AccHlvx) type_ok = perm.x;
-    else                       type_ok = perm.r || (mxr && perm.x);
+    else type_ok = perm.r || (mxr && perm.x);
     return priv_ok && type_ok;
   endfunction
 
@@ -1078,22 +1075,22 @@ package gdt_pkg;
   function automatic logic gperm_ok(gperm_t gperm, access_e access, logic mxr);
     logic allowed;
     if (is_fetch(access) || (access == AccHlvx)) allowed = gperm.x;
-    else if (is_write(access))                   allowed = gperm.w;
-    else                                         allowed = gperm.r || (mxr && gperm.x);
+    else if (is_write(access)) allowed = gperm.w;
+    else allowed = gperm.r || (mxr && gperm.x);
     return allowed;
   endfunction
 
   function automatic cause_e guest_page_fault_cause(access_e access);
     cause_e cause;
-    if (is_fetch(access))      cause = CauseFetchGuestPage;
+    if (is_fetch(access)) cause = CauseFetchGuestPage;
     else if (is_write(access)) cause = CauseStoreGuestPage;
-    else                       cause = CauseLoadGuestPage;
+    else cause = CauseLoadGuestPage;
     return cause;
   endfunction
 
   // VS-stage (or single-stage) check of an entry
-  function automatic logic entry_perm_ok(tlb_entry_t entry, access_e access, priv_e priv,
-                                         logic sum, logic mxr);
+  function automatic logic entry_perm_ok(tlb_entry_t entry, access_e access, priv_e priv, logic sum,
+                                         logic mxr);
     return entry.vs_bare || perm_ok(entry.perm, access, priv, sum, mxr);
   endfunction
 
@@ -1102,10 +1099,10 @@ package gdt_pkg;
   function automatic ad_verdict_e ad_verdict(ad_kind_e kind, tlb_entry_t entry, access_e access,
                                              priv_e priv, logic sum, logic mxr, logic gmxr);
     ad_verdict_e verdict;
-    if (kind == AdTable)                                                verdict = AdNeeded;
-    else if (!entry_perm_ok(entry, access, priv, sum, mxr))             verdict = AdPageFault;
+    if (kind == AdTable) verdict = AdNeeded;
+    else if (!entry_perm_ok(entry, access, priv, sum, mxr)) verdict = AdPageFault;
     else if ((kind == AdGLeaf) && !gperm_ok(entry.gperm, access, gmxr)) verdict = AdGuestFault;
-    else                                                                verdict = AdNeeded;
+    else verdict = AdNeeded;
     return verdict;
   endfunction
 

@@ -7,32 +7,32 @@
 module gdt_apb_regs
   import gdt_pkg::*;
 #(
-    parameter gdt_cfg_t Cfg = ReleaseCfg
+  parameter gdt_cfg_t Cfg = ReleaseCfg
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic         [ClusterIdWidth-1:0] cluster_id_i,
-    input  logic                              psel_i,
-    input  logic                              penable_i,
-    input  logic                              pwrite_i,
-    input  logic         [  ApbAddrWidth-1:0] paddr_i,
-    input  logic         [  ApbDataWidth-1:0] pwdata_i,
-    input  logic         [ApbDataWidth/8-1:0] pstrb_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Every access is served whatever its protection attributes.
-    input  logic         [               2:0] pprot_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                              pready_o,
-    output logic         [  ApbDataWidth-1:0] prdata_o,
-    output logic                              pslverr_o,
-    output ctrl_t                             ctrl_o,
-    input  core_events_t [  Cfg.NumCores-1:0] core_events_i,
-    input  logic                              fence_event_i,
-    input  logic                              err_axi_unexpected_id_i,
-    input  logic                              err_axi_response_i,
-    input  logic                              err_fabric_malformed_i,
-    input  logic         [   NumClusters-1:0] fabric_synced_i,
-    input  logic         [        TagWidth:0] fabric_outstanding_i
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic         [ClusterIdWidth-1:0] cluster_id_i,
+  input  logic                              psel_i,
+  input  logic                              penable_i,
+  input  logic                              pwrite_i,
+  input  logic         [  ApbAddrWidth-1:0] paddr_i,
+  input  logic         [  ApbDataWidth-1:0] pwdata_i,
+  input  logic         [ApbDataWidth/8-1:0] pstrb_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every access is served whatever its protection attributes.
+  input  logic         [               2:0] pprot_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                              pready_o,
+  output logic         [  ApbDataWidth-1:0] prdata_o,
+  output logic                              pslverr_o,
+  output ctrl_t                             ctrl_o,
+  input  core_events_t [  Cfg.NumCores-1:0] core_events_i,
+  input  logic                              fence_event_i,
+  input  logic                              err_axi_unexpected_id_i,
+  input  logic                              err_axi_response_i,
+  input  logic                              err_fabric_malformed_i,
+  input  logic         [   NumClusters-1:0] fabric_synced_i,
+  input  logic         [        TagWidth:0] fabric_outstanding_i
 );
 
   // Register map, in words

@@ -14,49 +14,49 @@ module gdt_fabric_port
   parameter int unsigned TableEntries = 8,
   parameter int unsigned RemoteDepth  = 4
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  logic [ClusterIdWidth-1:0] cluster_id_i,
+  input logic                       clk_i,
+  input logic                       rst_ni,
+  input logic  [ClusterIdWidth-1:0] cluster_id_i,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the broadcast bit and the cluster mask are read here.
-  input  ctrl_t                     ctrl_i,
+  input ctrl_t                      ctrl_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // tree leaf: scopes and answer frames down, acks and remote requests up
-  input  logic                      inv_valid_i,
-  input  inv_flit_t                 inv_flit_i,
-  output logic                      ack_valid_o,
-  input  logic                      ack_ready_i,
-  output inv_flit_t                 ack_flit_o,
+  input  logic      inv_valid_i,
+  input  inv_flit_t inv_flit_i,
+  output logic      ack_valid_o,
+  input  logic      ack_ready_i,
+  output inv_flit_t ack_flit_o,
 
   // shootdown engine
-  output logic                      bcast_room_o,
-  output logic [Cfg.NumCores-1:0]   bcast_pending_o,
+  output logic                    bcast_room_o,
+  output logic [Cfg.NumCores-1:0] bcast_pending_o,
 
   // fabric
-  output logic                      tx_valid_o,
-  input  logic                      tx_ready_i,
-  output logic [FabricWidth-1:0]    tx_data_o,
-  input  logic                      rx_valid_i,
-  output logic                      rx_ready_o,
-  input  logic [FabricWidth-1:0]    rx_data_i,
+  output logic                   tx_valid_o,
+  input  logic                   tx_ready_i,
+  output logic [FabricWidth-1:0] tx_data_o,
+  input  logic                   rx_valid_i,
+  output logic                   rx_ready_o,
+  input  logic [FabricWidth-1:0] rx_data_i,
 
   // status
-  output logic [NumClusters-1:0]    synced_o,
-  output logic [TagWidth:0]         outstanding_o,
-  output logic                      err_malformed_o
+  output logic [NumClusters-1:0] synced_o,
+  output logic [     TagWidth:0] outstanding_o,
+  output logic                   err_malformed_o
 );
 
-  localparam int unsigned NumCores   = Cfg.NumCores;
+  localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned FabricLeaf = leaf_fabric(Cfg);
   localparam int unsigned EntryWidth = $clog2(TableEntries);
-  localparam int unsigned RingWidth  = $clog2(RemoteDepth);
+  localparam int unsigned RingWidth = $clog2(RemoteDepth);
 
-  typedef logic [NumClusters-1:0]    peer_mask_t;
+  typedef logic [NumClusters-1:0] peer_mask_t;
   typedef logic [ClusterIdWidth-1:0] cluster_t;
-  typedef logic [EntryWidth-1:0]     entry_idx_t;
-  typedef logic [RingWidth-1:0]      ring_idx_t;
-  typedef logic [RingWidth:0]        ring_count_t;
+  typedef logic [EntryWidth-1:0] entry_idx_t;
+  typedef logic [RingWidth-1:0] ring_idx_t;
+  typedef logic [RingWidth:0] ring_count_t;
 
   // ---------------------------------------------------------------------------
   // Leaf epoch and group acknowledgment
@@ -79,8 +79,8 @@ module gdt_fabric_port
       epoch_q       <= '0;
     end else begin
       if (scope_in) epoch_q <= inv_flit_i.epoch;
-      if (group_end)    ack_pending_q <= 1'b1;
-      else if (up_ack)  ack_pending_q <= 1'b0;
+      if (group_end) ack_pending_q <= 1'b1;
+      else if (up_ack) ack_pending_q <= 1'b0;
     end
   end
 
@@ -168,7 +168,7 @@ module gdt_fabric_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rx_valid_q <= 1'b0;
-    else         rx_valid_q <= rx_take;
+    else rx_valid_q <= rx_take;
   end
 
   always_ff @(posedge clk_i) begin
@@ -193,9 +193,10 @@ module gdt_fabric_port
       default:    rx_known = 1'b0;
     endcase
     if (rx_flit_q.destination != cluster_q) rx_known = 1'b0;
-    if (rx_flit_q.source == cluster_q)      rx_known = 1'b0;
+    if (rx_flit_q.source == cluster_q) rx_known = 1'b0;
     if ((rx_flit_q.kind != FabHeader) && (rx_flit_q.kind != FabAck) &&
-        (rx_flit_q.kind != FabAddress) && (rx_flit_q.tag != '0)) rx_known = 1'b0;
+        (rx_flit_q.kind != FabAddress) && (rx_flit_q.tag != '0))
+      rx_known = 1'b0;
     if (int'(rx_flit_q.tag) >= TableEntries && rx_flit_q.kind == FabAck) rx_known = 1'b0;
   end
 
@@ -220,12 +221,12 @@ module gdt_fabric_port
         case (rx_flit_q.kind)
           FabAnswer: begin
             if (synced_q[rx_src] || notice_due_q[rx_src]) rx_malformed = 1'b1;
-            else                                          rx_answer    = 1'b1;
+            else rx_answer = 1'b1;
           end
           FabHeader: begin
             if (rx_synced) begin
               if (partial_q[rx_src]) rx_malformed = 1'b1;
-              else                   rx_header    = 1'b1;
+              else rx_header = 1'b1;
             end
           end
           FabAddress: begin
@@ -372,7 +373,8 @@ module gdt_fabric_port
           owed_n = owed_q[p][t];
           if (send_ack && ack_peer_pick[p] && ack_tag_pick[t]) owed_n = 1'b0;
           if (head_applied && ring_want_q[ring_head_q] && (ring_source_q[ring_head_q] == cluster_t'(p)) &&
-              (ring_tag_q[ring_head_q] == TagWidth'(t))) owed_n = 1'b1;
+              (ring_tag_q[ring_head_q] == TagWidth'(t)))
+            owed_n = 1'b1;
           if (rx_valid_q && rx_notice && (rx_src == cluster_t'(p))) owed_n = 1'b0;
           if (!present[p]) owed_n = 1'b0;
           owed_q[p][t] <= owed_n;
@@ -393,7 +395,7 @@ module gdt_fabric_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) frame_hold_q <= 1'b0;
-    else         frame_hold_q <= frame_first && credit_q && ring_queued && !ack_ready_i;
+    else frame_hold_q <= frame_first && credit_q && ring_queued && !ack_ready_i;
   end
 
   always_comb begin
@@ -444,7 +446,7 @@ module gdt_fabric_port
   // The peers a request header may go to are registered from the next state
   // of the handshake flags, because the header pick is the longest path of
   // the port and the present mask fans out widely.
-  peer_mask_t   talk_ok_q;
+  peer_mask_t talk_ok_q;
 
   // Each pick takes the lowest cluster, and requests the lowest entry first
   always_comb begin
@@ -511,7 +513,7 @@ module gdt_fabric_port
         tx_valid_q <= send_address || send_notice || send_answer || send_ack || send_header;
       end
       if (send_address) sending_q <= 1'b0;
-      if (send_header)  sending_q <= 1'b1;
+      if (send_header) sending_q <= 1'b1;
     end
   end
 
@@ -593,9 +595,9 @@ module gdt_fabric_port
       ring_want_q    <= want_n;
       ring_count_q   <= ring_count_q + ring_count_t'(ring_push) - ring_count_t'(ring_pop);
       ring_applied_q <= ring_applied_q + ring_count_t'(answer_in) - ring_count_t'(ring_pop);
-      if (ring_pop)  ring_head_q  <= ring_wrap(int'(ring_head_q) + 1);
+      if (ring_pop) ring_head_q <= ring_wrap(int'(ring_head_q) + 1);
       if (answer_in) ring_issue_q <= ring_wrap(int'(ring_issue_q) + 1);
-      if (up_frame)  credit_q <= 1'b0;
+      if (up_frame) credit_q <= 1'b0;
       if (answer_in) credit_q <= 1'b1;
     end
   end
@@ -667,11 +669,11 @@ module gdt_fabric_port
       end
     end
     for (int unsigned e = 0; e < TableEntries; e++) begin
-      free_count = free_count + (EntryWidth+1)'(!entry_valid_q[e]);
+      free_count = free_count + (EntryWidth + 1)'(!entry_valid_q[e]);
     end
   end
 
-  assign bcast_room_o = free_count >= (EntryWidth+1)'(NumCores);
+  assign bcast_room_o = free_count >= (EntryWidth + 1)'(NumCores);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -741,7 +743,7 @@ module gdt_fabric_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) malformed_q <= 1'b0;
-    else         malformed_q <= rx_valid_q && rx_malformed;
+    else malformed_q <= rx_valid_q && rx_malformed;
   end
 
   assign err_malformed_o = malformed_q;
@@ -749,50 +751,65 @@ module gdt_fabric_port
   assign outstanding_o   = (TagWidth+1)'($countones(entry_valid_q));
 
 `ifndef SYNTHESIS
-  a_one_group : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    group_end |-> !ack_pending_q);
-  a_frame_to_us : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_one_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_end |-> !ack_pending_q);
+  a_frame_to_us :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     inv_valid_i && inv_flit_i.kind == FlitFrame |-> int'(inv_flit_i.leaf) == FabricLeaf);
-  a_answer_with_credit : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    answer_in |-> !credit_q);
-  a_up_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(ack_flit_o));
-  a_tx_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(tx_data_o));
-  a_room_on_alloc : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_answer_with_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_in |-> !credit_q);
+  a_up_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(
+    ack_flit_o
+  ));
+  a_tx_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(
+    tx_data_o
+  ));
+  a_room_on_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     local_scope && ctrl_i.broadcast && (present != '0) |-> alloc_any);
-  a_ring_bounds : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ring_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     ring_count_q <= ring_count_t'(RemoteDepth) && ring_applied_q <= ring_count_q);
-  a_rx_refuse_address : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_rx_refuse_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     rx_valid_i && !rx_ready_o |-> rx_pin_flit.kind == FabAddress);
-  a_header_due : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_header_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     send_header |-> entry_valid_q[request_entry] && present[request_peer] &&
                     entry_state_q[request_entry][request_peer] == PeerToSend);
-  a_ring_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ring_push |-> !ring_full);
-  a_owed_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ring_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_push |-> !ring_full);
+  a_owed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_applied && ring_want_q[ring_head_q] |->
       !owed_q[ring_source_q[ring_head_q]][ring_tag_q[ring_head_q]]);
-  a_applied_one : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ring_applied_q <= 1);
-  a_credit_in_use : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !credit_q |-> ring_queued);
-  a_talk_ok_current : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_applied_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_applied_q <= 1);
+  a_credit_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !credit_q |-> ring_queued);
+  a_talk_ok_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     talk_ok_q == (synced_q & present & ~notice_due_q & ~answer_due_q));
-  a_synced_present : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (synced_q & ~joined_q) == '0);
+  a_synced_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (synced_q & ~joined_q) == '0);
   // a table entry waits only for present clusters, so its count of owed
   // acknowledgments never exceeds them
   for (genvar e = 0; e < TableEntries; e++) begin : g_entry_check
     for (genvar p = 0; p < NumClusters; p++) begin : g_peer
-      a_state_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_state_known :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
         entry_state_q[e][p] inside {PeerDone, PeerToSend, PeerSent});
-      a_wait_present : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_wait_present :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
         entry_valid_q[e] && entry_state_q[e][p] != PeerDone |-> joined_q[p]);
     end
   end
-  a_reset_quiet : assert property (@(posedge clk_i)
-    !rst_ni |-> !ack_valid_o && !tx_valid_o && !rx_ready_o);
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> !ack_valid_o && !tx_valid_o && !rx_ready_o);
 `endif
 
 endmodule

@@ -9,44 +9,44 @@
 module gdt_inv_switch
   import gdt_pkg::*;
 #(
-  parameter logic [MaxLeaves-1:0] LeftLeaves  = '0,
-  parameter logic [MaxLeaves-1:0] RightLeaves = '0,
-  parameter int unsigned          RatioParent = 1,
-  parameter int unsigned          RatioLeft   = 1,
-  parameter int unsigned          RatioRight  = 1
+  parameter logic        [MaxLeaves-1:0] LeftLeaves  = '0,
+  parameter logic        [MaxLeaves-1:0] RightLeaves = '0,
+  parameter int unsigned                 RatioParent = 1,
+  parameter int unsigned                 RatioLeft   = 1,
+  parameter int unsigned                 RatioRight  = 1
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic [2:0][CountWidth-1:0] count_load_i,   // parent, left, right output
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic      [2:0][CountWidth-1:0] count_load_i,   // parent, left, right output
   // parent port
-  input  logic                       down_valid_i,
-  output logic                       down_ready_o,
-  input  inv_flit_t                  down_flit_i,
-  output logic                       up_valid_o,
-  input  logic                       up_ready_i,
-  output inv_flit_t                  up_flit_o,
+  input  logic                            down_valid_i,
+  output logic                            down_ready_o,
+  input  inv_flit_t                       down_flit_i,
+  output logic                            up_valid_o,
+  input  logic                            up_ready_i,
+  output inv_flit_t                       up_flit_o,
   // left port
-  output logic                       left_valid_o,
-  input  logic                       left_ready_i,
-  output inv_flit_t                  left_flit_o,
-  input  logic                       left_valid_i,
-  output logic                       left_ready_o,
-  input  inv_flit_t                  left_flit_i,
+  output logic                            left_valid_o,
+  input  logic                            left_ready_i,
+  output inv_flit_t                       left_flit_o,
+  input  logic                            left_valid_i,
+  output logic                            left_ready_o,
+  input  inv_flit_t                       left_flit_i,
   // right port
-  output logic                       right_valid_o,
-  input  logic                       right_ready_i,
-  output inv_flit_t                  right_flit_o,
-  input  logic                       right_valid_i,
-  output logic                       right_ready_o,
-  input  inv_flit_t                  right_flit_i
+  output logic                            right_valid_o,
+  input  logic                            right_ready_i,
+  output inv_flit_t                       right_flit_o,
+  input  logic                            right_valid_i,
+  output logic                            right_ready_o,
+  input  inv_flit_t                       right_flit_i
 );
 
-  localparam int unsigned NumPorts   = 3;
+  localparam int unsigned NumPorts = 3;
   localparam int unsigned PortParent = 0;
-  localparam int unsigned PortLeft   = 1;
-  localparam int unsigned PortRight  = 2;
+  localparam int unsigned PortLeft = 1;
+  localparam int unsigned PortRight = 2;
 
-  localparam int unsigned Ratio [NumPorts] = '{RatioParent, RatioLeft, RatioRight};
+  localparam int unsigned Ratio[NumPorts] = '{RatioParent, RatioLeft, RatioRight};
 
   // The two inputs that can reach output o, and which of them is stronger.
   // Ties go to the lower port number.
@@ -120,7 +120,7 @@ module gdt_inv_switch
   // Ready outputs stay low through reset and come up one cycle after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) active_q <= 1'b0;
-    else         active_q <= 1'b1;
+    else active_q <= 1'b1;
   end
 
   // Routing
@@ -152,7 +152,7 @@ module gdt_inv_switch
   // read the other way, so a new load from the registers applies at once.
   for (genvar o = 0; o < NumPorts; o++) begin : g_out
     localparam int unsigned Strong = strong_input(o);
-    localparam int unsigned Weak   = weak_input(o);
+    localparam int unsigned Weak = weak_input(o);
 
     logic [CountWidth-1:0] wins_q;
     logic                  weak_turn;
@@ -176,7 +176,7 @@ module gdt_inv_switch
         wins_q <= '0;
       end else if (compete && out_ready[o]) begin
         if (grant[o][Weak]) wins_q <= '0;
-        else                wins_q <= wins_q + 1'b1;
+        else wins_q <= wins_q + 1'b1;
       end
     end
   end
@@ -215,7 +215,7 @@ module gdt_inv_switch
       copy_left_q  <= 1'b0;
       copy_right_q <= 1'b0;
     end else begin
-      if (sent[PortLeft][PortParent])  copy_left_q  <= 1'b1;
+      if (sent[PortLeft][PortParent]) copy_left_q <= 1'b1;
       if (sent[PortRight][PortParent]) copy_right_q <= 1'b1;
     end
   end
@@ -228,7 +228,7 @@ module gdt_inv_switch
 
   for (genvar o = 0; o < NumPorts; o++) begin : g_check
     localparam int unsigned Strong = strong_input(o);
-    localparam int unsigned Weak   = weak_input(o);
+    localparam int unsigned Weak = weak_input(o);
 
     logic contest;
     assign contest = want[o][Strong] && want[o][Weak] && out_ready[o];
@@ -245,58 +245,78 @@ module gdt_inv_switch
 
     // A load lowered by the registers applies at once, so each loss is
     // checked against the load of its own cycle
-    a_weak_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_weak_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       contest && sent[o][Strong] |-> weak_lost_q[o] < (CountWidth + 1)'(count_load_i[o]));
-    a_strong_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_strong_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       contest && sent[o][Weak] |-> strong_lost_q[o] == '0);
-    a_load_nonzero : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_load_i[o] != '0);
-    a_grant_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(grant[o]));
-    a_grant_wanted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (grant[o] & ~want[o]) == '0);
-    a_work_conserving : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid[o] |-> grant[o] != '0);
-    a_valid_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_load_nonzero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_load_i[o] != '0);
+    a_grant_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant[o]));
+    a_grant_wanted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (grant[o] & ~want[o]) == '0);
+    a_work_conserving :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid[o] |-> grant[o] != '0);
+    a_valid_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid[o] && !out_ready[o] |=> out_valid[o]);
   end
 
   // Nothing lost: a full buffer takes a new flit only as its own leaves
-  a_no_overwrite : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_no_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (buf_full_q & ~buf_free & in_ready) == '0);
 
   // Nothing duplicated: a copy leaves once, and a buffer frees only after
   // every copy it owes has left
-  a_copy_left_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_copy_left_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     copy_left_q |-> !want[PortLeft][PortParent]);
-  a_copy_right_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_copy_right_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     copy_right_q |-> !want[PortRight][PortParent]);
-  a_child_one_way : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_child_one_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(sent[PortParent][PortLeft] && sent[PortRight][PortLeft]) &&
     !(sent[PortParent][PortRight] && sent[PortLeft][PortRight]));
-  a_child_free_on_send : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_child_free_on_send :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     buf_free[PortLeft] |-> buf_full_q[PortLeft]);
 
   // Traffic rules: scopes and frames come down, acks and frames go up, and
   // a frame from the parent belongs to exactly one subtree
-  a_down_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_down_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     down_valid_i |-> down_flit_i.kind inside {FlitScope, FlitFrame});
-  a_down_frame_routed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_down_frame_routed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     down_valid_i && down_flit_i.kind == FlitFrame |->
-      in_mask(LeftLeaves, down_flit_i.leaf) != in_mask(RightLeaves, down_flit_i.leaf));
-  a_left_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_mask(
+    LeftLeaves, down_flit_i.leaf
+  ) != in_mask(
+    RightLeaves, down_flit_i.leaf
+  ));
+  a_left_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     left_valid_i |-> left_flit_i.kind != FlitScope);
-  a_right_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_right_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     right_valid_i |-> right_flit_i.kind != FlitScope);
-  a_masks_disjoint : assert property (@(posedge clk_i) (LeftLeaves & RightLeaves) == '0);
+  a_masks_disjoint :
+  assert property (@(posedge clk_i) (LeftLeaves & RightLeaves) == '0);
 
   // Senders hold valid until ready. A switch output may change its flit
   // while not ready, so only valid is checked here.
-  a_down_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_down_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     down_valid_i && !down_ready_o |=> down_valid_i);
-  a_left_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_left_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     left_valid_i && !left_ready_o |=> left_valid_i);
-  a_right_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_right_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     right_valid_i && !right_ready_o |=> right_valid_i);
 `endif
 

@@ -8,18 +8,18 @@ module gdt_inv_tree
 #(
   parameter gdt_cfg_t Cfg = ReleaseCfg
 ) (
-  input  logic      clk_i,
-  input  logic      rst_ni,
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the counter loads of the switches that exist are read here.
-  input  ctrl_t     ctrl_i,              // clamped counter loads
+  input  ctrl_t                         ctrl_i,             // clamped counter loads
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic      root_down_valid_i,
-  output logic      root_down_ready_o,
-  input  inv_flit_t root_down_flit_i,
-  output logic      root_up_valid_o,
-  input  logic      root_up_ready_i,
-  output inv_flit_t root_up_flit_o,
+  input  logic                          root_down_valid_i,
+  output logic                          root_down_ready_o,
+  input  inv_flit_t                     root_down_flit_i,
+  output logic                          root_up_valid_o,
+  input  logic                          root_up_ready_i,
+  output inv_flit_t                     root_up_flit_o,
   output logic      [Cfg.NumLeaves-1:0] leaf_valid_o,
   output inv_flit_t [Cfg.NumLeaves-1:0] leaf_flit_o,
   input  logic      [Cfg.NumLeaves-1:0] leaf_ack_valid_i,
@@ -63,8 +63,8 @@ module gdt_inv_tree
 
   // Switches
   for (genvar s = 0; s < Cfg.NumSwitches; s++) begin : g_switch
-    localparam int unsigned Self  = Cfg.NumLeaves + s;
-    localparam int unsigned Left  = node_index(int'(Cfg.Tree.left_node[s]));
+    localparam int unsigned Self = Cfg.NumLeaves + s;
+    localparam int unsigned Left = node_index(int'(Cfg.Tree.left_node[s]));
     localparam int unsigned Right = node_index(int'(Cfg.Tree.right_node[s]));
 
     gdt_inv_switch #(
@@ -104,28 +104,37 @@ module gdt_inv_tree
   logic [MaxLeaves-1:0] all_leaves;
   assign all_leaves = MaxLeaves'((1 << Cfg.NumLeaves) - 1);
 
-  a_root_covers_leaves : assert property (@(posedge clk_i)
+  a_root_covers_leaves :
+  assert property (@(posedge clk_i)
     (Cfg.Tree.left_leaves[0] | Cfg.Tree.right_leaves[0]) == all_leaves);
 
   for (genvar s = 0; s < Cfg.NumSwitches; s++) begin : g_table_check
-    a_sides_disjoint : assert property (@(posedge clk_i)
-      (Cfg.Tree.left_leaves[s] & Cfg.Tree.right_leaves[s]) == '0);
+    a_sides_disjoint :
+    assert property (@(posedge clk_i) (Cfg.Tree.left_leaves[s] & Cfg.Tree.right_leaves[s]) == '0);
   end
 
   // Leaves never stall, and acks carry their own leaf number
   for (genvar l = 0; l < Cfg.NumLeaves; l++) begin : g_leaf_check
-    a_ack_source : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_ack_source :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_ack_valid_i[l] && leaf_ack_flit_i[l].kind == FlitAck |->
         int'(leaf_ack_flit_i[l].leaf) == l);
-    a_ack_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_ack_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_ack_valid_i[l] && !leaf_ack_ready_o[l] |=>
-        leaf_ack_valid_i[l] && $stable(leaf_ack_flit_i[l]));
+        leaf_ack_valid_i[l] && $stable(
+      leaf_ack_flit_i[l]
+    ));
   end
 
-  a_root_down_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_root_down_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     root_down_valid_i && !root_down_ready_o |=>
-      root_down_valid_i && $stable(root_down_flit_i));
-  a_reset_quiet : assert property (@(posedge clk_i)
+      root_down_valid_i && $stable(
+    root_down_flit_i
+  ));
+  a_reset_quiet :
+  assert property (@(posedge clk_i)
     !rst_ni |-> !root_down_ready_o && !root_up_valid_o && leaf_valid_o == '0 &&
                 leaf_ack_ready_o == '0);
 `endif

@@ -10,8 +10,8 @@ module gdt_shootdown_engine
 #(
   parameter gdt_cfg_t Cfg = ReleaseCfg
 ) (
-  input  logic       clk_i,
-  input  logic       rst_ni,
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
   input  logic       [Cfg.NumCores-1:0] fence_valid_i,
   output logic       [Cfg.NumCores-1:0] fence_ready_o,
   input  fence_req_t [Cfg.NumCores-1:0] fence_i,
@@ -21,23 +21,23 @@ module gdt_shootdown_engine
   input  logic                          bcast_room_i,
   input  logic       [Cfg.NumCores-1:0] bcast_pending_i,
   // root of the tree
-  output logic       down_valid_o,
-  input  logic       down_ready_i,
-  output inv_flit_t  down_flit_o,
-  input  logic       up_valid_i,
-  output logic       up_ready_o,       // always high out of reset
+  output logic                          down_valid_o,
+  input  logic                          down_ready_i,
+  output inv_flit_t                     down_flit_o,
+  input  logic                          up_valid_i,
+  output logic                          up_ready_o,       // always high out of reset
   /* verilator lint_off UNUSEDSIGNAL */
   // Acks are counted by kind and leaf, and a frame only brings its scope.
-  input  inv_flit_t  up_flit_i,
+  input  inv_flit_t                     up_flit_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic       fence_event_o
+  output logic                          fence_event_o
 );
 
-  localparam int unsigned NumCores   = Cfg.NumCores;
-  localparam int unsigned NumLeaves  = Cfg.NumLeaves;
-  localparam int unsigned NumSlots   = NumCores + 1;
+  localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned NumLeaves = Cfg.NumLeaves;
+  localparam int unsigned NumSlots = NumCores + 1;
   localparam int unsigned RemoteSlot = NumCores;
-  localparam int unsigned SlotWidth  = $clog2(NumSlots);
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned FabricLeaf = leaf_fabric(Cfg);
 
   function automatic logic is_barrier(access_e access);
@@ -80,7 +80,7 @@ module gdt_shootdown_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) active_q <= 1'b0;
-    else         active_q <= 1'b1;
+    else active_q <= 1'b1;
   end
 
   // Fence slots
@@ -220,37 +220,49 @@ module gdt_shootdown_engine
   assign fence_event_o = event_q;
 
 `ifndef SYNTHESIS
-  a_sink_always : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q |-> up_ready_o);
-  a_ack_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (acked_q & ack_leaf) == '0);
-  a_ack_after_last : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ack_in |-> group_q && (to_send == '0));
-  a_ack_leaf_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_sink_always :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> up_ready_o);
+  a_ack_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (acked_q & ack_leaf) == '0);
+  a_ack_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_in |-> group_q && (to_send == '0));
+  a_ack_leaf_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     up_valid_i && up_flit_i.kind == FlitAck |-> int'(up_flit_i.leaf) < NumLeaves);
-  a_no_scope_up : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_no_scope_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     up_valid_i |-> up_flit_i.kind != FlitScope);
   // the fabric port holds one credit, so a remote request finds its slot free
-  a_remote_credit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_remote_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     remote_in |-> !busy_q[RemoteSlot] && !credit_back_q &&
                   int'(up_flit_i.leaf) == FabricLeaf);
-  a_members_busy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_members_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (member_q & ~busy_q) == '0 && (sent_q & ~member_q) == '0);
-  a_members_scoped : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_members_scoped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (member_q[NumCores-1:0] & barrier_q & busy_q[NumCores-1:0]) == '0);
-  a_group_nonempty : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    group_q |-> member_q != '0);
-  a_done_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (done_q & busy_q[NumCores-1:0]) == '0);
-  a_frame_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    credit_back_q |-> !group_q);
-  a_down_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    down_valid_o && !down_ready_i |=> down_valid_o && $stable(down_flit_o));
+  a_group_nonempty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_q |-> member_q != '0);
+  a_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & busy_q[NumCores-1:0]) == '0);
+  a_frame_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_back_q |-> !group_q);
+  a_down_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    down_valid_o && !down_ready_i |=> down_valid_o && $stable(
+    down_flit_o
+  ));
   for (genvar c = 0; c < NumCores; c++) begin : g_fence_check
-    a_fence_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fence_valid_i[c] && !fence_ready_o[c] |=> fence_valid_i[c] && $stable(fence_i[c]));
+    a_fence_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fence_valid_i[c] && !fence_ready_o[c] |=> fence_valid_i[c] && $stable(
+      fence_i[c]
+    ));
   end
-  a_reset_quiet : assert property (@(posedge clk_i)
+  a_reset_quiet :
+  assert property (@(posedge clk_i)
     !rst_ni |-> fence_ready_o == '0 && !down_valid_o && !up_ready_o && fence_done_o == '0);
 `endif
 

@@ -10,38 +10,38 @@ module gdt_l2_slice
   parameter gdt_cfg_t    Cfg     = ReleaseCfg,
   parameter int unsigned SliceId = 0
 ) (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  ctrl_t      ctrl_i,
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  ctrl_t                         ctrl_i,
   // lookups: present/admit at P1, fair among cores; answer at P6, exactly
   // 5 cycles after the admit cycle, one per cycle
   input  logic       [Cfg.NumCores-1:0] lk_valid_i,
   output logic       [Cfg.NumCores-1:0] lk_ready_o,
   input  slice_req_t [Cfg.NumCores-1:0] lk_req_i,
-  output logic       rsp_valid_o,
-  output slice_rsp_t rsp_o,
+  output logic                          rsp_valid_o,
+  output slice_rsp_t                    rsp_o,
   // promotions: valid/ready per core
   input  logic       [Cfg.NumCores-1:0] prm_valid_i,
   output logic       [Cfg.NumCores-1:0] prm_ready_o,
   input  promo_t     [Cfg.NumCores-1:0] prm_i,
   // tree leaf
-  input  logic       inv_valid_i,
-  input  inv_flit_t  inv_flit_i,
-  output logic       ack_valid_o,
-  input  logic       ack_ready_i,
-  output inv_flit_t  ack_flit_o,
-  output logic       sweep_busy_o
+  input  logic                          inv_valid_i,
+  input  inv_flit_t                     inv_flit_i,
+  output logic                          ack_valid_o,
+  input  logic                          ack_ready_i,
+  output inv_flit_t                     ack_flit_o,
+  output logic                          sweep_busy_o
 );
 
-  localparam int unsigned Sets       = Cfg.SliceSets;
-  localparam int unsigned Ways       = Cfg.SliceWays;
-  localparam int unsigned Banks      = Cfg.SliceBanks;
-  localparam int unsigned Depth      = Sets / Banks;
-  localparam int unsigned SetWidth   = (Sets > 1) ? $clog2(Sets) : 1;
-  localparam int unsigned BankWidth  = (Banks > 1) ? $clog2(Banks) : 1;
-  localparam int unsigned RowWidth   = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam int unsigned RowBits    = Ways * SliceEntryWidth;
-  localparam int unsigned Slots      = 2;
+  localparam int unsigned Sets = Cfg.SliceSets;
+  localparam int unsigned Ways = Cfg.SliceWays;
+  localparam int unsigned Banks = Cfg.SliceBanks;
+  localparam int unsigned Depth = Sets / Banks;
+  localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1;
+  localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int unsigned RowWidth = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned RowBits = Ways * SliceEntryWidth;
+  localparam int unsigned Slots = 2;
   localparam int unsigned PhaseWidth = 5;
 
   `include "gdt_slice_functions.svh"
@@ -53,7 +53,7 @@ module gdt_l2_slice
     next    = bits;
     next[0] = !way[1];
     if (way[1]) next[2] = !way[0];
-    else        next[1] = !way[0];
+    else next[1] = !way[0];
     return next;
   endfunction
 
@@ -378,7 +378,7 @@ module gdt_l2_slice
       inv_clear[b] = '0;
       for (int w = 0; w < Ways; w++) begin
         inv_clear[b][w] = inv_read_q[b] &&
-                          filtered(way_entry(bank_rdata[b], w), slot_valid, slot_scope);
+          filtered(way_entry(bank_rdata[b], w), slot_valid, slot_scope);
       end
     end
   end
@@ -427,8 +427,11 @@ module gdt_l2_slice
   // A fill of an older epoch, or one a filled slot covers, is dropped at the
   // write, because a fence may have passed since the record was taken and
   // its slot may even have freed again.
-  assign fill_write = fill_write_valid && !epoch_stale(fill_write_epoch, epoch) &&
-                      !filtered(fill_write_entry, slot_valid, slot_scope);
+  assign fill_write = fill_write_valid && !epoch_stale(
+    fill_write_epoch, epoch
+  ) && !filtered(
+    fill_write_entry, slot_valid, slot_scope
+  );
 
   // ---------------------------------------------------------------------------
   // Valid and PLRU bits
@@ -483,27 +486,34 @@ module gdt_l2_slice
 `ifndef SYNTHESIS
   // every bank has at most one user per cycle
   for (genvar b = 0; b < Banks; b++) begin : g_bank_check
-    a_one_user : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(bank_users[b]));
-    a_booked_use : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_one_user :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_users[b]));
+    a_booked_use :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_ce[b] && !sweep_read[b] |-> booked[b]);
   end
 
   // an admitted lookup gets its three reads in its booked cycles
   for (genvar k = 0; k < 3; k++) begin : g_read_check
-    a_lookup_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup_read[k] |-> bank_ce[bank_of(lookup_read_set[k])] &&
-                         !bank_we[bank_of(lookup_read_set[k])] &&
-                         bank_addr[bank_of(lookup_read_set[k])] == row_of(lookup_read_set[k]));
+    a_lookup_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_read[k] |-> bank_ce[bank_of(
+      lookup_read_set[k]
+    )] && !bank_we[bank_of(
+      lookup_read_set[k]
+    )] && bank_addr[bank_of(
+      lookup_read_set[k]
+    )] == row_of(
+      lookup_read_set[k]
+    ));
   end
 
   // answer exactly five cycles after admission
-  a_answer_at_p6 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    admit |-> ##5 rsp_valid_o);
-  a_answer_admitted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rsp_valid_o |-> $past(admit, 5));
-  a_busy_with_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sweep_run |-> sweep_busy_o);
+  a_answer_at_p6 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> ##5 rsp_valid_o);
+  a_answer_admitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> $past(admit, 5));
+  a_busy_with_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_run |-> sweep_busy_o);
 `endif
 
 endmodule

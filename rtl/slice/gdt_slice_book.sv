@@ -6,51 +6,51 @@
 module gdt_slice_book
   import gdt_pkg::*;
 #(
-  parameter  gdt_cfg_t    Cfg         = ReleaseCfg,
-  parameter  int unsigned Slots       = 2,
-  parameter  int unsigned PhaseWidth  = 5,
-  localparam int unsigned NumCores    = Cfg.NumCores,
-  localparam int unsigned Ways        = Cfg.SliceWays,
-  localparam int unsigned Banks       = Cfg.SliceBanks,
-  localparam int unsigned Depth       = Cfg.SliceSets / Banks,
-  localparam int unsigned SetWidth    = (Cfg.SliceSets > 1) ? $clog2(Cfg.SliceSets) : 1,
-  localparam int unsigned BankWidth   = (Banks > 1) ? $clog2(Banks) : 1,
-  localparam int unsigned RowWidth    = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned RowBits     = Ways * SliceEntryWidth
+  parameter  gdt_cfg_t    Cfg        = ReleaseCfg,
+  parameter  int unsigned Slots      = 2,
+  parameter  int unsigned PhaseWidth = 5,
+  localparam int unsigned NumCores   = Cfg.NumCores,
+  localparam int unsigned Ways       = Cfg.SliceWays,
+  localparam int unsigned Banks      = Cfg.SliceBanks,
+  localparam int unsigned Depth      = Cfg.SliceSets / Banks,
+  localparam int unsigned SetWidth   = (Cfg.SliceSets > 1) ? $clog2(Cfg.SliceSets) : 1,
+  localparam int unsigned BankWidth  = (Banks > 1) ? $clog2(Banks) : 1,
+  localparam int unsigned RowWidth   = (Depth > 1) ? $clog2(Depth) : 1,
+  localparam int unsigned RowBits    = Ways * SliceEntryWidth
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // lookups at P1, and the admitted one at P2
-  input  logic       [NumCores-1:0]  lk_valid_i,
-  output logic       [NumCores-1:0]  lk_ready_o,
-  input  slice_req_t [NumCores-1:0]  lk_req_i,
-  output logic                       admit_o,
-  output logic                       lookup_valid_o,
-  output slice_req_t                 lookup_req_o,
-  output logic       [SetWidth-1:0]  lookup_set_4k_o,
-  output logic       [SetWidth-1:0]  lookup_set_2m_o,
-  output logic       [SetWidth-1:0]  lookup_set_1g_o,
+  input  logic       [NumCores-1:0] lk_valid_i,
+  output logic       [NumCores-1:0] lk_ready_o,
+  input  slice_req_t [NumCores-1:0] lk_req_i,
+  output logic                      admit_o,
+  output logic                      lookup_valid_o,
+  output slice_req_t                lookup_req_o,
+  output logic       [SetWidth-1:0] lookup_set_4k_o,
+  output logic       [SetWidth-1:0] lookup_set_2m_o,
+  output logic       [SetWidth-1:0] lookup_set_1g_o,
 
   // sweep and address probes of the filter
-  input  logic                       sweep_run_i,
-  input  logic       [PhaseWidth-1:0] phase_i,
-  input  scope_t     [Slots-1:0]     slot_scope_i,
-  input  logic       [Slots-1:0]     probe_pick_i,
-  output logic                       probe_go_o,
-  output logic       [SetWidth-1:0]  probe_set_4k_o,
-  output logic       [SetWidth-1:0]  probe_set_2m_o,
-  output logic       [SetWidth-1:0]  probe_set_1g_o,
+  input  logic                    sweep_run_i,
+  input  logic   [PhaseWidth-1:0] phase_i,
+  input  scope_t [     Slots-1:0] slot_scope_i,
+  input  logic   [     Slots-1:0] probe_pick_i,
+  output logic                    probe_go_o,
+  output logic   [  SetWidth-1:0] probe_set_4k_o,
+  output logic   [  SetWidth-1:0] probe_set_2m_o,
+  output logic   [  SetWidth-1:0] probe_set_1g_o,
 
   // head of the fill queue
-  input  logic                       fill_valid_i,
-  input  logic                       fill_blocked_i,
-  input  logic       [SetWidth-1:0]  fill_set_i,
-  output logic                       fill_go_o,
+  input  logic                fill_valid_i,
+  input  logic                fill_blocked_i,
+  input  logic [SetWidth-1:0] fill_set_i,
+  output logic                fill_go_o,
 
   // bank use in this cycle
-  output logic       [Banks-1:0]     booked_o,
-  output logic       [Banks-1:0]     sweep_read_o
+  output logic [Banks-1:0] booked_o,
+  output logic [Banks-1:0] sweep_read_o
 );
 
   localparam int unsigned SweepActive = 16;
@@ -122,8 +122,7 @@ module gdt_slice_book
     probe_set_2m = '0;
     probe_set_1g = '0;
     for (int k = 0; k < Slots; k++) begin
-      probe_fits[k] = !book[1][bank_of(slot_set_4k_q[k])] &&
-                      !book[2][bank_of(slot_set_2m_q[k])];
+      probe_fits[k] = !book[1][bank_of(slot_set_4k_q[k])] && !book[2][bank_of(slot_set_2m_q[k])];
       if (probe_pick_i[k]) begin
         probe_set_4k = probe_set_4k | slot_set_4k_q[k];
         probe_set_2m = probe_set_2m | slot_set_2m_q[k];
@@ -287,28 +286,40 @@ module gdt_slice_book
   assign fill_go_o      = fill_go;
 
 `ifndef SYNTHESIS
-  a_one_admit : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(lk_ready_o));
-  a_admit_presented : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (lk_ready_o & ~lk_valid_i) == '0);
-  a_one_granted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(grant_q) && (|grant_q) == admitted_q);
+  a_one_admit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lk_ready_o));
+  a_admit_presented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lk_ready_o & ~lk_valid_i) == '0);
+  a_one_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    grant_q
+  ) && (|grant_q) == admitted_q);
 
   // lookups keep out of sweep phases
-  a_lookup_in_window : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_lookup_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     admit && sweep_run |-> !(|sweep_phase_active[3:1]));
 
   // no maintenance holds the bank of an admitted lookup's P2 read
-  a_lookup_unshared : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lookup_valid_o |-> maint_book_q[0][bank_of(lookup_set_4k_o)] == 1'b0);
+  a_lookup_unshared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_o |-> maint_book_q[0][bank_of(
+    lookup_set_4k_o
+  )] == 1'b0);
 
   // maintenance takes only free cycles, and one kind at a time
-  a_probe_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    probe_go |-> !book[1][bank_of(probe_set_4k)] && !book[2][bank_of(probe_set_2m)]);
-  a_fill_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_go |-> !probe_go && !book[1][bank_of(fill_set_i)]);
-  a_sweep_unbooked : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (sweep_read_o & book[0]) == '0);
+  a_probe_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_go |-> !book[1][bank_of(
+    probe_set_4k
+  )] && !book[2][bank_of(
+    probe_set_2m
+  )]);
+  a_fill_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_go |-> !probe_go && !book[1][bank_of(
+    fill_set_i
+  )]);
+  a_sweep_unbooked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (sweep_read_o & book[0]) == '0);
 `endif
 
 endmodule

@@ -10,39 +10,39 @@ module gdt_slice_fill
   parameter int unsigned SetWidth = 8,
   parameter int unsigned RowBits  = 512
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
   // queue head and issue
-  input  logic                                   issue_i,
-  input  tlb_entry_t                             entry_i,
-  input  epoch_t                                 epoch_i,
-  input  logic       [SetWidth-1:0]              set_i,
-  output logic                                   blocked_o,
+  input  logic                                         issue_i,
+  input  tlb_entry_t                                   entry_i,
+  input  epoch_t                                       epoch_i,
+  input  logic       [      SetWidth-1:0]              set_i,
+  output logic                                         blocked_o,
   // row read, one cycle after issue
-  output logic                                   read_o,
-  output logic       [SetWidth-1:0]              read_set_o,
+  output logic                                         read_o,
+  output logic       [      SetWidth-1:0]              read_set_o,
   // duplicate check, two cycles after issue, on the set's state of that cycle
-  output logic       [SetWidth-1:0]              check_set_o,
+  output logic       [      SetWidth-1:0]              check_set_o,
   input  logic       [Cfg.SliceBanks-1:0][RowBits-1:0] bank_rdata_i,
-  input  logic       [Cfg.SliceWays-1:0]         check_valid_i,
-  input  logic       [2:0]                       check_plru_i,
+  input  logic       [ Cfg.SliceWays-1:0]              check_valid_i,
+  input  logic       [               2:0]              check_plru_i,
   // row write, three cycles after issue, unless dropped
-  output logic                                   write_valid_o,
-  output tlb_entry_t                             write_entry_o,
-  output epoch_t                                 write_epoch_o,
-  output logic       [SetWidth-1:0]              write_set_o,
-  output logic       [RowBits-1:0]               write_row_o,
-  output way_t                                   write_way_o,
-  output logic       [Cfg.SliceWays-1:0]         write_clear_o
+  output logic                                         write_valid_o,
+  output tlb_entry_t                                   write_entry_o,
+  output epoch_t                                       write_epoch_o,
+  output logic       [      SetWidth-1:0]              write_set_o,
+  output logic       [       RowBits-1:0]              write_row_o,
+  output way_t                                         write_way_o,
+  output logic       [ Cfg.SliceWays-1:0]              write_clear_o
 );
 
-  localparam int unsigned Banks     = Cfg.SliceBanks;
-  localparam int unsigned Ways      = Cfg.SliceWays;
+  localparam int unsigned Banks = Cfg.SliceBanks;
+  localparam int unsigned Ways = Cfg.SliceWays;
   localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
 
   typedef logic [SetWidth-1:0] set_t;
-  typedef logic [Ways-1:0]     way_mask_t;
-  typedef logic [RowBits-1:0]  row_data_t;
+  typedef logic [Ways-1:0] way_mask_t;
+  typedef logic [RowBits-1:0] row_data_t;
 
   typedef struct packed {
     logic       valid;
@@ -112,7 +112,7 @@ module gdt_slice_fill
     end
     for (int w = 0; w < Ways; w++) begin
       write_d.duplicates[w] = check_valid_i[w] &&
-                              entry_overlap(way_entry(write_d.row, w), check_q.entry);
+        entry_overlap(way_entry(write_d.row, w), check_q.entry);
     end
   end
 
@@ -146,11 +146,13 @@ module gdt_slice_fill
   assign write_clear_o = write_data_q.duplicates & ~(way_mask_t'(1) << victim);
 
 `ifndef SYNTHESIS
-  a_not_blocked : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_i |-> !blocked_o);
-  a_read_after_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_not_blocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !blocked_o);
+  a_read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     read_q.valid && check_q.valid |-> read_q.set != check_q.set);
-  a_read_after_write_2 : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_read_after_write_2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     read_q.valid && write_q |-> read_q.set != write_data_q.set);
 `endif
 

@@ -12,38 +12,38 @@ module gdt_slice_filter
   parameter int unsigned RowWidth   = 6,
   parameter int unsigned PhaseWidth = 5
 ) (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
   // tree leaf, whose flits carry a leaf number only upward
-  input  logic                                      inv_valid_i,
+  input  logic                                         inv_valid_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  inv_flit_t                                 inv_flit_i,
+  input  inv_flit_t                                    inv_flit_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                                      ack_valid_o,
-  input  logic                                      ack_ready_i,
-  output inv_flit_t                                 ack_flit_o,
-  output epoch_t                                    epoch_o,
+  output logic                                         ack_valid_o,
+  input  logic                                         ack_ready_i,
+  output inv_flit_t                                    ack_flit_o,
+  output epoch_t                                       epoch_o,
   // filter slots
-  output logic      [Slots-1:0]                     slot_valid_o,
-  output scope_t    [Slots-1:0]                     slot_scope_o,
-  output logic      [Slots-1:0]                     slot_valid_next_o,
-  output scope_t    [Slots-1:0]                     slot_scope_next_o,
+  output logic      [         Slots-1:0]               slot_valid_o,
+  output scope_t    [         Slots-1:0]               slot_scope_o,
+  output logic      [         Slots-1:0]               slot_valid_next_o,
+  output scope_t    [         Slots-1:0]               slot_scope_next_o,
   // address probe of one slot, its scope read from slot_scope_o
-  output logic      [Slots-1:0]                     probe_pick_o,
-  input  logic                                      probe_issue_i,
+  output logic      [         Slots-1:0]               probe_pick_o,
+  input  logic                                         probe_issue_i,
   // sweep
-  output logic                                      sweep_run_o,
-  output logic      [PhaseWidth-1:0]                phase_o,
+  output logic                                         sweep_run_o,
+  output logic      [    PhaseWidth-1:0]               phase_o,
   output logic      [Cfg.SliceBanks-1:0][RowWidth-1:0] sweep_row_o,
-  input  logic      [Cfg.SliceBanks-1:0]            sweep_read_i
+  input  logic      [Cfg.SliceBanks-1:0]               sweep_read_i
 );
 
-  localparam int unsigned Banks       = Cfg.SliceBanks;
-  localparam int unsigned Depth       = Cfg.SliceSets / Cfg.SliceBanks;
-  localparam int unsigned CoverWidth  = $clog2(Depth + 1);
-  localparam int unsigned SlotWidth   = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int unsigned Banks = Cfg.SliceBanks;
+  localparam int unsigned Depth = Cfg.SliceSets / Cfg.SliceBanks;
+  localparam int unsigned CoverWidth = $clog2(Depth + 1);
+  localparam int unsigned SlotWidth = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned SweepPeriod = 20;
-  localparam int unsigned ProbeSpan   = 5;
+  localparam int unsigned ProbeSpan = 5;
 
   typedef logic [SlotWidth-1:0] slot_idx_t;
   typedef logic [CoverWidth-1:0] cover_t;
@@ -271,26 +271,32 @@ module gdt_slice_filter
   assign sweep_row_o  = row_q;
 
 `ifndef SYNTHESIS
-  a_ack_taken_before_next : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ack_taken_before_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     scope_in && inv_flit_i.last |-> !ack_q || ack_ready_i);
-  a_ack_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ack_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     ack_valid_o && !ack_ready_i |=> ack_valid_o);
-  a_probe_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    probe_issue_i |-> probe_pick_o != '0);
-  a_sweep_only_wide : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |sweep_read_i |-> sweep_run_o);
-  a_widen_when_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_probe_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_issue_i |-> probe_pick_o != '0);
+  a_sweep_only_wide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |sweep_read_i |-> sweep_run_o);
+  a_widen_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     scope_in && !fill_any |-> valid_q[young_q]);
-  a_probe_narrow : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_probe_narrow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     probe_pick_o != '0 |-> valid_q[probe_slot] && !wide_q[probe_slot]);
 
   // slot invariants
   for (genvar s = 0; s < Slots; s++) begin : g_slot_check
-    a_empty_slot_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !valid_q[s] |-> probe_timer_q[s] == '0);
-    a_wide_slot_no_probe : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_empty_slot_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_q[s] |-> probe_timer_q[s] == '0);
+    a_wide_slot_no_probe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[s] && wide_q[s] |-> !probe_issued_q[s]);
-    a_probe_timer_runs : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_probe_timer_runs :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[s] && !wide_q[s] && probe_issued_q[s] |-> probe_timer_q[s] != '0);
   end
 `endif

@@ -16,40 +16,40 @@ module gdt_slice_probe
   localparam int unsigned RowWidth  = (Depth > 1) ? $clog2(Depth) : 1,
   localparam int unsigned RowBits   = Ways * SliceEntryWidth
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // admitted lookup at P2
-  input  logic                                lookup_valid_i,
-  input  slice_req_t                          lookup_req_i,
-  input  logic       [SetWidth-1:0]           lookup_set_4k_i,
-  input  logic       [SetWidth-1:0]           lookup_set_2m_i,
-  input  logic       [SetWidth-1:0]           lookup_set_1g_i,
+  input logic                      lookup_valid_i,
+  input slice_req_t                lookup_req_i,
+  input logic       [SetWidth-1:0] lookup_set_4k_i,
+  input logic       [SetWidth-1:0] lookup_set_2m_i,
+  input logic       [SetWidth-1:0] lookup_set_1g_i,
 
   // bank reads of P2, P3 and P4, and the read data a cycle later
-  output logic       [2:0]                    read_valid_o,
-  output logic       [2:0][SetWidth-1:0]      read_set_o,
-  input  logic       [Banks-1:0][RowBits-1:0] bank_rdata_i,
+  output logic [      2:0]               read_valid_o,
+  output logic [      2:0][SetWidth-1:0] read_set_o,
+  input  logic [Banks-1:0][ RowBits-1:0] bank_rdata_i,
 
   // valid bits, and the clears and fill write of this cycle
-  input  logic       [Ways-1:0]               valid_i [Sets],
-  input  logic       [Banks-1:0]              clear_pending_i,
-  input  logic       [Banks-1:0][RowWidth-1:0] clear_row_i,
-  input  logic       [Banks-1:0][Ways-1:0]    clear_mask_i,
-  input  logic                                fill_write_i,
-  input  logic       [SetWidth-1:0]           fill_write_set_i,
-  input  logic       [Ways-1:0]               fill_clear_i,
+  input logic [    Ways-1:0]               valid_i         [Sets],
+  input logic [   Banks-1:0]               clear_pending_i,
+  input logic [   Banks-1:0][RowWidth-1:0] clear_row_i,
+  input logic [   Banks-1:0][    Ways-1:0] clear_mask_i,
+  input logic                              fill_write_i,
+  input logic [SetWidth-1:0]               fill_write_set_i,
+  input logic [    Ways-1:0]               fill_clear_i,
 
   // filter slots now and in the next cycle, and the slice epoch
-  input  logic       [Slots-1:0]              slot_valid_i,
-  input  scope_t     [Slots-1:0]              slot_scope_i,
-  input  logic       [Slots-1:0]              slot_valid_next_i,
-  input  scope_t     [Slots-1:0]              slot_scope_next_i,
-  input  epoch_t                              epoch_i,
+  input logic   [Slots-1:0] slot_valid_i,
+  input scope_t [Slots-1:0] slot_scope_i,
+  input logic   [Slots-1:0] slot_valid_next_i,
+  input scope_t [Slots-1:0] slot_scope_next_i,
+  input epoch_t             epoch_i,
 
   // answer at P6
-  output logic                                rsp_valid_o,
-  output slice_rsp_t                          rsp_o
+  output logic       rsp_valid_o,
+  output slice_rsp_t rsp_o
 );
 
   `include "gdt_slice_functions.svh"
@@ -85,8 +85,9 @@ module gdt_slice_probe
     result = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
       entry = way_entry(row, w);
-      if (valid[w] && entry.level == level &&
-          entry_match(entry, req.vpn, req.ctx, req.shared_ids)) begin
+      if (valid[w] && entry.level == level && entry_match(
+          entry, req.vpn, req.ctx, req.shared_ids
+        )) begin
         result.hit   = 1'b1;
         result.way   = way_t'(w);
         result.entry = entry;
@@ -271,21 +272,26 @@ module gdt_slice_probe
 
 `ifndef SYNTHESIS
   // every admitted lookup is answered four cycles after P2, once
-  a_answer_at_p6 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lookup_valid_i |-> ##4 rsp_valid_o);
-  a_answer_admitted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rsp_valid_o |-> $past(lookup_valid_i, 4));
+  a_answer_at_p6 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> ##4 rsp_valid_o);
+  a_answer_admitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> $past(lookup_valid_i, 4));
 
   // a hit returns an entry of a real page size, and a miss returns none
-  a_rsp_hit_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_rsp_hit_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && rsp_o.hit |-> rsp_o.entry.level inside {Level4K, Level2M, Level1G});
-  a_miss_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_miss_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && !rsp_o.hit |-> rsp_o.entry == '0 && rsp_o.way == '0);
 
   // a hit comes from the home set of its own page size
-  a_hit_home_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_hit_home_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && rsp_o.hit |->
-      rsp_o.set == set_idx_t'(set_for_level(rsp_o.entry.vpn, rsp_o.entry.level)));
+      rsp_o.set == set_idx_t'(set_for_level(
+    rsp_o.entry.vpn, rsp_o.entry.level
+  )));
 `endif
 
 endmodule

@@ -11,9 +11,9 @@ module gdt_slice_promo
   input  logic                        clk_i,
   input  logic                        rst_ni,
   input  epoch_t                      epoch_i,
-  input  logic   [Cfg.NumCores-1:0]   prm_valid_i,
-  output logic   [Cfg.NumCores-1:0]   prm_ready_o,
-  input  promo_t [Cfg.NumCores-1:0]   prm_i,
+  input  logic     [Cfg.NumCores-1:0] prm_valid_i,
+  output logic     [Cfg.NumCores-1:0] prm_ready_o,
+  input  promo_t   [Cfg.NumCores-1:0] prm_i,
   // touch applied in this cycle
   output logic                        touch_valid_o,
   output set_idx_t                    touch_set_o,
@@ -22,7 +22,7 @@ module gdt_slice_promo
   output logic                        fill_valid_o,
   input  logic                        fill_pop_i,
   output promo_t                      fill_o,
-  output logic   [SetWidth-1:0]       fill_set_o
+  output logic     [    SetWidth-1:0] fill_set_o
 );
 
   localparam int unsigned NumCores = Cfg.NumCores;
@@ -118,14 +118,17 @@ module gdt_slice_promo
   assign fill_set_o = queue_out.set;
 
 `ifndef SYNTHESIS
-  a_one_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(prm_ready_o));
-  a_taken_was_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (prm_ready_o & ~prm_valid_i) == '0);
-  a_pop_when_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_pop_i |-> fill_valid_o);
-  a_record_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q && !held_leaves |=> held_q && $stable(held_rec_q));
+  a_one_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(prm_ready_o));
+  a_taken_was_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (prm_ready_o & ~prm_valid_i) == '0);
+  a_pop_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_pop_i |-> fill_valid_o);
+  a_record_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q && !held_leaves |=> held_q && $stable(
+    held_rec_q
+  ));
 `endif
 
 endmodule

@@ -5,26 +5,26 @@ module gdt_slice_xbar
   parameter gdt_cfg_t Cfg = ReleaseCfg
 ) (
   // core side
-  input  logic       [Cfg.NumCores-1:0]  core_req_valid_i,
-  output logic       [Cfg.NumCores-1:0]  core_req_ready_o,
-  input  slice_req_t [Cfg.NumCores-1:0]  core_req_i,
-  output logic       [Cfg.NumCores-1:0]  core_rsp_valid_o,
-  output slice_rsp_t [Cfg.NumCores-1:0]  core_rsp_o,
-  input  logic       [Cfg.NumCores-1:0]  core_prm_valid_i,
-  output logic       [Cfg.NumCores-1:0]  core_prm_ready_o,
-  input  promo_t     [Cfg.NumCores-1:0]  core_prm_i,
+  input  logic       [ Cfg.NumCores-1:0]                   core_req_valid_i,
+  output logic       [ Cfg.NumCores-1:0]                   core_req_ready_o,
+  input  slice_req_t [ Cfg.NumCores-1:0]                   core_req_i,
+  output logic       [ Cfg.NumCores-1:0]                   core_rsp_valid_o,
+  output slice_rsp_t [ Cfg.NumCores-1:0]                   core_rsp_o,
+  input  logic       [ Cfg.NumCores-1:0]                   core_prm_valid_i,
+  output logic       [ Cfg.NumCores-1:0]                   core_prm_ready_o,
+  input  promo_t     [ Cfg.NumCores-1:0]                   core_prm_i,
   // slice side: lookups and promotions arrive per core at each slice
   output logic       [Cfg.NumSlices-1:0][Cfg.NumCores-1:0] slc_req_valid_o,
   input  logic       [Cfg.NumSlices-1:0][Cfg.NumCores-1:0] slc_req_ready_i,
-  output slice_req_t [Cfg.NumCores-1:0]  slc_req_o,       // same to every slice
-  input  logic       [Cfg.NumSlices-1:0] slc_rsp_valid_i,
-  input  slice_rsp_t [Cfg.NumSlices-1:0] slc_rsp_i,
+  output slice_req_t [ Cfg.NumCores-1:0]                   slc_req_o,         // same to every slice
+  input  logic       [Cfg.NumSlices-1:0]                   slc_rsp_valid_i,
+  input  slice_rsp_t [Cfg.NumSlices-1:0]                   slc_rsp_i,
   output logic       [Cfg.NumSlices-1:0][Cfg.NumCores-1:0] slc_prm_valid_o,
   input  logic       [Cfg.NumSlices-1:0][Cfg.NumCores-1:0] slc_prm_ready_i,
-  output promo_t     [Cfg.NumCores-1:0]  slc_prm_o
+  output promo_t     [ Cfg.NumCores-1:0]                   slc_prm_o
 );
 
-  localparam int unsigned NumCores  = Cfg.NumCores;
+  localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned NumSlices = Cfg.NumSlices;
 
   logic [NumCores-1:0][NumSlices-1:0] rsp_hits;
@@ -88,16 +88,18 @@ module gdt_slice_xbar
   // exactly one slice and moves exactly when that slice takes it.
   for (genvar c = 0; c < NumCores; c++) begin : g_check
     always_comb begin
-      a_lookup_routed : assert final ($onehot0(req_routes[c]) &&
-                                      ((|req_routes[c]) == core_req_valid_i[c]));
-      a_lookup_moved : assert final ($onehot0(req_moves[c]) &&
-                                     ((|req_moves[c]) ==
-                                      (core_req_valid_i[c] && core_req_ready_o[c])));
-      a_promotion_routed : assert final ($onehot0(prm_routes[c]) &&
-                                         ((|prm_routes[c]) == core_prm_valid_i[c]));
-      a_promotion_moved : assert final ($onehot0(prm_moves[c]) &&
-                                        ((|prm_moves[c]) ==
-                                         (core_prm_valid_i[c] && core_prm_ready_o[c])));
+      a_lookup_routed :
+      assert final ($onehot0(req_routes[c]) && ((|req_routes[c]) == core_req_valid_i[c]));
+      a_lookup_moved :
+      assert final ($onehot0(
+        req_moves[c]
+      ) && ((|req_moves[c]) == (core_req_valid_i[c] && core_req_ready_o[c])));
+      a_promotion_routed :
+      assert final ($onehot0(prm_routes[c]) && ((|prm_routes[c]) == core_prm_valid_i[c]));
+      a_promotion_moved :
+      assert final ($onehot0(
+        prm_moves[c]
+      ) && ((|prm_moves[c]) == (core_prm_valid_i[c] && core_prm_ready_o[c])));
       // A core is admitted at most once per cycle and every slice answers
       // after the same five cycles, so two answers for one core never meet.
       a_one_answer_per_core : assert final ($onehot0(rsp_hits[c]));
@@ -106,8 +108,8 @@ module gdt_slice_xbar
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_check_answer
     always_comb begin
-      a_answer_routed : assert final ($onehot0(rsp_routes[s]) &&
-                                      ((|rsp_routes[s]) == slc_rsp_valid_i[s]));
+      a_answer_routed :
+      assert final ($onehot0(rsp_routes[s]) && ((|rsp_routes[s]) == slc_rsp_valid_i[s]));
     end
   end
 

@@ -8,62 +8,62 @@ module gdt_cluster
   parameter type      req_t = core_req_t,
   parameter type      rsp_t = core_rsp_t
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
-  input  logic [ClusterIdWidth-1:0]             cluster_id_i,
+  input logic                      clk_i,
+  input logic                      rst_ni,
+  input logic [ClusterIdWidth-1:0] cluster_id_i,
 
   // core ports
-  input  logic        [Cfg.NumCores-1:0]        core_req_valid_i,
-  output logic        [Cfg.NumCores-1:0]        core_req_ready_o,
-  input  req_t [Cfg.NumCores-1:0]        core_req_i,
-  output logic        [Cfg.NumCores-1:0]        core_hit_valid_o,
-  output rsp_t [Cfg.NumCores-1:0]        core_hit_o,
-  output logic        [Cfg.NumCores-1:0]        core_refill_valid_o,
-  output rsp_t [Cfg.NumCores-1:0]        core_refill_o,
-  input  rob_idx_t    [Cfg.NumCores-1:0]        core_retire_ptr_i,
-  input  logic        [Cfg.NumCores-1:0]        core_squash_valid_i,
-  input  rob_idx_t    [Cfg.NumCores-1:0]        core_squash_idx_i,
-  input  csr_t        [Cfg.NumCores-1:0]        core_csr_i,
+  input  logic     [Cfg.NumCores-1:0] core_req_valid_i,
+  output logic     [Cfg.NumCores-1:0] core_req_ready_o,
+  input  req_t     [Cfg.NumCores-1:0] core_req_i,
+  output logic     [Cfg.NumCores-1:0] core_hit_valid_o,
+  output rsp_t     [Cfg.NumCores-1:0] core_hit_o,
+  output logic     [Cfg.NumCores-1:0] core_refill_valid_o,
+  output rsp_t     [Cfg.NumCores-1:0] core_refill_o,
+  input  rob_idx_t [Cfg.NumCores-1:0] core_retire_ptr_i,
+  input  logic     [Cfg.NumCores-1:0] core_squash_valid_i,
+  input  rob_idx_t [Cfg.NumCores-1:0] core_squash_idx_i,
+  input  csr_t     [Cfg.NumCores-1:0] core_csr_i,
 
   // AXI5 master
-  output logic                                  axi_aw_valid_o,
-  input  logic                                  axi_aw_ready_i,
-  output axi_aw_t                               axi_aw_o,
-  output logic                                  axi_w_valid_o,
-  input  logic                                  axi_w_ready_i,
-  output axi_w_t                                axi_w_o,
-  input  logic                                  axi_b_valid_i,
-  output logic                                  axi_b_ready_o,
-  input  axi_b_t                                axi_b_i,
-  output logic                                  axi_ar_valid_o,
-  input  logic                                  axi_ar_ready_i,
-  output axi_ar_t                               axi_ar_o,
-  input  logic                                  axi_r_valid_i,
-  output logic                                  axi_r_ready_o,
-  input  axi_r_t                                axi_r_i,
+  output logic    axi_aw_valid_o,
+  input  logic    axi_aw_ready_i,
+  output axi_aw_t axi_aw_o,
+  output logic    axi_w_valid_o,
+  input  logic    axi_w_ready_i,
+  output axi_w_t  axi_w_o,
+  input  logic    axi_b_valid_i,
+  output logic    axi_b_ready_o,
+  input  axi_b_t  axi_b_i,
+  output logic    axi_ar_valid_o,
+  input  logic    axi_ar_ready_i,
+  output axi_ar_t axi_ar_o,
+  input  logic    axi_r_valid_i,
+  output logic    axi_r_ready_o,
+  input  axi_r_t  axi_r_i,
 
   // fabric port
-  output logic                                  fabric_tx_valid_o,
-  input  logic                                  fabric_tx_ready_i,
-  output logic [FabricWidth-1:0]                fabric_tx_data_o,
-  input  logic                                  fabric_rx_valid_i,
-  output logic                                  fabric_rx_ready_o,
-  input  logic [FabricWidth-1:0]                fabric_rx_data_i,
+  output logic                   fabric_tx_valid_o,
+  input  logic                   fabric_tx_ready_i,
+  output logic [FabricWidth-1:0] fabric_tx_data_o,
+  input  logic                   fabric_rx_valid_i,
+  output logic                   fabric_rx_ready_o,
+  input  logic [FabricWidth-1:0] fabric_rx_data_i,
 
   // APB4 registers
-  input  logic                                  apb_psel_i,
-  input  logic                                  apb_penable_i,
-  input  logic                                  apb_pwrite_i,
-  input  logic [ApbAddrWidth-1:0]               apb_paddr_i,
-  input  logic [ApbDataWidth-1:0]               apb_pwdata_i,
-  input  logic [ApbDataWidth/8-1:0]             apb_pstrb_i,
-  input  logic [2:0]                            apb_pprot_i,
-  output logic                                  apb_pready_o,
-  output logic [ApbDataWidth-1:0]               apb_prdata_o,
-  output logic                                  apb_pslverr_o
+  input  logic                      apb_psel_i,
+  input  logic                      apb_penable_i,
+  input  logic                      apb_pwrite_i,
+  input  logic [  ApbAddrWidth-1:0] apb_paddr_i,
+  input  logic [  ApbDataWidth-1:0] apb_pwdata_i,
+  input  logic [ApbDataWidth/8-1:0] apb_pstrb_i,
+  input  logic [               2:0] apb_pprot_i,
+  output logic                      apb_pready_o,
+  output logic [  ApbDataWidth-1:0] apb_prdata_o,
+  output logic                      apb_pslverr_o
 );
 
-  localparam int unsigned NumCores  = Cfg.NumCores;
+  localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned NumSlices = Cfg.NumSlices;
   localparam int unsigned NumLeaves = Cfg.NumLeaves;
   localparam int unsigned WalkerLeaf = NumCores + NumSlices;
@@ -290,55 +290,55 @@ module gdt_cluster
   gdt_walk_scheduler #(
     .Cfg(Cfg)
   ) u_walk_scheduler (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .ctrl_i          (ctrl),
-    .retire_ptr_i    (core_retire_ptr_i),
-    .walk_req_valid_i(walk_req_valid),
-    .walk_req_ready_o(walk_req_ready),
-    .walk_req_i      (walk_req),
-    .miss_live_i     (miss_live),
-    .miss_nonspec_i  (miss_nonspec),
-    .walk_rsp_valid_o(walk_rsp_valid),
-    .walk_rsp_o      (walk_rsp),
-    .wc_fill_valid_i (wc_fill_valid),
-    .wc_fill_ready_o (wc_fill_ready),
-    .wc_fill_i       (wc_fill),
-    .inv_valid_i     (leaf_valid[WalkerLeaf]),
-    .inv_flit_i      (leaf_flit[WalkerLeaf]),
-    .ack_valid_o     (leaf_ack_valid[WalkerLeaf]),
-    .ack_ready_i     (leaf_ack_ready[WalkerLeaf]),
-    .ack_flit_o      (leaf_ack_flit[WalkerLeaf]),
-    .rd_req_valid_o  (rd_req_valid),
-    .rd_req_ready_i  (rd_req_ready),
-    .rd_req_ctx_o    (rd_req_ctx),
-    .rd_req_addr_o   (rd_req_addr),
-    .rd_req_spec_o   (rd_req_spec),
-    .rd_rsp_valid_i  (rd_rsp_valid),
-    .rd_rsp_ctx_i    (rd_rsp_ctx),
-    .rd_rsp_data_i   (rd_rsp_data),
-    .rd_rsp_error_i  (rd_rsp_error),
-    .at_req_valid_o  (at_req_valid),
-    .at_req_ready_i  (at_req_ready),
-    .at_req_ctx_o    (at_req_ctx),
-    .at_req_addr_o   (at_req_addr),
-    .at_req_compare_o(at_req_compare),
-    .at_req_swap_o   (at_req_swap),
-    .at_rsp_valid_i  (at_rsp_valid),
-    .at_rsp_ctx_i    (at_rsp_ctx),
-    .at_rsp_error_i  (at_rsp_error),
-    .at_rsp_data_i   (at_rsp_data),
-    .step_valid_o    (step_valid),
-    .step_ctx_o      (step_ctx),
-    .step_pte_o      (step_pte),
-    .step_error_o    (step_error),
-    .step_state_o    (step_state),
-    .step_info_o     (step_info),
-    .done_valid_i    (done_valid),
-    .done_ctx_i      (done_ctx),
-    .done_end_i      (done_end),
-    .done_state_i    (done_state),
-    .done_result_i   (done_result),
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .ctrl_i            (ctrl),
+    .retire_ptr_i      (core_retire_ptr_i),
+    .walk_req_valid_i  (walk_req_valid),
+    .walk_req_ready_o  (walk_req_ready),
+    .walk_req_i        (walk_req),
+    .miss_live_i       (miss_live),
+    .miss_nonspec_i    (miss_nonspec),
+    .walk_rsp_valid_o  (walk_rsp_valid),
+    .walk_rsp_o        (walk_rsp),
+    .wc_fill_valid_i   (wc_fill_valid),
+    .wc_fill_ready_o   (wc_fill_ready),
+    .wc_fill_i         (wc_fill),
+    .inv_valid_i       (leaf_valid[WalkerLeaf]),
+    .inv_flit_i        (leaf_flit[WalkerLeaf]),
+    .ack_valid_o       (leaf_ack_valid[WalkerLeaf]),
+    .ack_ready_i       (leaf_ack_ready[WalkerLeaf]),
+    .ack_flit_o        (leaf_ack_flit[WalkerLeaf]),
+    .rd_req_valid_o    (rd_req_valid),
+    .rd_req_ready_i    (rd_req_ready),
+    .rd_req_ctx_o      (rd_req_ctx),
+    .rd_req_addr_o     (rd_req_addr),
+    .rd_req_spec_o     (rd_req_spec),
+    .rd_rsp_valid_i    (rd_rsp_valid),
+    .rd_rsp_ctx_i      (rd_rsp_ctx),
+    .rd_rsp_data_i     (rd_rsp_data),
+    .rd_rsp_error_i    (rd_rsp_error),
+    .at_req_valid_o    (at_req_valid),
+    .at_req_ready_i    (at_req_ready),
+    .at_req_ctx_o      (at_req_ctx),
+    .at_req_addr_o     (at_req_addr),
+    .at_req_compare_o  (at_req_compare),
+    .at_req_swap_o     (at_req_swap),
+    .at_rsp_valid_i    (at_rsp_valid),
+    .at_rsp_ctx_i      (at_rsp_ctx),
+    .at_rsp_error_i    (at_rsp_error),
+    .at_rsp_data_i     (at_rsp_data),
+    .step_valid_o      (step_valid),
+    .step_ctx_o        (step_ctx),
+    .step_pte_o        (step_pte),
+    .step_error_o      (step_error),
+    .step_state_o      (step_state),
+    .step_info_o       (step_info),
+    .done_valid_i      (done_valid),
+    .done_ctx_i        (done_ctx),
+    .done_end_i        (done_end),
+    .done_state_i      (done_state),
+    .done_result_i     (done_result),
     .done_gleaf_valid_i(done_gleaf_valid),
     .done_gleaf_page_i (done_gleaf_page),
     .done_gleaf_level_i(done_gleaf_level),
@@ -350,19 +350,19 @@ module gdt_cluster
   );
 
   gdt_walker u_walker (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .step_valid_i    (step_valid),
-    .step_ctx_i      (step_ctx),
-    .step_pte_i      (step_pte),
-    .step_error_i    (step_error),
-    .step_state_i    (step_state),
-    .step_info_i     (step_info),
-    .done_valid_o    (done_valid),
-    .done_ctx_o      (done_ctx),
-    .done_end_o      (done_end),
-    .done_state_o    (done_state),
-    .done_result_o   (done_result),
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .step_valid_i      (step_valid),
+    .step_ctx_i        (step_ctx),
+    .step_pte_i        (step_pte),
+    .step_error_i      (step_error),
+    .step_state_i      (step_state),
+    .step_info_i       (step_info),
+    .done_valid_o      (done_valid),
+    .done_ctx_o        (done_ctx),
+    .done_end_o        (done_end),
+    .done_state_o      (done_state),
+    .done_result_o     (done_result),
     .done_gleaf_valid_o(done_gleaf_valid),
     .done_gleaf_page_o (done_gleaf_page),
     .done_gleaf_level_o(done_gleaf_level),
@@ -420,21 +420,21 @@ module gdt_cluster
   gdt_shootdown_engine #(
     .Cfg(Cfg)
   ) u_engine (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .fence_valid_i(fence_valid),
-    .fence_ready_o(fence_ready),
-    .fence_i      (fence),
-    .fence_done_o (fence_done),
-    .bcast_room_i (bcast_room),
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .fence_valid_i  (fence_valid),
+    .fence_ready_o  (fence_ready),
+    .fence_i        (fence),
+    .fence_done_o   (fence_done),
+    .bcast_room_i   (bcast_room),
     .bcast_pending_i(bcast_pending),
-    .down_valid_o (root_down_valid),
-    .down_ready_i (root_down_ready),
-    .down_flit_o  (root_down_flit),
-    .up_valid_i   (root_up_valid),
-    .up_ready_o   (root_up_ready),
-    .up_flit_i    (root_up_flit),
-    .fence_event_o(fence_event)
+    .down_valid_o   (root_down_valid),
+    .down_ready_i   (root_down_ready),
+    .down_flit_o    (root_down_flit),
+    .up_valid_i     (root_up_valid),
+    .up_ready_o     (root_up_ready),
+    .up_flit_i      (root_up_flit),
+    .fence_event_o  (fence_event)
   );
 
   gdt_inv_tree #(
@@ -512,7 +512,7 @@ module gdt_cluster
   // Port rules of doc/interface.rst, held from the cycle after the reset
   // synchronizer releases the ports
   localparam int unsigned NumAxiIds = 2 ** AxiIdWidth;
-  localparam int unsigned RobCount  = 2 ** RobIdxWidth;
+  localparam int unsigned RobCount = 2 ** RobIdxWidth;
 
   logic ar_fire;
   logic r_fire;
@@ -600,10 +600,10 @@ module gdt_cluster
         for (int r = 0; r < RobCount; r++) begin
           if (accept[c] && core_req_i[c].rob == rob_idx_t'(r)) begin
             asked_q[c][r] <= 1'b1;
-          end else if ((core_squash_valid_i[c] &&
-                        rob_squashed(rob_idx_t'(r), core_squash_idx_i[c], core_retire_ptr_i[c])) ||
-                       (core_hit_valid_o[c] && core_hit_o[c].rob == rob_idx_t'(r)) ||
-                       (core_refill_valid_o[c] && core_refill_o[c].rob == rob_idx_t'(r))) begin
+          end else if ((core_squash_valid_i[c] && rob_squashed(
+              rob_idx_t'(r), core_squash_idx_i[c], core_retire_ptr_i[c]
+            )) || (core_hit_valid_o[c] && core_hit_o[c].rob == rob_idx_t'(r)) ||
+              (core_refill_valid_o[c] && core_refill_o[c].rob == rob_idx_t'(r))) begin
             asked_q[c][r] <= 1'b0;
           end
         end
@@ -612,95 +612,140 @@ module gdt_cluster
   end
 
   // quiet in reset
-  a_quiet_in_reset : assert property (@(posedge clk_i)
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i)
     !rst_n |-> core_req_ready_o == '0 && core_hit_valid_o == '0 && core_refill_valid_o == '0 &&
                !axi_ar_valid_o && !axi_aw_valid_o && !axi_w_valid_o && !axi_r_ready_o &&
                !axi_b_ready_o && !fabric_tx_valid_o && !fabric_rx_ready_o && !apb_pready_o);
 
   // AXI channels
-  a_ar_held : assert property (@(posedge clk_i) disable iff (!rst_n)
-    axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable(axi_ar_o));
-  a_aw_held : assert property (@(posedge clk_i) disable iff (!rst_n)
-    axi_aw_valid_o && !axi_aw_ready_i |=> axi_aw_valid_o && $stable(axi_aw_o));
-  a_w_held : assert property (@(posedge clk_i) disable iff (!rst_n)
-    axi_w_valid_o && !axi_w_ready_i |=> axi_w_valid_o && $stable(axi_w_o));
-  a_ar_page_table_read : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable(
+    axi_ar_o
+  ));
+  a_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_aw_valid_o && !axi_aw_ready_i |=> axi_aw_valid_o && $stable(
+    axi_aw_o
+  ));
+  a_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_w_valid_o && !axi_w_ready_i |=> axi_w_valid_o && $stable(
+    axi_w_o
+  ));
+  a_ar_page_table_read :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     axi_ar_valid_o |-> axi_ar_o.len == '0 && axi_ar_o.size == 3'd3 && axi_ar_o.burst == 2'b01 &&
                        axi_ar_o.prot == 3'b001 &&
                        axi_ar_o.cache == (axi_ar_o.user[0] ? 4'b1011 : 4'b1111));
   // These two sample the reset instead of being disabled by it, because the
   // readies rise at the very edge at which the synchronizer releases it.
-  a_r_ready : assert property (@(posedge clk_i) rst_n |-> axi_r_ready_o);
-  a_b_ready : assert property (@(posedge clk_i) rst_n |-> axi_b_ready_o);
-  a_read_id_free : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_r_ready :
+  assert property (@(posedge clk_i) rst_n |-> axi_r_ready_o);
+  a_b_ready :
+  assert property (@(posedge clk_i) rst_n |-> axi_b_ready_o);
+  a_read_id_free :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     ar_fire |-> !reads_q[axi_ar_o.id] && !(atomic_q && atomic_id_q == axi_ar_o.id) &&
                 !(axi_aw_valid_o && axi_aw_o.id == axi_ar_o.id));
-  a_atomic_compare : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_atomic_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     axi_aw_valid_o |-> axi_aw_o.atop == 6'b110001 && axi_aw_o.len == 8'd1 &&
                        axi_aw_o.size == 3'd3 && axi_aw_o.addr[2:0] == '0 &&
                        axi_aw_o.burst == (axi_aw_o.addr[3] ? 2'b10 : 2'b01) &&
                        axi_aw_o.cache == 4'b1111 && axi_aw_o.prot == 3'b001 &&
                        !axi_aw_o.lock && axi_aw_o.qos == '0 && axi_aw_o.user == '0);
-  a_atomic_alone : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_atomic_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     aw_fire |-> !atomic_q && !reads_q[axi_aw_o.id]);
-  a_w_beat : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_w_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     axi_w_valid_o |-> axi_w_o.strb == '1 && axi_w_o.user == '0 &&
                       axi_w_o.last == w_swap_beat_q);
-  a_w_owed : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_w_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     axi_w_valid_o |-> w_bursts_owed_q + 3'(signed'({1'b0, axi_aw_valid_o})) == 3'sd1);
-  a_w_bursts_matched : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_w_bursts_matched :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     w_bursts_owed_q inside {-3'sd1, 3'sd0, 3'sd1});
   // A beat with nothing outstanding on its ID is dropped and sets the sticky
   // bit of ERR_STATUS two cycles later, and so does an error response.
-  a_r_unexpected_flagged : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_r_unexpected_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     r_fire && !r_expected |=> err_axi_unexpected_id ##1 u_regs.err_q[0]);
-  a_b_unexpected_flagged : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_b_unexpected_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     b_fire && !b_expected |=> err_axi_unexpected_id ##1 u_regs.err_q[0]);
-  a_error_flagged : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_error_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     (r_fire && r_expected && axi_r_i.resp[1]) || (b_fire && b_expected && axi_b_i.resp[1]) |=>
       err_axi_response ##1 u_regs.err_q[1]);
 
   // fabric
-  a_fabric_tx_held : assert property (@(posedge clk_i) disable iff (!rst_n)
-    fabric_tx_valid_o && !fabric_tx_ready_i |=> fabric_tx_valid_o && $stable(fabric_tx_data_o));
-  a_fabric_rx_held : assert property (@(posedge clk_i) disable iff (!rst_n)
-    fabric_rx_valid_i && !fabric_rx_ready_o |=> fabric_rx_valid_i && $stable(fabric_rx_data_i));
+  a_fabric_tx_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    fabric_tx_valid_o && !fabric_tx_ready_i |=> fabric_tx_valid_o && $stable(
+    fabric_tx_data_o
+  ));
+  a_fabric_rx_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    fabric_rx_valid_i && !fabric_rx_ready_o |=> fabric_rx_valid_i && $stable(
+    fabric_rx_data_i
+  ));
 
   // APB4
-  a_apb_enable_selected : assert property (@(posedge clk_i) disable iff (!rst_n)
-    apb_penable_i |-> apb_psel_i);
-  a_apb_setup_then_access : assert property (@(posedge clk_i) disable iff (!rst_n)
-    apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i && $stable(apb_request));
-  a_apb_wait_held : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_apb_enable_selected :
+  assert property (@(posedge clk_i) disable iff (!rst_n) apb_penable_i |-> apb_psel_i);
+  a_apb_setup_then_access :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i && $stable(
+    apb_request
+  ));
+  a_apb_wait_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     apb_psel_i && apb_penable_i && !apb_pready_o |=>
-      apb_psel_i && apb_penable_i && $stable(apb_request));
-  a_apb_access_ends : assert property (@(posedge clk_i) disable iff (!rst_n)
+      apb_psel_i && apb_penable_i && $stable(
+    apb_request
+  ));
+  a_apb_access_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     apb_psel_i && apb_penable_i && apb_pready_o |=> !apb_penable_i);
-  a_apb_no_wait : assert property (@(posedge clk_i)
-    rst_n && apb_psel_i && apb_penable_i |-> apb_pready_o);
-  a_apb_error_in_access : assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_apb_no_wait :
+  assert property (@(posedge clk_i) rst_n && apb_psel_i && apb_penable_i |-> apb_pready_o);
+  a_apb_error_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     apb_pslverr_o |-> apb_psel_i && apb_penable_i && apb_pready_o);
 
   // One answer per accepted request. Fences are answered on the refill lane
   // only, and nothing answers an index that a squash of the same cycle
   // covers.
   for (genvar c = 0; c < NumCores; c++) begin : g_port_check
-    a_hit_at_t2 : assert property (@(posedge clk_i) disable iff (!rst_n)
-      core_hit_valid_o[c] |-> $past(accept[c], 2) && !core_hit_o[c].fence_ack &&
-                              core_hit_o[c].rob == $past(core_req_i[c].rob, 2));
-    a_hit_once : assert property (@(posedge clk_i) disable iff (!rst_n)
+    a_hit_at_t2 :
+    assert property (@(posedge clk_i) disable iff (!rst_n) core_hit_valid_o[c] |-> $past(
+      accept[c], 2
+    ) && !core_hit_o[c].fence_ack && core_hit_o[c].rob == $past(
+      core_req_i[c].rob, 2
+    ));
+    a_hit_once :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
       core_hit_valid_o[c] |-> asked_q[c][core_hit_o[c].rob] &&
                               !(core_squash_valid_i[c] &&
-                                rob_squashed(core_hit_o[c].rob, core_squash_idx_i[c],
-                                             core_retire_ptr_i[c])));
-    a_refill_once : assert property (@(posedge clk_i) disable iff (!rst_n)
+                                rob_squashed(
+      core_hit_o[c].rob, core_squash_idx_i[c], core_retire_ptr_i[c]
+    )));
+    a_refill_once :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
       core_refill_valid_o[c] |-> asked_q[c][core_refill_o[c].rob] &&
                                  !(core_squash_valid_i[c] &&
-                                   rob_squashed(core_refill_o[c].rob, core_squash_idx_i[c],
-                                                core_retire_ptr_i[c])));
-    a_lanes_apart : assert property (@(posedge clk_i) disable iff (!rst_n)
+                                   rob_squashed(
+      core_refill_o[c].rob, core_squash_idx_i[c], core_retire_ptr_i[c]
+    )));
+    a_lanes_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
       core_hit_valid_o[c] && core_refill_valid_o[c] |-> core_hit_o[c].rob != core_refill_o[c].rob);
-    a_wc_fill_kind : assert property (@(posedge clk_i) disable iff (!rst_n)
+    a_wc_fill_kind :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
       wc_fill_valid[c] |-> wc_fill[c].entry.kind inside {WcVs, WcG, WcGpa});
   end
 `endif

@@ -8,55 +8,55 @@
 module gdt_axi_master
   import gdt_pkg::*;
 #(
-    parameter gdt_cfg_t Cfg = ReleaseCfg
+  parameter gdt_cfg_t Cfg = ReleaseCfg
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // reads from the walk scheduler (present/admit)
-    input  logic    rd_req_valid_i,
-    output logic    rd_req_ready_o,
-    input  ctx_id_t rd_req_ctx_i,
-    input  pa_t     rd_req_addr_i,
-    input  logic    rd_req_spec_i,
+  // reads from the walk scheduler (present/admit)
+  input  logic    rd_req_valid_i,
+  output logic    rd_req_ready_o,
+  input  ctx_id_t rd_req_ctx_i,
+  input  pa_t     rd_req_addr_i,
+  input  logic    rd_req_spec_i,
 
-    // read data steered to its context
-    output logic                       rd_rsp_valid_o,
-    output ctx_id_t                    rd_rsp_ctx_o,
-    output logic    [AxiDataWidth-1:0] rd_rsp_data_o,
-    output logic                       rd_rsp_error_o,
+  // read data steered to its context
+  output logic                       rd_rsp_valid_o,
+  output ctx_id_t                    rd_rsp_ctx_o,
+  output logic    [AxiDataWidth-1:0] rd_rsp_data_o,
+  output logic                       rd_rsp_error_o,
 
-    // AtomicCompare from the walk scheduler
-    input  logic            at_req_valid_i,
-    output logic            at_req_ready_o,
-    input  ctx_id_t         at_req_ctx_i,
-    input  pa_t             at_req_addr_i,
-    input  logic [XLEN-1:0] at_req_compare_i,
-    input  logic [XLEN-1:0] at_req_swap_i,
+  // AtomicCompare from the walk scheduler
+  input  logic               at_req_valid_i,
+  output logic               at_req_ready_o,
+  input  ctx_id_t            at_req_ctx_i,
+  input  pa_t                at_req_addr_i,
+  input  logic    [XLEN-1:0] at_req_compare_i,
+  input  logic    [XLEN-1:0] at_req_swap_i,
 
-    // AtomicCompare outcome, once R and B are both in
-    output logic                    at_rsp_valid_o,
-    output ctx_id_t                 at_rsp_ctx_o,
-    output logic                    at_rsp_error_o,
-    output logic         [XLEN-1:0] at_rsp_data_o,
+  // AtomicCompare outcome, once R and B are both in
+  output logic               at_rsp_valid_o,
+  output ctx_id_t            at_rsp_ctx_o,
+  output logic               at_rsp_error_o,
+  output logic    [XLEN-1:0] at_rsp_data_o,
 
-    output logic    axi_aw_valid_o,
-    input  logic    axi_aw_ready_i,
-    output axi_aw_t axi_aw_o,
-    output logic    axi_w_valid_o,
-    input  logic    axi_w_ready_i,
-    output axi_w_t  axi_w_o,
-    input  logic    axi_b_valid_i,
-    output logic    axi_b_ready_o,
-    input  axi_b_t  axi_b_i,
-    output logic    axi_ar_valid_o,
-    input  logic    axi_ar_ready_i,
-    output axi_ar_t axi_ar_o,
-    input  logic    axi_r_valid_i,
-    output logic    axi_r_ready_o,
-    input  axi_r_t  axi_r_i,
-    output logic    err_unexpected_id_o,  // pulse, made sticky in gdt_apb_regs
-    output logic    err_response_o        // pulse
+  output logic    axi_aw_valid_o,
+  input  logic    axi_aw_ready_i,
+  output axi_aw_t axi_aw_o,
+  output logic    axi_w_valid_o,
+  input  logic    axi_w_ready_i,
+  output axi_w_t  axi_w_o,
+  input  logic    axi_b_valid_i,
+  output logic    axi_b_ready_o,
+  input  axi_b_t  axi_b_i,
+  output logic    axi_ar_valid_o,
+  input  logic    axi_ar_ready_i,
+  output axi_ar_t axi_ar_o,
+  input  logic    axi_r_valid_i,
+  output logic    axi_r_ready_o,
+  input  axi_r_t  axi_r_i,
+  output logic    err_unexpected_id_o,  // pulse, made sticky in gdt_apb_regs
+  output logic    err_response_o        // pulse
 );
 
   localparam int unsigned NumIds = 2 ** AxiIdWidth;
@@ -327,7 +327,7 @@ module gdt_axi_master
   a_ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable(
-      axi_ar_o
+    axi_ar_o
   ));
   a_ar_single_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -339,8 +339,7 @@ module gdt_axi_master
   a_no_id_reuse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !id_busy_q[low_id]);
   a_r_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_read || r_atomic |-> axi_r_i.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_read || r_atomic |-> axi_r_i.last);
   a_ctx_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue |-> int'(rd_req_ctx_i) < Cfg.WalkContexts);
@@ -364,7 +363,7 @@ module gdt_axi_master
   a_aw_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_aw_valid_o && !axi_aw_ready_i |=> axi_aw_valid_o && $stable(
-      axi_aw_o
+    axi_aw_o
   ));
   a_aw_compare :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -383,7 +382,7 @@ module gdt_axi_master
   a_w_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_w_valid_o && !axi_w_ready_i |=> axi_w_valid_o && $stable(
-      axi_w_o
+    axi_w_o
   ));
   a_w_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_w_valid_o |-> at_busy_q);

@@ -8,27 +8,27 @@
 module gdt_walk_alloc
   import gdt_pkg::*;
 #(
-    parameter int unsigned NumCores = 4,
-    parameter int unsigned NumCtx   = 8
+  parameter int unsigned NumCores = 4,
+  parameter int unsigned NumCtx   = 8
 ) (
-    input  logic                                                             clk_i,
-    input  logic                                                             rst_ni,
-    input  logic      [NumCores-1:0]                                         walk_req_valid_i,
-    output logic      [NumCores-1:0]                                         walk_req_ready_o,
-    input  walk_req_t [NumCores-1:0]                                         walk_req_i,
-    input  logic      [NumCores-1:0][MaxMissEntries-1:0]                     miss_live_i,
-    input  logic      [  NumCtx-1:0]                                         ctx_free_i,
-    input  logic      [  NumCtx-1:0]                                         ctx_in_table_i,
-    input  logic      [  NumCtx-1:0][      MaxCores-1:0][MaxMissEntries-1:0] ctx_targets_i,
-    // Each context's key in request form. Only the key fields are compared.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_req_t [  NumCtx-1:0]                                         ctx_key_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [  NumCtx-1:0]                                         abandon_o,
-    output logic      [NumCores-1:0][        NumCtx-1:0]                     merge_o,
-    output logic                                                             alloc_o,
-    output ctx_id_t                                                          alloc_ctx_o,
-    output logic      [NumCores-1:0]                                         alloc_grant_o
+  input  logic                                                             clk_i,
+  input  logic                                                             rst_ni,
+  input  logic      [NumCores-1:0]                                         walk_req_valid_i,
+  output logic      [NumCores-1:0]                                         walk_req_ready_o,
+  input  walk_req_t [NumCores-1:0]                                         walk_req_i,
+  input  logic      [NumCores-1:0][MaxMissEntries-1:0]                     miss_live_i,
+  input  logic      [  NumCtx-1:0]                                         ctx_free_i,
+  input  logic      [  NumCtx-1:0]                                         ctx_in_table_i,
+  input  logic      [  NumCtx-1:0][      MaxCores-1:0][MaxMissEntries-1:0] ctx_targets_i,
+  // Each context's key in request form. Only the key fields are compared.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  walk_req_t [  NumCtx-1:0]                                         ctx_key_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic      [  NumCtx-1:0]                                         abandon_o,
+  output logic      [NumCores-1:0][        NumCtx-1:0]                     merge_o,
+  output logic                                                             alloc_o,
+  output ctx_id_t                                                          alloc_ctx_o,
+  output logic      [NumCores-1:0]                                         alloc_grant_o
 );
 
   localparam int unsigned CoreIdxWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
@@ -76,7 +76,7 @@ module gdt_walk_alloc
     for (int k = 0; k < NumCores; k++) begin
       for (int c = 0; c < NumCtx; c++) begin
         merge_o[k][c] = walk_req_valid_i[k] && ctx_in_table_i[c] && !abandon_o[c] &&
-            key_match(walk_req_i[k], ctx_key_i[c]);
+          key_match(walk_req_i[k], ctx_key_i[c]);
       end
       merge_hit[k] = merge_o[k] != '0;
     end
@@ -113,14 +113,14 @@ module gdt_walk_alloc
   end
 
   gdt_rr_arb #(
-      .N(NumCores)
+    .N(NumCores)
   ) u_alloc_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (oldest),
-      .advance_i  (alloc),
-      .grant_o    (alloc_grant),
-      .grant_idx_o(alloc_core)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (oldest),
+    .advance_i  (alloc),
+    .grant_o    (alloc_grant),
+    .grant_idx_o(alloc_core)
   );
 
   assign grant_merges = (alloc_grant & merge_hit) != '0;
@@ -175,7 +175,9 @@ module gdt_walk_alloc
     a_req_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_req_valid_i[k] && !walk_req_ready_o[k] |=>
-      !walk_req_valid_i[k] || $stable(req_fixed[k]));
+      !walk_req_valid_i[k] || $stable(
+      req_fixed[k]
+    ));
   end
 `endif
 

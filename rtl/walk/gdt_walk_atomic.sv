@@ -6,35 +6,35 @@
 module gdt_walk_atomic
   import gdt_pkg::*;
 #(
-    parameter int unsigned NumCtx = 8
+  parameter int unsigned NumCtx = 8
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    // PTE of a step that asked for an AtomicCompare
-    input  logic      [  NumCtx-1:0]     take_i,
-    input  logic      [    XLEN-1:0]     pte_i,
-    // A and D of the PTE with its update
-    input  logic      [           1:0]   ad_new_i,
-    // contexts waiting to hand over, those abandoned in this cycle, and
-    // their PTE addresses
-    input  logic      [  NumCtx-1:0]     want_i,
-    input  logic      [  NumCtx-1:0]     abandon_i,
-    input  pa_t       [  NumCtx-1:0]     ctx_addr_i,
-    output logic      [  NumCtx-1:0]     handed_o,
-    output logic      [  NumCtx-1:0]     answer_o,
-    output logic                         answer_error_o,
-    output logic                         answer_match_o,
-    // toward gdt_axi_master
-    output logic                         at_req_valid_o,
-    input  logic                         at_req_ready_i,
-    output ctx_id_t                      at_req_ctx_o,
-    output pa_t                          at_req_addr_o,
-    output logic      [    XLEN-1:0]     at_req_compare_o,
-    output logic      [    XLEN-1:0]     at_req_swap_o,
-    input  logic                         at_rsp_valid_i,
-    input  ctx_id_t                      at_rsp_ctx_i,
-    input  logic                         at_rsp_error_i,
-    input  logic      [    XLEN-1:0]     at_rsp_data_i
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  // PTE of a step that asked for an AtomicCompare
+  input  logic    [NumCtx-1:0] take_i,
+  input  logic    [  XLEN-1:0] pte_i,
+  // A and D of the PTE with its update
+  input  logic    [       1:0] ad_new_i,
+  // contexts waiting to hand over, those abandoned in this cycle, and
+  // their PTE addresses
+  input  logic    [NumCtx-1:0] want_i,
+  input  logic    [NumCtx-1:0] abandon_i,
+  input  pa_t     [NumCtx-1:0] ctx_addr_i,
+  output logic    [NumCtx-1:0] handed_o,
+  output logic    [NumCtx-1:0] answer_o,
+  output logic                 answer_error_o,
+  output logic                 answer_match_o,
+  // toward gdt_axi_master
+  output logic                 at_req_valid_o,
+  input  logic                 at_req_ready_i,
+  output ctx_id_t              at_req_ctx_o,
+  output pa_t                  at_req_addr_o,
+  output logic    [  XLEN-1:0] at_req_compare_o,
+  output logic    [  XLEN-1:0] at_req_swap_o,
+  input  logic                 at_rsp_valid_i,
+  input  ctx_id_t              at_rsp_ctx_i,
+  input  logic                 at_rsp_error_i,
+  input  logic    [  XLEN-1:0] at_rsp_data_i
 );
 
   localparam int unsigned CtxIdxWidth = (NumCtx > 1) ? $clog2(NumCtx) : 1;
@@ -61,14 +61,14 @@ module gdt_walk_atomic
   logic                  hand;
 
   gdt_rr_arb #(
-      .N(NumCtx)
+    .N(NumCtx)
   ) u_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (want_i),
-      .advance_i  (hand),
-      .grant_o    (grant),
-      .grant_idx_o(grant_idx)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (want_i),
+    .advance_i  (hand),
+    .grant_o    (grant),
+    .grant_idx_o(grant_idx)
   );
 
   // The pick ignores the abandon, which arrives late, and an abandoned

@@ -10,26 +10,26 @@
 module gdt_walk_cache
   import gdt_pkg::*;
 #(
-    parameter int unsigned Entries = 32
+  parameter int unsigned Entries = 32
 ) (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      shared_ids_i,
-    // lookup, answered in the next cycle
-    input  logic      lookup_valid_i,
-    output logic      lookup_ready_o,
-    input  wc_entry_t lookup_probe_i,
-    input  logic      lookup_mxr_i,
-    output logic      hit_o,
-    output wc_entry_t hit_entry_o,
-    // promoted fills
-    input  logic      fill_valid_i,
-    output logic      fill_ready_o,
-    input  wc_fill_t  fill_i,
-    input  epoch_t    epoch_i,
-    // scope applied by the walker leaf in this cycle
-    input  logic      scope_valid_i,
-    input  scope_t    scope_i
+  input  logic      clk_i,
+  input  logic      rst_ni,
+  input  logic      shared_ids_i,
+  // lookup, answered in the next cycle
+  input  logic      lookup_valid_i,
+  output logic      lookup_ready_o,
+  input  wc_entry_t lookup_probe_i,
+  input  logic      lookup_mxr_i,
+  output logic      hit_o,
+  output wc_entry_t hit_entry_o,
+  // promoted fills
+  input  logic      fill_valid_i,
+  output logic      fill_ready_o,
+  input  wc_fill_t  fill_i,
+  input  epoch_t    epoch_i,
+  // scope applied by the walker leaf in this cycle
+  input  logic      scope_valid_i,
+  input  scope_t    scope_i
 );
 
   localparam int unsigned IdxWidth = (Entries > 1) ? $clog2(Entries) : 1;
@@ -65,8 +65,8 @@ module gdt_walk_cache
   always_comb begin
     level_hit = '0;
     for (int i = 0; i < Entries; i++) begin
-      match[i] = valid_q[i] && wc_lookup_match(entry_q[i], lookup_probe_i, shared_ids_i,
-                                               lookup_mxr_i);
+      match[i] = valid_q[i] &&
+        wc_lookup_match(entry_q[i], lookup_probe_i, shared_ids_i, lookup_mxr_i);
       if (match[i]) level_hit[entry_q[i].level] = 1'b1;
     end
   end
@@ -132,7 +132,8 @@ module gdt_walk_cache
 
   always_comb begin
     fill_entry = fill_i.entry;
-    if (fill_entry.kind != WcGpa) fill_entry.page = fill_entry.page & wc_level_mask(fill_entry.level);
+    if (fill_entry.kind != WcGpa)
+      fill_entry.page = fill_entry.page & wc_level_mask(fill_entry.level);
   end
 
   // The slot is picked one-hot, the lowest overlapping entry first, then
@@ -211,8 +212,7 @@ module gdt_walk_cache
   a_no_duplicate :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dup_pair);
   a_repl_on_fill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (repl_q != $past(repl_q)) |-> landed_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (repl_q != $past(repl_q)) |-> landed_q);
   a_one_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_write |-> $onehot(victim));
   a_victim_written :

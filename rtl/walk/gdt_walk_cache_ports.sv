@@ -7,62 +7,62 @@
 module gdt_walk_cache_ports
   import gdt_pkg::*;
 #(
-    parameter int unsigned NumCores = 4,
-    parameter int unsigned NumCtx   = 8
+  parameter int unsigned NumCores = 4,
+  parameter int unsigned NumCtx   = 8
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    // contexts
-    input  logic        [    NumCtx-1:0] ctx_lookup_i,
-    input  logic        [    NumCtx-1:0] ctx_look_vs_i,
-    input  logic        [    NumCtx-1:0] ctx_look_g_i,
-    input  tlb_ctx_t    [    NumCtx-1:0] ctx_tags_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_info_t  [    NumCtx-1:0] ctx_info_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  walk_state_t [    NumCtx-1:0] ctx_walk_i,
-    // answers, one cycle after their lookup
-    output logic                         vs_rsp_o,
-    output logic                         g_rsp_o,
-    output logic        [    NumCtx-1:0] vs_answer_o,
-    output walk_state_t                  vs_walk_o,
-    output logic        [    NumCtx-1:0] g_answer_o,
-    output walk_state_t                  g_walk_o,
-    output logic        [    NumCtx-1:0] direct_o,
-    output logic                         gpa_cached_valid_o,
-    output ctx_id_t                      gpa_cached_ctx_o,
-    output vpn_t                         gpa_cached_page_o,
-    output logic        [LevelWidth-1:0] gpa_cached_level_o,
-    // VS cache lookup
-    output logic                         vs_valid_o,
-    input  logic                         vs_ready_i,
-    output wc_entry_t                    vs_probe_o,
-    output logic                         vs_mxr_o,
-    input  logic                         vs_hit_i,
-    input  wc_entry_t                    vs_entry_i,
-    // GPA and G cache lookup
-    output logic                         g_valid_o,
-    input  logic                         g_ready_i,
-    output wc_entry_t                    g_probe_o,
-    output logic                         g_mxr_o,
-    input  logic                         g_hit_i,
-    input  wc_entry_t                    g_entry_i,
-    output logic                         gpa_valid_o,
-    input  logic                         gpa_ready_i,
-    output wc_entry_t                    gpa_probe_o,
-    input  logic                         gpa_hit_i,
-    input  wc_entry_t                    gpa_entry_i,
-    // promoted fills
-    input  logic        [  NumCores-1:0] wc_fill_valid_i,
-    output logic        [  NumCores-1:0] wc_fill_ready_o,
-    input  wc_fill_t    [  NumCores-1:0] wc_fill_i,
-    output logic                         vs_fill_valid_o,
-    output logic                         g_fill_valid_o,
-    output logic                         gpa_fill_valid_o,
-    output wc_fill_t                     fill_o,
-    input  logic                         vs_fill_ready_i,
-    input  logic                         g_fill_ready_i,
-    input  logic                         gpa_fill_ready_i
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  // contexts
+  input  logic        [    NumCtx-1:0] ctx_lookup_i,
+  input  logic        [    NumCtx-1:0] ctx_look_vs_i,
+  input  logic        [    NumCtx-1:0] ctx_look_g_i,
+  input  tlb_ctx_t    [    NumCtx-1:0] ctx_tags_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  walk_info_t  [    NumCtx-1:0] ctx_info_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  walk_state_t [    NumCtx-1:0] ctx_walk_i,
+  // answers, one cycle after their lookup
+  output logic                         vs_rsp_o,
+  output logic                         g_rsp_o,
+  output logic        [    NumCtx-1:0] vs_answer_o,
+  output walk_state_t                  vs_walk_o,
+  output logic        [    NumCtx-1:0] g_answer_o,
+  output walk_state_t                  g_walk_o,
+  output logic        [    NumCtx-1:0] direct_o,
+  output logic                         gpa_cached_valid_o,
+  output ctx_id_t                      gpa_cached_ctx_o,
+  output vpn_t                         gpa_cached_page_o,
+  output logic        [LevelWidth-1:0] gpa_cached_level_o,
+  // VS cache lookup
+  output logic                         vs_valid_o,
+  input  logic                         vs_ready_i,
+  output wc_entry_t                    vs_probe_o,
+  output logic                         vs_mxr_o,
+  input  logic                         vs_hit_i,
+  input  wc_entry_t                    vs_entry_i,
+  // GPA and G cache lookup
+  output logic                         g_valid_o,
+  input  logic                         g_ready_i,
+  output wc_entry_t                    g_probe_o,
+  output logic                         g_mxr_o,
+  input  logic                         g_hit_i,
+  input  wc_entry_t                    g_entry_i,
+  output logic                         gpa_valid_o,
+  input  logic                         gpa_ready_i,
+  output wc_entry_t                    gpa_probe_o,
+  input  logic                         gpa_hit_i,
+  input  wc_entry_t                    gpa_entry_i,
+  // promoted fills
+  input  logic        [  NumCores-1:0] wc_fill_valid_i,
+  output logic        [  NumCores-1:0] wc_fill_ready_o,
+  input  wc_fill_t    [  NumCores-1:0] wc_fill_i,
+  output logic                         vs_fill_valid_o,
+  output logic                         g_fill_valid_o,
+  output logic                         gpa_fill_valid_o,
+  output wc_fill_t                     fill_o,
+  input  logic                         vs_fill_ready_i,
+  input  logic                         g_fill_ready_i,
+  input  logic                         gpa_fill_ready_i
 );
 
   localparam int unsigned CoreIdxWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
@@ -108,25 +108,25 @@ module gdt_walk_cache_ports
   end
 
   gdt_rr_arb #(
-      .N(NumCtx)
+    .N(NumCtx)
   ) u_vs_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (vs_want),
-      .advance_i  (vs_fire),
-      .grant_o    (vs_grant),
-      .grant_idx_o(vs_idx)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (vs_want),
+    .advance_i  (vs_fire),
+    .grant_o    (vs_grant),
+    .grant_idx_o(vs_idx)
   );
 
   gdt_rr_arb #(
-      .N(NumCtx)
+    .N(NumCtx)
   ) u_g_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (g_want),
-      .advance_i  (g_fire),
-      .grant_o    (g_grant),
-      .grant_idx_o(g_idx)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (g_want),
+    .advance_i  (g_fire),
+    .grant_o    (g_grant),
+    .grant_idx_o(g_idx)
   );
 
   assign vs_fire     = (vs_want != '0) && vs_ready_i;
@@ -270,14 +270,14 @@ module gdt_walk_cache_ports
   logic                    fill_valid;
 
   gdt_rr_arb #(
-      .N(NumCores)
+    .N(NumCores)
   ) u_fill_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (wc_fill_valid_i),
-      .advance_i  (fill_valid),
-      .grant_o    (fill_grant),
-      .grant_idx_o(fill_core)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (wc_fill_valid_i),
+    .advance_i  (fill_valid),
+    .grant_o    (fill_grant),
+    .grant_idx_o(fill_core)
   );
 
   assign fill_valid       = running_q && (wc_fill_valid_i != '0);
@@ -304,7 +304,7 @@ module gdt_walk_cache_ports
     fill_valid |-> vs_fill_ready_i && g_fill_ready_i && gpa_fill_ready_i);
   a_one_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      wc_fill_ready_o & wc_fill_valid_i
+    wc_fill_ready_o & wc_fill_valid_i
   ));
   a_one_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

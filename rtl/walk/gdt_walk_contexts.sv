@@ -7,73 +7,73 @@
 module gdt_walk_contexts
   import gdt_pkg::*;
 #(
-    parameter int unsigned NumCores = 4,
-    parameter int unsigned NumCtx   = 8
+  parameter int unsigned NumCores = 4,
+  parameter int unsigned NumCtx   = 8
 ) (
-    input  logic                                                         clk_i,
-    input  logic                                                         rst_ni,
-    input  logic                                                         ad_hardware_i,
-    // merge and allocation
-    input  walk_req_t   [NumCores-1:0]                                   walk_req_i,
-    input  logic        [NumCores-1:0]                                   alloc_grant_i,
-    input  logic                                                         alloc_i,
-    input  ctx_id_t                                                      alloc_ctx_i,
-    input  logic        [NumCores-1:0][  NumCtx-1:0]                     merge_i,
-    input  logic        [  NumCtx-1:0]                                   abandon_i,
-    // walk-cache answers
-    input  logic        [  NumCtx-1:0]                                   vs_answer_i,
-    input  logic                                                         vs_found_i,
-    input  walk_state_t                                                  vs_walk_i,
-    input  logic        [  NumCtx-1:0]                                   g_answer_i,
-    input  walk_state_t                                                  g_walk_i,
-    // fences
-    input  logic                                                         apply_i,
-    input  epoch_t                                                       epoch_i,
-    input  logic        [  NumCtx-1:0]                                   in_scope_i,
-    // PTE reads and steps
-    input  logic                                                         issue_i,
-    input  logic        [  NumCtx-1:0]                                   issue_grant_i,
-    input  logic                                                         step_valid_i,
-    input  ctx_id_t                                                      step_ctx_i,
-    input  logic                                                         done_valid_i,
-    input  ctx_id_t                                                      done_ctx_i,
-    input  logic                                                         done_end_i,
-    input  walk_state_t                                                  done_state_i,
-    input  walk_end_t                                                    done_result_i,
-    input  logic                                                         done_fill_valid_i,
-    input  logic                                                         done_atomic_i,
-    // AtomicCompare
-    input  logic        [  NumCtx-1:0]                                   handed_i,
-    input  logic        [  NumCtx-1:0]                                   atomic_answer_i,
-    input  logic                                                         atomic_error_i,
-    input  logic                                                         atomic_match_i,
-    output logic        [  NumCtx-1:0]                                   atomic_take_o,
-    // results and their records
-    input  logic        [  NumCtx-1:0]                                   sent_i,
-    output logic        [  NumCtx-1:0]                                   fill_take_o,
-    output logic        [  NumCtx-1:0]                                   record_clear_o,
-    // context views
-    output logic        [  NumCtx-1:0]                                   ctx_valid_o,
-    output logic        [  NumCtx-1:0]                                   ctx_free_o,
-    output logic        [  NumCtx-1:0]                                   ctx_lookup_o,
-    output logic        [  NumCtx-1:0]                                   ctx_issue_o,
-    output logic        [  NumCtx-1:0]                                   ctx_atomic_o,
-    output logic        [  NumCtx-1:0]                                   ctx_pending_o,
-    output logic        [  NumCtx-1:0]                                   ctx_global_o,
-    output logic        [  NumCtx-1:0]                                   ctx_look_vs_o,
-    output logic        [  NumCtx-1:0]                                   ctx_look_g_o,
-    output logic        [  NumCtx-1:0]                                   ctx_in_table_o,
-    output logic        [  NumCtx-1:0]                                   ctx_vs_used_o,
-    output logic        [  NumCtx-1:0]                                   ctx_send_o,
-    output logic        [  NumCtx-1:0]                                   ctx_drop_o,
-    output logic        [  NumCtx-1:0][MaxCores-1:0][MaxMissEntries-1:0] ctx_targets_o,
-    output walk_req_t   [  NumCtx-1:0]                                   ctx_key_o,
-    output vpn_t        [  NumCtx-1:0]                                   ctx_vpn_o,
-    output tlb_ctx_t    [  NumCtx-1:0]                                   ctx_tags_o,
-    output walk_info_t  [  NumCtx-1:0]                                   ctx_info_o,
-    output walk_state_t [  NumCtx-1:0]                                   ctx_walk_o,
-    output walk_end_t   [  NumCtx-1:0]                                   ctx_result_o,
-    output epoch_t      [  NumCtx-1:0]                                   ctx_epoch_o
+  input  logic                                                         clk_i,
+  input  logic                                                         rst_ni,
+  input  logic                                                         ad_hardware_i,
+  // merge and allocation
+  input  walk_req_t   [NumCores-1:0]                                   walk_req_i,
+  input  logic        [NumCores-1:0]                                   alloc_grant_i,
+  input  logic                                                         alloc_i,
+  input  ctx_id_t                                                      alloc_ctx_i,
+  input  logic        [NumCores-1:0][  NumCtx-1:0]                     merge_i,
+  input  logic        [  NumCtx-1:0]                                   abandon_i,
+  // walk-cache answers
+  input  logic        [  NumCtx-1:0]                                   vs_answer_i,
+  input  logic                                                         vs_found_i,
+  input  walk_state_t                                                  vs_walk_i,
+  input  logic        [  NumCtx-1:0]                                   g_answer_i,
+  input  walk_state_t                                                  g_walk_i,
+  // fences
+  input  logic                                                         apply_i,
+  input  epoch_t                                                       epoch_i,
+  input  logic        [  NumCtx-1:0]                                   in_scope_i,
+  // PTE reads and steps
+  input  logic                                                         issue_i,
+  input  logic        [  NumCtx-1:0]                                   issue_grant_i,
+  input  logic                                                         step_valid_i,
+  input  ctx_id_t                                                      step_ctx_i,
+  input  logic                                                         done_valid_i,
+  input  ctx_id_t                                                      done_ctx_i,
+  input  logic                                                         done_end_i,
+  input  walk_state_t                                                  done_state_i,
+  input  walk_end_t                                                    done_result_i,
+  input  logic                                                         done_fill_valid_i,
+  input  logic                                                         done_atomic_i,
+  // AtomicCompare
+  input  logic        [  NumCtx-1:0]                                   handed_i,
+  input  logic        [  NumCtx-1:0]                                   atomic_answer_i,
+  input  logic                                                         atomic_error_i,
+  input  logic                                                         atomic_match_i,
+  output logic        [  NumCtx-1:0]                                   atomic_take_o,
+  // results and their records
+  input  logic        [  NumCtx-1:0]                                   sent_i,
+  output logic        [  NumCtx-1:0]                                   fill_take_o,
+  output logic        [  NumCtx-1:0]                                   record_clear_o,
+  // context views
+  output logic        [  NumCtx-1:0]                                   ctx_valid_o,
+  output logic        [  NumCtx-1:0]                                   ctx_free_o,
+  output logic        [  NumCtx-1:0]                                   ctx_lookup_o,
+  output logic        [  NumCtx-1:0]                                   ctx_issue_o,
+  output logic        [  NumCtx-1:0]                                   ctx_atomic_o,
+  output logic        [  NumCtx-1:0]                                   ctx_pending_o,
+  output logic        [  NumCtx-1:0]                                   ctx_global_o,
+  output logic        [  NumCtx-1:0]                                   ctx_look_vs_o,
+  output logic        [  NumCtx-1:0]                                   ctx_look_g_o,
+  output logic        [  NumCtx-1:0]                                   ctx_in_table_o,
+  output logic        [  NumCtx-1:0]                                   ctx_vs_used_o,
+  output logic        [  NumCtx-1:0]                                   ctx_send_o,
+  output logic        [  NumCtx-1:0]                                   ctx_drop_o,
+  output logic        [  NumCtx-1:0][MaxCores-1:0][MaxMissEntries-1:0] ctx_targets_o,
+  output walk_req_t   [  NumCtx-1:0]                                   ctx_key_o,
+  output vpn_t        [  NumCtx-1:0]                                   ctx_vpn_o,
+  output tlb_ctx_t    [  NumCtx-1:0]                                   ctx_tags_o,
+  output walk_info_t  [  NumCtx-1:0]                                   ctx_info_o,
+  output walk_state_t [  NumCtx-1:0]                                   ctx_walk_o,
+  output walk_end_t   [  NumCtx-1:0]                                   ctx_result_o,
+  output epoch_t      [  NumCtx-1:0]                                   ctx_epoch_o
 );
 
   localparam int unsigned CtxIdxWidth = (NumCtx > 1) ? $clog2(NumCtx) : 1;
@@ -519,7 +519,9 @@ module gdt_walk_contexts
     a_commit_alone :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_valid_o[c] && data_q[c].access.commit |->
-      $onehot(ctrl_q[c].targets));
+      $onehot(
+      ctrl_q[c].targets
+    ));
     a_atomic_from_step :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (ctrl_q[c].state != CtxAtomic) &&

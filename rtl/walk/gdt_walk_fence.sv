@@ -7,39 +7,39 @@
 module gdt_walk_fence
   import gdt_pkg::*;
 #(
-    parameter gdt_cfg_t Cfg = ReleaseCfg
+  parameter gdt_cfg_t Cfg = ReleaseCfg
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               inv_valid_i,
-    input  inv_flit_t                          inv_flit_i,
-    output logic                               ack_valid_o,
-    input  logic                               ack_ready_i,
-    output inv_flit_t                          ack_flit_o,
-    output logic                               apply_o,
-    output epoch_t                             epoch_o,
-    // contexts
-    input  logic        [Cfg.WalkContexts-1:0] ctx_valid_i,
-    input  logic        [Cfg.WalkContexts-1:0] ctx_pending_i,
-    input  logic        [Cfg.WalkContexts-1:0] ctx_global_i,
-    input  logic        [Cfg.WalkContexts-1:0] ctx_vs_used_i,
-    input  vpn_t        [Cfg.WalkContexts-1:0] ctx_vpn_i,
-    input  tlb_ctx_t    [Cfg.WalkContexts-1:0] ctx_tags_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_state_t [Cfg.WalkContexts-1:0] ctx_walk_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [Cfg.WalkContexts-1:0] in_scope_o,
-    // GPA record
-    input  logic        [Cfg.WalkContexts-1:0] record_clear_i,
-    input  logic                               record_add_valid_i,
-    input  ctx_id_t                            record_add_ctx_i,
-    input  vpn_t                               record_add_page_i,
-    input  logic        [      LevelWidth-1:0] record_add_level_i,
-    input  logic                               record_cached_valid_i,
-    input  ctx_id_t                            record_cached_ctx_i,
-    input  vpn_t                               record_cached_page_i,
-    input  logic        [      LevelWidth-1:0] record_cached_level_i,
-    output logic        [Cfg.WalkContexts-1:0] record_used_o
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  logic                               inv_valid_i,
+  input  inv_flit_t                          inv_flit_i,
+  output logic                               ack_valid_o,
+  input  logic                               ack_ready_i,
+  output inv_flit_t                          ack_flit_o,
+  output logic                               apply_o,
+  output epoch_t                             epoch_o,
+  // contexts
+  input  logic        [Cfg.WalkContexts-1:0] ctx_valid_i,
+  input  logic        [Cfg.WalkContexts-1:0] ctx_pending_i,
+  input  logic        [Cfg.WalkContexts-1:0] ctx_global_i,
+  input  logic        [Cfg.WalkContexts-1:0] ctx_vs_used_i,
+  input  vpn_t        [Cfg.WalkContexts-1:0] ctx_vpn_i,
+  input  tlb_ctx_t    [Cfg.WalkContexts-1:0] ctx_tags_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  walk_state_t [Cfg.WalkContexts-1:0] ctx_walk_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic        [Cfg.WalkContexts-1:0] in_scope_o,
+  // GPA record
+  input  logic        [Cfg.WalkContexts-1:0] record_clear_i,
+  input  logic                               record_add_valid_i,
+  input  ctx_id_t                            record_add_ctx_i,
+  input  vpn_t                               record_add_page_i,
+  input  logic        [      LevelWidth-1:0] record_add_level_i,
+  input  logic                               record_cached_valid_i,
+  input  ctx_id_t                            record_cached_ctx_i,
+  input  vpn_t                               record_cached_page_i,
+  input  logic        [      LevelWidth-1:0] record_cached_level_i,
+  output logic        [Cfg.WalkContexts-1:0] record_used_o
 );
 
   localparam int unsigned NumCtx = Cfg.WalkContexts;
@@ -127,23 +127,23 @@ module gdt_walk_fence
   end
 
   gdt_walk_gpa_record #(
-      .NumCtx(NumCtx),
-      .Slots (GpaSlots)
+    .NumCtx(NumCtx),
+    .Slots (GpaSlots)
   ) u_gpa_record (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (record_clear_i),
-      .add_valid_i   (record_add_valid_i),
-      .add_ctx_i     (record_add_ctx_i),
-      .add_page_i    (record_add_page_i),
-      .add_level_i   (record_add_level_i),
-      .cached_valid_i(record_cached_valid_i),
-      .cached_ctx_i  (record_cached_ctx_i),
-      .cached_page_i (record_cached_page_i),
-      .cached_level_i(record_cached_level_i),
-      .scope_page_i  (inv_flit_i.scope.vpn),
-      .hit_o         (record_hit),
-      .used_o        (record_used_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .clear_i       (record_clear_i),
+    .add_valid_i   (record_add_valid_i),
+    .add_ctx_i     (record_add_ctx_i),
+    .add_page_i    (record_add_page_i),
+    .add_level_i   (record_add_level_i),
+    .cached_valid_i(record_cached_valid_i),
+    .cached_ctx_i  (record_cached_ctx_i),
+    .cached_page_i (record_cached_page_i),
+    .cached_level_i(record_cached_level_i),
+    .scope_page_i  (inv_flit_i.scope.vpn),
+    .hit_o         (record_hit),
+    .used_o        (record_used_o)
   );
 
   logic unused_leaf;

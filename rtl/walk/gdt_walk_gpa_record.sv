@@ -7,23 +7,23 @@
 module gdt_walk_gpa_record
   import gdt_pkg::*;
 #(
-    parameter int unsigned NumCtx = 8,
-    parameter int unsigned Slots  = 5
+  parameter int unsigned NumCtx = 8,
+  parameter int unsigned Slots  = 5
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic  [        NumCtx-1:0] clear_i,
-    input  logic                       add_valid_i,
-    input  ctx_id_t                    add_ctx_i,
-    input  vpn_t                       add_page_i,
-    input  logic  [    LevelWidth-1:0] add_level_i,
-    input  logic                       cached_valid_i,
-    input  ctx_id_t                    cached_ctx_i,
-    input  vpn_t                       cached_page_i,
-    input  logic  [    LevelWidth-1:0] cached_level_i,
-    input  vpn_t                       scope_page_i,
-    output logic  [        NumCtx-1:0] hit_o,
-    output logic  [        NumCtx-1:0] used_o
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic    [    NumCtx-1:0] clear_i,
+  input  logic                     add_valid_i,
+  input  ctx_id_t                  add_ctx_i,
+  input  vpn_t                     add_page_i,
+  input  logic    [LevelWidth-1:0] add_level_i,
+  input  logic                     cached_valid_i,
+  input  ctx_id_t                  cached_ctx_i,
+  input  vpn_t                     cached_page_i,
+  input  logic    [LevelWidth-1:0] cached_level_i,
+  input  vpn_t                     scope_page_i,
+  output logic    [    NumCtx-1:0] hit_o,
+  output logic    [    NumCtx-1:0] used_o
 );
 
   localparam int unsigned SlotIdxWidth = $clog2(Slots + 1);

@@ -6,29 +6,29 @@
 module gdt_walk_results
   import gdt_pkg::*;
 #(
-    parameter int unsigned NumCtx = 8
+  parameter int unsigned NumCtx = 8
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    // fill records
-    input  logic      [NumCtx-1:0]                                   clear_i,
-    input  logic      [NumCtx-1:0]                                   take_i,
-    input  wc_entry_t                                                entry_i,
-    input  logic      [NumCtx-1:0]                                   gpa_cached_i,
-    input  logic                                                     scope_valid_i,
-    input  scope_t                                                   scope_i,
-    // contexts
-    input  logic      [NumCtx-1:0]                                   ctx_send_i,
-    input  logic      [NumCtx-1:0]                                   ctx_drop_i,
-    input  logic      [NumCtx-1:0]                                   ctx_nested_i,
-    input  logic      [NumCtx-1:0][MaxCores-1:0][MaxMissEntries-1:0] ctx_targets_i,
-    input  vpn_t      [NumCtx-1:0]                                   ctx_vpn_i,
-    input  tlb_ctx_t  [NumCtx-1:0]                                   ctx_tags_i,
-    input  walk_end_t [NumCtx-1:0]                                   ctx_result_i,
-    input  epoch_t    [NumCtx-1:0]                                   ctx_epoch_i,
-    output logic      [NumCtx-1:0]                                   sent_o,
-    output logic                                                     walk_rsp_valid_o,
-    output walk_rsp_t                                                walk_rsp_o
+  input  logic                                                     clk_i,
+  input  logic                                                     rst_ni,
+  // fill records
+  input  logic      [NumCtx-1:0]                                   clear_i,
+  input  logic      [NumCtx-1:0]                                   take_i,
+  input  wc_entry_t                                                entry_i,
+  input  logic      [NumCtx-1:0]                                   gpa_cached_i,
+  input  logic                                                     scope_valid_i,
+  input  scope_t                                                   scope_i,
+  // contexts
+  input  logic      [NumCtx-1:0]                                   ctx_send_i,
+  input  logic      [NumCtx-1:0]                                   ctx_drop_i,
+  input  logic      [NumCtx-1:0]                                   ctx_nested_i,
+  input  logic      [NumCtx-1:0][MaxCores-1:0][MaxMissEntries-1:0] ctx_targets_i,
+  input  vpn_t      [NumCtx-1:0]                                   ctx_vpn_i,
+  input  tlb_ctx_t  [NumCtx-1:0]                                   ctx_tags_i,
+  input  walk_end_t [NumCtx-1:0]                                   ctx_result_i,
+  input  epoch_t    [NumCtx-1:0]                                   ctx_epoch_i,
+  output logic      [NumCtx-1:0]                                   sent_o,
+  output logic                                                     walk_rsp_valid_o,
+  output walk_rsp_t                                                walk_rsp_o
 );
 
   localparam int unsigned CtxIdxWidth = (NumCtx > 1) ? $clog2(NumCtx) : 1;
@@ -119,14 +119,14 @@ module gdt_walk_results
   walk_end_t              result;
 
   gdt_rr_arb #(
-      .N(NumCtx)
+    .N(NumCtx)
   ) u_send_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (ctx_send_i),
-      .advance_i  (1'b1),
-      .grant_o    (send_grant),
-      .grant_idx_o(send_idx)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (ctx_send_i),
+    .advance_i  (1'b1),
+    .grant_o    (send_grant),
+    .grant_idx_o(send_idx)
   );
 
   assign send   = ctx_send_i != '0;
@@ -175,8 +175,7 @@ module gdt_walk_results
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_valid_q[c][0] && ctx_nested_i[c] |-> fill_q[c][0].kind == WcVs);
     a_clear_wins :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_i[c] |=> fill_valid_q[c] == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i[c] |=> fill_valid_q[c] == '0);
   end
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !walk_rsp_valid_o);

@@ -11,40 +11,40 @@
 module gdt_walker
   import gdt_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // PTE just read
-    input logic        step_valid_i,
-    input ctx_id_t     step_ctx_i,
-    // RSW bits 9:8 are for software and take no part in the walk
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [XLEN-1:0] step_pte_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic        step_error_i,
-    input walk_state_t step_state_i,
-    // the root PPN only matters to the start of a walk
-    /* verilator lint_off UNUSEDSIGNAL */
-    input walk_info_t  step_info_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+  // PTE just read
+  input logic                   step_valid_i,
+  input ctx_id_t                step_ctx_i,
+  // RSW bits 9:8 are for software and take no part in the walk
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic        [XLEN-1:0] step_pte_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                   step_error_i,
+  input walk_state_t            step_state_i,
+  // the root PPN only matters to the start of a walk
+  /* verilator lint_off UNUSEDSIGNAL */
+  input walk_info_t             step_info_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    // outcome, one cycle later
-    output logic                  done_valid_o,
-    output ctx_id_t               done_ctx_o,
-    output logic                  done_end_o,
-    output walk_state_t           done_state_o,
-    output walk_end_t             done_result_o,
-    output logic                  done_gleaf_valid_o,
-    output vpn_t                  done_gleaf_page_o,
-    output logic [LevelWidth-1:0] done_gleaf_level_o,
-    // walk-cache entry read by this step, tags left to the scheduler
-    output logic                  done_fill_valid_o,
-    output wc_entry_t             done_fill_o,
-    // AtomicCompare of the PTE just read, at the address in done_state_o
-    output logic                  done_atomic_o,
-    output logic [XLEN-1:0]       done_pte_o,
-    // A and D of the PTE with its update
-    output logic [           1:0] done_pte_new_o
+  // outcome, one cycle later
+  output logic                         done_valid_o,
+  output ctx_id_t                      done_ctx_o,
+  output logic                         done_end_o,
+  output walk_state_t                  done_state_o,
+  output walk_end_t                    done_result_o,
+  output logic                         done_gleaf_valid_o,
+  output vpn_t                         done_gleaf_page_o,
+  output logic        [LevelWidth-1:0] done_gleaf_level_o,
+  // walk-cache entry read by this step, tags left to the scheduler
+  output logic                         done_fill_valid_o,
+  output wc_entry_t                    done_fill_o,
+  // AtomicCompare of the PTE just read, at the address in done_state_o
+  output logic                         done_atomic_o,
+  output logic        [      XLEN-1:0] done_pte_o,
+  // A and D of the PTE with its update
+  output logic        [           1:0] done_pte_new_o
 );
 
   // PTE fields
@@ -131,9 +131,9 @@ module gdt_walker
     judged.vs_bare = state.g_stage && (info.mode == SatpBare);
   end
 
-  assign requester_needs = info.commit &&
-      (ad_verdict(ad_kind, judged, info.access, info.priv, info.sum, info.mxr, info.g_mxr) ==
-       AdNeeded);
+  assign requester_needs = info.commit && (ad_verdict(
+    ad_kind, judged, info.access, info.priv, info.sum, info.mxr, info.g_mxr
+  ) == AdNeeded);
 
   // addresses
   logic [LevelWidth-1:0] vs_next_level;
@@ -372,7 +372,9 @@ module gdt_walker
   a_leaf_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_valid_o && done_end_o && !done_result_o.fault |->
-    (done_result_o.ppn & level_low_ppn(done_result_o.level)) == '0);
+    (done_result_o.ppn & level_low_ppn(
+    done_result_o.level
+  )) == '0);
   a_leaf_accessed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_valid_o && done_end_o && !done_result_o.fault && !done_result_o.update |->
@@ -415,7 +417,9 @@ module gdt_walker
     info.ad && info.commit && g_translated && (info.mode != SatpBare));
   a_gpa_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step_valid_i && state.g_stage |-> !gpa_too_wide(state.gpa));
+    step_valid_i && state.g_stage |-> !gpa_too_wide(
+    state.gpa
+  ));
 `endif
 
 endmodule
