@@ -6,17 +6,26 @@ include dv/coverage/coverage.mk
 
 BUILD_DIR ?= build
 TOP_F     := rtl/gdt_cluster.f
+FORMAT_CMD ?= verible-verilog-format
 export SIM_CMD SIM_RANDINIT BUILD_DIR
 
-.PHONY: all lint test elab clean
+.PHONY: all lint format-check test elab clean
 
 all: lint test elab
 
-lint:
+RTL_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.svh)
+
+lint: format-check
 	$(LINT_VERILATOR) -f $(TOP_F) rtl/lint_waivers.vlt --top-module gdt_cluster
 	$(LINT_VERILATOR) -f $(TOP_F) rtl/lint_waivers.vlt --top-module gdt_cluster_formal
 	$(LINT_SLANG) -f $(TOP_F) --top gdt_cluster
 	$(LINT_SLANG) -f $(TOP_F) --top gdt_cluster_formal
+
+# every RTL file as the formatter would write it (rtl/verible.flags)
+format-check:
+	@fail=0; for f in $(RTL_SOURCES); do \
+	  $(FORMAT_CMD) --flagfile=rtl/verible.flags --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; fail=1; }; \
+	done; exit $$fail
 
 test:
 	dv/run_tests.sh '$(TESTS)'
