@@ -95,9 +95,12 @@ Units
 Shared pieces sit in ``rtl/common``: a FIFO, a round-robin arbiter, a reset
 synchronizer and the one-port RAM wrapper. The package ``gdt_pkg`` holds the
 configuration struct with the release and formal configurations, every
-struct that crosses a unit boundary, the hash functions, the scope and
-permission helpers and the tree table, which ``rtl/pkg/gen_tree_table.py``
-generates (see doc/invalidation_tree.rst).
+struct that crosses a unit boundary and the tree table, which
+``rtl/pkg/gen_tree_table.py`` generates (see doc/invalidation_tree.rst).
+The functions over those types (entry and walk-cache matching, fence
+scopes, permission checks, hashes, ROB age and epoch compares, and the
+first step of a walk) are in ``gdt_xlate_pkg``, which every unit that uses
+them imports beside ``gdt_pkg``.
 
 Lookup path
 -----------

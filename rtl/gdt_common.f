@@ -1,5 +1,6 @@
 +incdir+rtl/pkg
 rtl/pkg/gdt_pkg.sv
+rtl/pkg/gdt_xlate_pkg.sv
 rtl/common/gdt_fifo.sv
 rtl/common/gdt_rr_arb.sv
 rtl/common/gdt_rst_sync.sv

@@ -8,6 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gdt_pkg.sv"
 // The leaf numbering helpers all take the configuration, even leaf_core,
 // which does not depend on it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gdt_pkg.sv" -match "*unction variable*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gdt_xlate_pkg.sv" -match "*unction variable*"
 
 // Assertions use the reset in disable iff, which Verilator counts as a
 // synchronous use beside the asynchronous reset of the flops. The reset net

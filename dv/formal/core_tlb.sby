@@ -29,9 +29,9 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-full: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv
-narrow: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1
-prompt: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1 -G Prompt=1 -G AnswerBound=22
+full: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv
+narrow: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1
+prompt: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1 -G Prompt=1 -G AnswerBound=22
 prep -top gdt_core_tlb_fv
 memory_map
 opt -fast
@@ -48,6 +48,7 @@ cutfence: opt_clean
 
 [files]
 ../../rtl/pkg/gdt_pkg.sv
+../../rtl/pkg/gdt_xlate_pkg.sv
 ../../rtl/pkg/gdt_tree_table.svh
 ../../rtl/core/gdt_order_matrix.sv
 ../../rtl/core/gdt_hit_pick.sv

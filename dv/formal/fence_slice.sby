@@ -23,8 +23,8 @@ cover: smtbmc yices
 wrapcover: smtbmc yices
 
 [script]
-base: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_ram_1p_fv.sv gdt_fifo.sv gdt_rr_arb.sv gdt_slice_filter.sv gdt_slice_promo.sv gdt_slice_fill.sv gdt_slice_book.sv gdt_slice_probe.sv gdt_l2_slice.sv gdt_fence_slice_fv.sv --top gdt_fence_slice_fv
-start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_ram_1p_fv.sv gdt_fifo.sv gdt_rr_arb.sv gdt_slice_filter.sv gdt_slice_promo.sv gdt_slice_fill.sv gdt_slice_book.sv gdt_slice_probe.sv gdt_l2_slice.sv gdt_fence_slice_fv.sv --top gdt_fence_slice_fv -G EpochStart=250
+base: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_ram_1p_fv.sv gdt_fifo.sv gdt_rr_arb.sv gdt_slice_filter.sv gdt_slice_promo.sv gdt_slice_fill.sv gdt_slice_book.sv gdt_slice_probe.sv gdt_l2_slice.sv gdt_fence_slice_fv.sv --top gdt_fence_slice_fv
+start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_ram_1p_fv.sv gdt_fifo.sv gdt_rr_arb.sv gdt_slice_filter.sv gdt_slice_promo.sv gdt_slice_fill.sv gdt_slice_book.sv gdt_slice_probe.sv gdt_l2_slice.sv gdt_fence_slice_fv.sv --top gdt_fence_slice_fv -G EpochStart=250
 prep -top gdt_fence_slice_fv
 start250: connect -port $driver$u_dut.u_filter.epoch_q AD 8'b11111010
 memory_map
@@ -32,6 +32,7 @@ opt -fast
 
 [files]
 ../../rtl/pkg/gdt_pkg.sv
+../../rtl/pkg/gdt_xlate_pkg.sv
 ../../rtl/pkg/gdt_tree_table.svh
 gdt_ram_1p_fv.sv
 ../../rtl/common/gdt_fifo.sv

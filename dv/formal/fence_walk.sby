@@ -30,9 +30,9 @@ stickycover: smtbmc yices
 wrapcover: smtbmc yices
 
 [script]
-base: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv
-ctx3: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv -G Contexts=3
-start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv -G EpochStart=250
+base: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv
+ctx3: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv -G Contexts=3
+start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_rr_arb.sv gdt_walk_gpa_record.sv gdt_walk_fence.sv gdt_walk_alloc.sv gdt_walk_cache_ports.sv gdt_walk_results.sv gdt_walk_atomic.sv gdt_walk_cache.sv gdt_walk_contexts.sv gdt_walk_scheduler.sv gdt_fence_walk_fv.sv --top gdt_fence_walk_fv -G EpochStart=250
 prep -top gdt_fence_walk_fv
 start250: connect -port $driver$u_dut.u_fence.epoch_q AD 8'b11111010
 memory_map
@@ -44,6 +44,7 @@ setundef -anyseq
 
 [files]
 ../../rtl/pkg/gdt_pkg.sv
+../../rtl/pkg/gdt_xlate_pkg.sv
 ../../rtl/pkg/gdt_tree_table.svh
 ../../rtl/common/gdt_rr_arb.sv
 ../../rtl/walk/gdt_walk_gpa_record.sv

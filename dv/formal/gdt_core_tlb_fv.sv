@@ -3,6 +3,7 @@
 // through requests, answers, squashes and promotions.
 module gdt_core_tlb_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t    Cfg         = FormalCfg,
   parameter int unsigned RetireWidth = 3,    // most instructions retired per cycle
@@ -635,6 +636,7 @@ endmodule
 // bookkeeping to do so.
 module tb_core_tlb_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter bit Prompt = 1'b0
 );

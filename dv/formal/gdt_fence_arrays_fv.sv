@@ -8,6 +8,7 @@
 // leaves the shadow buffer's stage register.
 module gdt_fence_arrays_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t Cfg = FormalCfg
 ) (

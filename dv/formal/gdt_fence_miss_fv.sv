@@ -7,6 +7,7 @@
 // shadow insert must still carry its old epoch.
 module gdt_fence_miss_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t    Cfg        = FormalCfg,
   parameter int unsigned EpochStart = 0      // leaf epoch after reset
@@ -326,6 +327,7 @@ endmodule
 // Random driver for the miss handler harness in the simulator
 module tb_fence_miss_fv;
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 
   localparam int unsigned SimCycles = 20000;
 

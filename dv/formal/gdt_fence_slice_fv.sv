@@ -6,6 +6,7 @@
 // the core drops it.
 module gdt_fence_slice_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t    Cfg        = FormalCfg,
   parameter int unsigned EpochStart = 0      // leaf epoch after reset

@@ -11,6 +11,7 @@
 // hold or take a marked entry that S covers.
 module gdt_fence_walk_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t    Cfg        = FormalCfg,
   parameter int unsigned EpochStart = 0,     // leaf epoch after reset

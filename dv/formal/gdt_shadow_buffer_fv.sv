@@ -4,6 +4,7 @@
 // triggered by an owner with that index.
 module gdt_shadow_buffer_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned Entries = FormalCfg.ShadowEntries
 ) (

@@ -6,6 +6,7 @@
 // owner.
 module gdt_shadow_fill_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned Entries = FormalCfg.ShadowEntries
 ) (

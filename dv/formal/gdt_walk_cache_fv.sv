@@ -5,6 +5,7 @@
 // clear valid bits.
 module gdt_walk_cache_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned Entries = FormalCfg.VsWalkCacheEntries
 ) (

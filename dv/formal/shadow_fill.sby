@@ -16,13 +16,14 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_shadow_fill_fv.sv --top gdt_shadow_fill_fv
+read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_shadow_fill_fv.sv --top gdt_shadow_fill_fv
 prep -top gdt_shadow_fill_fv
 memory_map
 opt -fast
 
 [files]
 ../../rtl/pkg/gdt_pkg.sv
+../../rtl/pkg/gdt_xlate_pkg.sv
 ../../rtl/pkg/gdt_tree_table.svh
 ../../rtl/core/gdt_order_matrix.sv
 ../../rtl/core/gdt_hit_pick.sv

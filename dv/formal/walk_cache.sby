@@ -15,13 +15,14 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_walk_cache.sv gdt_walk_cache_fv.sv --top gdt_walk_cache_fv
+read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_walk_cache.sv gdt_walk_cache_fv.sv --top gdt_walk_cache_fv
 prep -top gdt_walk_cache_fv
 memory_map
 opt -fast
 
 [files]
 ../../rtl/pkg/gdt_pkg.sv
+../../rtl/pkg/gdt_xlate_pkg.sv
 ../../rtl/pkg/gdt_tree_table.svh
 ../../rtl/walk/gdt_walk_cache.sv
 gdt_walk_cache_fv.sv

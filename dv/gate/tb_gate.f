@@ -1,5 +1,6 @@
 +incdir+rtl/pkg
 rtl/pkg/gdt_pkg.sv
+rtl/pkg/gdt_xlate_pkg.sv
 +incdir+dv/top
 dv/top/gdt_tb_if.sv
 dv/top/gdt_tb_pkg.sv

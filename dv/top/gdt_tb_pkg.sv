@@ -1,6 +1,7 @@
 // Cluster testbench: memory and page tables, reference model, core and AXI models
 package gdt_tb_pkg;
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 
   localparam int unsigned NumCores  = 4;
   localparam int unsigned NumSlices = 4;

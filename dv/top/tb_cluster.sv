@@ -2,6 +2,7 @@
 
 module tb_cluster;
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
   import gdt_tb_pkg::*;
 
   localparam int unsigned Cores = ReleaseCfg.NumCores;

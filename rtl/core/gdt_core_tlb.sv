@@ -5,6 +5,7 @@
 // scopes of the invalidation tree to every structure of the core.
 module gdt_core_tlb
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t    Cfg    = ReleaseCfg,
   parameter int unsigned CoreId = 0,

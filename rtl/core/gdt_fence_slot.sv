@@ -6,6 +6,7 @@
 // its acceptance until its answer, which comes when the engine completes it.
 module gdt_fence_slot
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned CoreId     = 0,
   parameter int unsigned QueueDepth = 4

@@ -5,6 +5,7 @@
 // replacing every entry that overlaps the new page.
 module gdt_l1_tlb
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned Entries = 64
 ) (

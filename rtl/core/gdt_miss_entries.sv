@@ -9,6 +9,7 @@
 // sends it back to the lookup.
 module gdt_miss_entries
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter  int unsigned Entries       = 8,
   parameter  int unsigned Waiters       = 16,

@@ -8,6 +8,7 @@
 // serves that waiter alone.
 module gdt_miss_handler
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t    Cfg    = ReleaseCfg,
   parameter int unsigned CoreId = 0,

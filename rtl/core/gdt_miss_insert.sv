@@ -5,6 +5,7 @@
 // that covers the oldest waiter covers every younger one.
 module gdt_miss_insert
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned Waiters = 16
 ) (

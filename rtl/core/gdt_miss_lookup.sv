@@ -4,6 +4,7 @@
 // bank-conflict count of the cycle is formed here too.
 module gdt_miss_lookup
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter  int unsigned Entries       = 8,
   parameter  int unsigned Waiters       = 16,

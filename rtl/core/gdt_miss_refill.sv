@@ -1,6 +1,7 @@
 // Refill lane register of the miss handler: one answer or fence acknowledgment per cycle
 module gdt_miss_refill
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter type rsp_t = core_rsp_t
 ) (

@@ -4,6 +4,7 @@
 // the waiters it refuses are answered while the others wait for the update.
 module gdt_miss_result
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned Entries = 8,
   parameter int unsigned Waiters = 16,

@@ -4,6 +4,7 @@
 // it is presented, so every output below already reflects it.
 module gdt_miss_waiters
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter  int unsigned Entries          = 8,
   parameter  int unsigned Waiters          = 16,

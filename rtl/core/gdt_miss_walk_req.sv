@@ -7,6 +7,7 @@
 // that no live waiter needs any more, freeing the entry in the same edge.
 module gdt_miss_walk_req
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter  int unsigned Entries       = 8,
   parameter  int unsigned Waiters       = 16,

@@ -7,6 +7,7 @@
 // decides what joins each stream; gdt_shadow_promote orders and sends them.
 module gdt_shadow_buffer
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned Entries = 16,
   parameter int unsigned CoreId  = 0

@@ -6,6 +6,7 @@
 // bits. Those bits are flops, so invalidation only reads the banks.
 module gdt_l2_slice
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t    Cfg     = ReleaseCfg,
   parameter int unsigned SliceId = 0

@@ -5,6 +5,7 @@
 // window in every twenty cycles and maintenance to the sweep phases.
 module gdt_slice_book
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter  gdt_cfg_t    Cfg        = ReleaseCfg,
   parameter  int unsigned Slots      = 2,

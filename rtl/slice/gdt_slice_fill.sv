@@ -5,6 +5,7 @@
 // The slice may still drop the fill in its write cycle.
 module gdt_slice_fill
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t    Cfg      = ReleaseCfg,
   parameter int unsigned SetWidth = 8,

@@ -4,6 +4,7 @@
 // the filter slots, and P6 returns it with the slice epoch.
 module gdt_slice_probe
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter  gdt_cfg_t    Cfg       = ReleaseCfg,
   parameter  int unsigned Slots     = 2,

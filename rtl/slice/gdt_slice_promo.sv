@@ -3,6 +3,7 @@
 // moves to a short queue, and a record of an older epoch is dropped.
 module gdt_slice_promo
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t    Cfg        = ReleaseCfg,
   parameter int unsigned SetWidth   = 8,

@@ -3,6 +3,7 @@
 // invalidation tree and register block.
 module gdt_cluster
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t Cfg   = ReleaseCfg,
   parameter type      req_t = core_req_t,

@@ -9,6 +9,7 @@
 // writes the array.
 module gdt_walk_cache
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned Entries = 32
 ) (

@@ -6,6 +6,7 @@
 // per cycle, round-robin among the cores.
 module gdt_walk_cache_ports
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned NumCores = 4,
   parameter int unsigned NumCtx   = 8

@@ -6,6 +6,7 @@
 // the fence leaf, and reads the context views below.
 module gdt_walk_contexts
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned NumCores = 4,
   parameter int unsigned NumCtx   = 8

@@ -6,6 +6,7 @@
 // The last flit of a fence queues one acknowledgment.
 module gdt_walk_fence
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t Cfg = ReleaseCfg
 ) (

@@ -5,6 +5,7 @@
 // those entries to every miss entry it serves.
 module gdt_walk_results
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int unsigned NumCtx = 8
 ) (

@@ -11,6 +11,7 @@
 // gdt_walk_atomic and walks again from the root once it is answered.
 module gdt_walk_scheduler
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter gdt_cfg_t Cfg = ReleaseCfg
 ) (

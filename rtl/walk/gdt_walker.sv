@@ -10,6 +10,7 @@
 // whose requester the leaf allows, asks for an AtomicCompare of that PTE.
 module gdt_walker
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,

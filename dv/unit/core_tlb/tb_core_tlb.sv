@@ -1,6 +1,7 @@
 // Core-level testbench of gdt_core_tlb with slice, walk and shootdown models
 module tb_core_tlb;
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 
   localparam gdt_cfg_t    Cfg          = ReleaseCfg;
   localparam int unsigned CoreId       = 2;

@@ -1,6 +1,7 @@
 // Unit testbench of the L1 TLB and the shadow buffer, wired as in a core
 module tb_l1_shadow;
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 
   parameter int unsigned ItlbEntries   = 48;
   parameter int unsigned DtlbEntries   = 64;

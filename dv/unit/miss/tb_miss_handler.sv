@@ -1,6 +1,7 @@
 // Unit testbench of gdt_miss_handler with core, slice and walk models
 module tb_miss_handler
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter bit Formal = 1'b0
 );

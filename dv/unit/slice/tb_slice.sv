@@ -2,6 +2,7 @@
 // of the slice contents, filter slots and bank bookings
 module tb_slice;
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 
   localparam gdt_cfg_t    Cfg           = ReleaseCfg;
   localparam int unsigned SliceId       = 1;

@@ -1,6 +1,7 @@
 // Walk scheduler, walker and AXI master with core, memory and fence models
 module tb_walk;
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 
   localparam gdt_cfg_t Cfg = ReleaseCfg;
   localparam int unsigned NumCores = Cfg.NumCores;

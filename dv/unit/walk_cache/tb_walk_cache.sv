@@ -1,6 +1,7 @@
 // Walk cache against a reference model of its lookup, fill and scope rules
 module tb_walk_cache;
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 
   localparam int unsigned Entries = 16;
   localparam int unsigned NumLevels = 4;
