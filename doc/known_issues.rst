@@ -59,8 +59,9 @@ Checks not in CI yet
   ``make xcheck`` and ``make synth`` run from make but not in CI, because
   of their run time.
 - ``make coverage`` was not run as a whole on this RTL. Its flow is now one
-  makefile with shared job slots, ``gdt_pkg`` functions return once (their
-  counters were lost before), and ``gdt_fence_slot`` reaches 105 of 105
+  makefile with shared job slots, the package functions, the slice helpers
+  and ``fill_slot`` of ``gdt_walk_results`` return once (their counters were
+  lost before), and ``gdt_fence_slot`` reaches 105 of 105
   lines and 28 of 28 branches over eleven top-level rows and the core TLB
   fence rows. The ``tb.f`` cluster model builds under Verilator, and 24 of
   26 of its top-level rows passed there on the sources before the slice

@@ -17,11 +17,13 @@ typedef struct packed {
 // The helpers take whole sets, requests and rows and read only some bits.
 /* verilator lint_off UNUSEDSIGNAL */
 function automatic set_t set_for_level(vpn_t vpn, level_e level);
+  set_t set;
   case (level)
-    Level2M: return set_t'(set_hash_2m(vpn));
-    Level1G: return set_t'(set_hash_1g(vpn));
-    default: return set_t'(set_hash_4k(vpn));
+    Level2M: set = set_t'(set_hash_2m(vpn));
+    Level1G: set = set_t'(set_hash_1g(vpn));
+    default: set = set_t'(set_hash_4k(vpn));
   endcase
+  return set;
 endfunction
 
 function automatic bank_t bank_of(set_t set);
@@ -29,13 +31,17 @@ function automatic bank_t bank_of(set_t set);
 endfunction
 
 function automatic row_t row_of(set_t set);
-  if (Depth == 1) return '0;
-  return set[SetWidth-1-:RowWidth];
+  row_t row;
+  if (Depth == 1) row = '0;
+  else row = set[SetWidth-1-:RowWidth];
+  return row;
 endfunction
 
 function automatic set_t set_of(int unsigned bank, row_t row);
-  if (Depth == 1) return set_t'(bank);
-  return set_t'(int'(row) * Banks + bank);
+  set_t set;
+  if (Depth == 1) set = set_t'(bank);
+  else set = set_t'(int'(row) * Banks + bank);
+  return set;
 endfunction
 
 function automatic bank_mask_t bank_bit(set_t set);

@@ -53,12 +53,17 @@ module gdt_walk_results
   endfunction
 
   function automatic int unsigned fill_slot(wc_entry_t fill, logic nested);
-    if (!nested) return int'(fill.level) - 1;
-    case (fill.kind)
-      WcVs:    return 0;
-      WcGpa:   return 1;
-      default: return 2;
-    endcase
+    int unsigned slot;
+    if (!nested) begin
+      slot = int'(fill.level) - 1;
+    end else begin
+      case (fill.kind)
+        WcVs:    slot = 0;
+        WcGpa:   slot = 1;
+        default: slot = 2;
+      endcase
+    end
+    return slot;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
