@@ -87,7 +87,11 @@ Units
      - three-port switches placed from the package's tree table
    * - ``gdt_fabric_port``
      - 1
-     - inter-cluster fences, acknowledgments and reset notices
+     - inter-cluster fences, acknowledgments and reset notices, with its
+       parts ``gdt_fabric_port_rx`` (input register, decode and partial
+       requests), ``gdt_fabric_port_tx`` (picks and framing of every flit
+       sent) and ``gdt_fabric_port_table`` (the table of outstanding
+       broadcasts)
    * - ``gdt_apb_regs``
      - 1
      - configuration, status and counters

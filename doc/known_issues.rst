@@ -135,8 +135,6 @@ Weaknesses
   waiter answered (``gdt_miss_refill``). Keeping it per waiter (two bits a
   slot) was written, but it made ``top_ad_random_1core`` answer 140
   accesses instead of about 280 on the merged RTL, so it was left out.
-- ``gdt_fabric_port`` has about 623 lines of logic, just past the split
-  point.
 - When three shadow inserts arrive within two cycles, the walk insert is
   dropped. Only performance is lost, because the shadow buffer is a cache.
 - A full shadow buffer with a wrong-path burst leaves the same translations

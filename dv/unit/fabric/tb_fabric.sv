@@ -217,15 +217,15 @@ module tb_fabric;
       logic was_valid;
       vpn_t was_vpn;
       always @(posedge clk) begin
-        if (rst_n[i] && was_valid && !g_port[i].u_port.entry_valid_q[e] &&
+        if (rst_n[i] && was_valid && !g_port[i].u_port.u_table.entry_valid_q[e] &&
             ctrl[i].cluster_mask[Id[1-i]]) begin
           if (!applied[1-i].exists(was_vpn) || applied[1-i][was_vpn] < broadcast_at[i][was_vpn]) begin
             fail($sformatf("port %0d counted an acknowledgment for %h before the peer applied it",
                            i, was_vpn));
           end
         end
-        was_valid <= rst_n[i] && g_port[i].u_port.entry_valid_q[e];
-        was_vpn   <= g_port[i].u_port.entry_scope_q[e].vpn;
+        was_valid <= rst_n[i] && g_port[i].u_port.u_table.entry_valid_q[e];
+        was_vpn   <= g_port[i].u_port.u_table.entry_scope_q[e].vpn;
       end
     end
   end
