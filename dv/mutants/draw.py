@@ -15,7 +15,7 @@ import subprocess
 import sys
 import tempfile
 
-AREAS = ["rtl/core", "rtl/slice", "rtl/walk", "rtl/shootdown", "rtl/common"]
+AREAS = ["rtl/core", "rtl/slice", "rtl/walk", "rtl/shootdown", "rtl/common", "rtl/pkg"]
 TABLE = "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status", "reason"]
 
@@ -68,6 +68,7 @@ UNITS = {
     "gdt_rr_arb": ("common", "walk_random_stress_2"),
     "gdt_ram_1p": ("common", "slice_random_3"),
     "gdt_rst_sync": ("top", "top_reset_mid"),
+    "gdt_xlate_pkg": ("top", "top_smoke"),
 }
 
 # Lines that hold no logic of their own
