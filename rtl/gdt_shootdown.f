@@ -3,3 +3,4 @@ rtl/shootdown/gdt_inv_tree.sv
 rtl/shootdown/gdt_shootdown_engine.sv
 rtl/shootdown/gdt_fabric_port.sv
 rtl/shootdown/gdt_apb_regs.sv
+rtl/shootdown/gdt_shootdown_unit.sv

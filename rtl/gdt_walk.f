@@ -9,3 +9,4 @@ rtl/walk/gdt_walk_atomic.sv
 rtl/walk/gdt_walk_contexts.sv
 rtl/walk/gdt_walk_scheduler.sv
 rtl/walk/gdt_walk_cache.sv
+rtl/walk/gdt_walk_unit.sv

@@ -90,27 +90,27 @@ module tb_cluster_state;
 
   always @(snap_event) begin
     for (int i = 0; i < Contexts; i++)
-      ctx_valid[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.ctx_valid_q[i];
+      ctx_valid[snap_run][i] = tb_cluster.u_dut.u_walk.u_walk_scheduler.ctx_valid_q[i];
   end
 
   // Walk caches. The replacement state is streamed into a wide vector, so
   // its layout does not matter to the comparison.
   always @(snap_event) begin
     for (int i = 0; i < VsEntries; i++) begin
-      wc_vs_valid[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.u_wc_vs.valid_q[i];
-      wc_vs_entry[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.u_wc_vs.entry_q[i];
+      wc_vs_valid[snap_run][i] = tb_cluster.u_dut.u_walk.u_walk_scheduler.u_wc_vs.valid_q[i];
+      wc_vs_entry[snap_run][i] = tb_cluster.u_dut.u_walk.u_walk_scheduler.u_wc_vs.entry_q[i];
     end
     for (int i = 0; i < GEntries; i++) begin
-      wc_g_valid[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.u_wc_g.valid_q[i];
-      wc_g_entry[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.u_wc_g.entry_q[i];
+      wc_g_valid[snap_run][i] = tb_cluster.u_dut.u_walk.u_walk_scheduler.u_wc_g.valid_q[i];
+      wc_g_entry[snap_run][i] = tb_cluster.u_dut.u_walk.u_walk_scheduler.u_wc_g.entry_q[i];
     end
     for (int i = 0; i < GpaEntries; i++) begin
-      wc_gpa_valid[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.u_wc_gpa.valid_q[i];
-      wc_gpa_entry[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.u_wc_gpa.entry_q[i];
+      wc_gpa_valid[snap_run][i] = tb_cluster.u_dut.u_walk.u_walk_scheduler.u_wc_gpa.valid_q[i];
+      wc_gpa_entry[snap_run][i] = tb_cluster.u_dut.u_walk.u_walk_scheduler.u_wc_gpa.entry_q[i];
     end
-    wc_vs_repl[snap_run]  = {>>{tb_cluster.u_dut.u_walk_scheduler.u_wc_vs.repl_q}};
-    wc_g_repl[snap_run]   = {>>{tb_cluster.u_dut.u_walk_scheduler.u_wc_g.repl_q}};
-    wc_gpa_repl[snap_run] = {>>{tb_cluster.u_dut.u_walk_scheduler.u_wc_gpa.repl_q}};
+    wc_vs_repl[snap_run]  = {>>{tb_cluster.u_dut.u_walk.u_walk_scheduler.u_wc_vs.repl_q}};
+    wc_g_repl[snap_run]   = {>>{tb_cluster.u_dut.u_walk.u_walk_scheduler.u_wc_g.repl_q}};
+    wc_gpa_repl[snap_run] = {>>{tb_cluster.u_dut.u_walk.u_walk_scheduler.u_wc_gpa.repl_q}};
   end
 
   function automatic int walk_cache_entries(int run);
