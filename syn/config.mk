@@ -27,6 +27,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
+# The slice crossbar has some 3,100 ports and only a few thousand cells, so
+# its die is sized for the pins along its edge, not for its cells.
+ifeq ($(DESIGN_NAME),gdt_layout_xbar)
+export CORE_UTILIZATION = 4
+endif
+
 # Reset pins are timed from the resize step on
 export PRE_FLOORPLAN_TCL             = $(SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL  = $(SYN_DIR)/data_pins_only.tcl

@@ -2,9 +2,9 @@
 # ASAP7 libraries.
 
 set clock_period 1876
-create_clock -name clk -period $clock_period [get_ports clk_i]
+create_clock -name clk -period $clock_period [get_ports -quiet clk_i]
 
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports -quiet rst_ni]]
 
 # Port budgets
 # Every neighbour launches and captures on this clock. We give each side a
@@ -19,9 +19,9 @@ set_output_delay -clock clk -min -20 [all_outputs]
 
 # The reset is asserted asynchronously and released through the reset
 # synchronizer, so no path from its port is timed.
-set_input_delay  -clock clk -max [expr {0.20 * $clock_period}] [get_ports rst_ni]
-set_input_delay  -clock clk -min 30 [get_ports rst_ni]
-set_false_path -from [get_ports rst_ni]
+set_input_delay  -clock clk -max [expr {0.20 * $clock_period}] [get_ports -quiet rst_ni]
+set_input_delay  -clock clk -min 30 [get_ports -quiet rst_ni]
+set_false_path -from [get_ports -quiet rst_ni]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

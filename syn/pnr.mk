@@ -1,8 +1,9 @@
 # Layout of each unit at the layout configuration: synthesis, then the router
 # under OpenROAD-flow-scripts, the equivalence check of the routed netlist
-# and the sign-off figures. Results land in $(BUILD_DIR)/pnr/UNIT.
+# and the sign-off figures. Results land in $(BUILD_DIR)/pnr/UNIT, and the
+# units together hold every cell of the cluster.
 PNR_DIR     ?= $(BUILD_DIR)/pnr
-PNR_UNITS   ?= core_tlb slice walk shootdown
+PNR_UNITS   ?= core_tlb slice xbar walk shootdown
 PNR_LIST    ?= syn/units/layout_units.f
 PNR_SDC     ?= syn/gdt_cluster.sdc
 PNR_CORES   ?= 3
@@ -19,13 +20,18 @@ PNR_ABS     := $(abspath $(PNR_DIR))
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
+	  start=$$(date +%s); \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	  echo "pnr: $$unit took $$(( $$(date +%s) - start )) s"; \
 	done; \
+	start=$$(date +%s); \
 	$(MAKE) --no-print-directory pnr-gate || status=1; \
+	echo "pnr: gate level took $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory pnr-summary || status=1; \
 	exit $$status
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@rm -rf $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/equiv $(PNR_DIR)/$*/equiv.status
 	$(MAKE) --no-print-directory pnr-synth-$*
 	$(MAKE) --no-print-directory pnr-flow-$*
 	@status=0; \
@@ -59,18 +65,22 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	  NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
 
+# The exit status of the check is kept for the report.
 $(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@rm -f $(PNR_DIR)/$*/equiv.status
+	@status=0; \
 	$(PNR_EQUIV_CMD) $(PNR_ABS)/$*/equiv gdt_layout_$* $(PNR_LIST) $(PNR_ABS)/$*/synth/stages \
-	  $(PNR_ABS)/$*/flow/results/asap7/gdt_layout_$*/base/6_final.v $(PLATFORM_DIR)
+	  $(PNR_ABS)/$*/flow/results/asap7/gdt_layout_$*/base/6_final.v $(PLATFORM_DIR) || status=$$?; \
+	echo $$status > $(PNR_DIR)/$*/equiv.status; \
+	exit $$status
 
 $(addprefix pnr-report-,$(PNR_UNITS)): pnr-report-%:
-	python3 syn/pnr_report.py $(PNR_DIR)/$*/flow/reports/asap7/gdt_layout_$*/base \
-	  --unit $*
+	python3 syn/pnr_report.py --unit $* $(PNR_DIR)
 
 .PHONY: pnr-summary
 pnr-summary:
-	python3 syn/pnr_report.py --summary $(foreach unit,$(PNR_UNITS),\
-	  $(PNR_DIR)/$(unit)/flow/reports/asap7/gdt_layout_$(unit)/base)
+	python3 syn/pnr_report.py --summary $(addprefix --unit ,$(PNR_UNITS)) $(PNR_DIR)
 
 # Gate level: the synthesized cluster at full size runs one top-level test,
 # and leaves reset from an unknown state with every control output known.

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Sign-off figures of a layout: routed nets, DRC, slack per corner, cells, area."""
+"""Sign-off figures of each laid-out unit: routed nets, DRC, slack per corner, cells,
+area and the result of the equivalence check."""
 
 import argparse
 import re
@@ -63,6 +64,16 @@ def faults(figures):
     return found
 
 
+def read_equivalence(unit_dir):
+    path = Path(unit_dir) / "equiv.status"
+    if not path.is_file():
+        raise ReportError(f"{path} is missing, so the equivalence check did not run")
+    text = path.read_text().strip()
+    if not text.isdigit():
+        raise ReportError(f"{path} cannot be read: {text[:40]}")
+    return {0: "equal", 1: "not equal"}.get(int(text), f"no answer (exit {text})")
+
+
 def describe(name, figures):
     slack = figures["slack"]
     return (f"{name:<12} nets {figures['nets']:>7} unrouted {figures['unrouted']:>3} "
@@ -70,28 +81,33 @@ def describe(name, figures):
             + "  ".join(f"{corner} setup {slack[(corner, 'setup')]:>7.1f} hold "
                         f"{slack[(corner, 'hold')]:>6.1f}" for corner in CORNERS)
             + f"  cells {figures['cells']:>7} macros {figures['macros']:>2} "
-              f"area {figures['area']:>9.1f} um2")
+              f"area {figures['area']:>9.1f} um2  equivalence {figures['equivalence']}")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("reports", nargs="+", help="report folder of a layout run")
-    parser.add_argument("--unit", help="name printed for a single folder")
-    parser.add_argument("--summary", action="store_true", help="one line per folder")
+    parser.add_argument("pnr_dir", help="layout folder that holds one folder per unit")
+    parser.add_argument("--unit", action="append", required=True,
+                        help="unit to report, once for each (core_tlb, slice, ...)")
+    parser.add_argument("--summary", action="store_true", help="one line per unit")
     args = parser.parse_args()
 
+    # Every unit named must have its report, so a unit that never ran fails.
     status = 0
-    for reports in args.reports:
-        name = args.unit if args.unit and len(args.reports) == 1 else \
-            Path(reports).resolve().parent.name.removeprefix("gdt_layout_")
+    for unit in args.unit:
+        unit_dir = Path(args.pnr_dir) / unit
+        reports = unit_dir / "flow" / "reports" / "asap7" / f"gdt_layout_{unit}" / "base"
         try:
             figures = read_signoff(reports)
+            figures["equivalence"] = read_equivalence(unit_dir)
         except ReportError as error:
-            print(f"{name:<12} pnr_report: {error}")
+            print(f"{unit:<12} FAIL: {error}")
             status = 2
             continue
-        print(describe(name, figures))
+        print(describe(unit, figures))
         found = faults(figures)
+        if figures["equivalence"] != "equal":
+            found.append(f"equivalence {figures['equivalence']}")
         if found:
             print(f"{'':<12} FAIL: {'; '.join(found)}")
             status = max(status, 1)
