@@ -44,6 +44,10 @@ gatesyn ref --top "$top" "${lib_args[@]}" --blackbox fakeram7_64x256 \
 # clears is turned off. The reset net behind that flop holds only buffers and
 # inverters, and the layout times its recovery and removal.
 lib_list=$(printf "'%s', " "${libs[@]}")
+
+# A top without flops (the slice crossbar) has no clock port to name.
+clocks="['clk_i']"
+grep -Eq '^ *input +(\[[^]]*\] +)?clk_i;' "$work/in/ref.v" || clocks="[]"
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -55,7 +59,7 @@ mode: replace
 control_rule: off
 golden_x: free
 coarse_cells: true
-clock: ['clk_i']
+clock: $clocks
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: 3000
