@@ -6,3 +6,4 @@ rtl/shootdown/gdt_fabric_port_tx.sv
 rtl/shootdown/gdt_fabric_port_table.sv
 rtl/shootdown/gdt_fabric_port.sv
 rtl/shootdown/gdt_apb_regs.sv
+rtl/shootdown/gdt_shootdown_unit.sv
