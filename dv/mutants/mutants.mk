@@ -1,6 +1,6 @@
 # One-line RTL faults of dv/mutants/mutants.tsv, each run against its named test
 EQUIV_CMD    ?= eqy -j 2
-MUTANT_UNITS ?= apb_regs axi core_tlb engine fabric l1_shadow miss slice switch top tree walk walk_cache walker common
+MUTANT_UNITS ?= apb_regs axi core_tlb engine fabric l1_shadow miss slice switch top tree walk walk_cache walker xlate common
 
 .PHONY: mutants
 

@@ -314,6 +314,63 @@ module tb_fabric;
     end
   endtask
 
+  // A request whose two flits are split by a flit that names the same source
+  // but another destination. That flit is malformed for its destination
+  // alone, so the header keeps waiting, and the request is applied and
+  // acknowledged. The acknowledgment is taken off the link before the other
+  // port sees it, because that port never sent the request.
+  task automatic inject_split_request(int i);
+    fabric_flit_t    flit;
+    fabric_header_t  head;
+    fabric_address_t addr;
+    scope_t          scope;
+    int unsigned     count_before;
+    bit              acked;
+    int              src;
+    src   = Id[1-i];
+    scope = make_scope(1 - i, 0);
+
+    head            = '0;
+    head.scope_kind = scope.kind;
+    head.virt       = scope.virt;
+    head.vmid       = scope.vmid;
+    head.asid       = scope.asid;
+    addr            = '0;
+    addr.vpn        = scope.vpn;
+    broadcast_at[1-i][scope.vpn] = cycle;
+    count_before = malformed_seen[i];
+
+    flit = '0; flit.kind = FabHeader; flit.destination = Id[i]; flit.source = src; flit.tag = 2;
+    flit.body = head;
+    link[i].push_back(flit);
+    flit = '0; flit.kind = FabAck; flit.destination = Id[i] + 1; flit.source = src; flit.tag = 5;
+    link[i].push_back(flit);
+    flit = '0; flit.kind = FabAddress; flit.destination = Id[i]; flit.source = src; flit.tag = 2;
+    flit.body = addr;
+    link[i].push_back(flit);
+
+    acked = 0;
+    for (int n = 0; n < 400 && !acked; n++) begin
+      @(posedge clk);
+      #1;
+      for (int k = 0; k < link[1-i].size(); k++) begin
+        flit = fabric_flit_t'(link[1-i][k]);
+        if (flit.kind == FabAck && flit.source == Id[i] && flit.destination == src &&
+            flit.tag == 2) begin
+          link[1-i].delete(k);
+          acked = 1;
+          break;
+        end
+      end
+    end
+    if (!acked) fail($sformatf("port %0d never acknowledged the split request", i));
+    if (!applied[i].exists(scope.vpn)) fail($sformatf("port %0d did not apply the split request", i));
+    if (malformed_seen[i] - count_before != 1) begin
+      fail($sformatf("port %0d flagged %0d flits of a split request, expected 1", i,
+                     malformed_seen[i] - count_before));
+    end
+  endtask
+
   task automatic start_links();
     for (int i = 0; i < 2; i++) begin
       ctrl[i]              = '0;
@@ -423,6 +480,16 @@ module tb_fabric;
         settle();
       end
 
+      "split_request": begin
+        scope_pct = 30;
+        repeat (300) @(posedge clk);
+        scope_pct = 0;
+        settle();
+        inject_split_request(1);
+        inject_split_request(0);
+        settle();
+      end
+
       default: begin
         for (int phase = 0; phase < 10; phase++) begin
           scope_pct      = $urandom_range(1, 60);
@@ -436,7 +503,8 @@ module tb_fabric;
     endcase
 
     check_settled();
-    if (test != "malformed" && (malformed_seen[0] != 0 || malformed_seen[1] != 0)) begin
+    if (!(test inside {"malformed", "split_request"}) &&
+        (malformed_seen[0] != 0 || malformed_seen[1] != 0)) begin
       fail("a well-formed flit was flagged as malformed");
     end
     $display("broadcasts: %0d from port 0, %0d from port 1; remote applications %0d and %0d",

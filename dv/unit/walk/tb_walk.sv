@@ -2233,6 +2233,38 @@ module tb_walk;
     end
   endtask
 
+  // A VPN outside the range of its mode ends the walk at once with a page
+  // fault, without a read, in single-stage Sv48 and Sv39 and in a nested
+  // Sv48 space
+  task automatic test_mode_range();
+    int picked[3];
+    picked = '{0, 2, NestedSpace};
+    lat_min = 20;
+    lat_max = 20;
+    for (int round = 0; round < 12; round++) begin
+      int   space;
+      int   k;
+      int   reads_before;
+      vpn_t vpn;
+      ref_t exp;
+      space = picked[round % 3];
+      k     = round % NumCores;
+      vpn   = random_vpn(space);
+      if (spaces[space].mode == SatpSv39) vpn[37:26] = 12'h001 << $urandom_range(10);
+      else vpn[37:35] = 3'b001 << $urandom_range(1);
+      exp = reference(space, vpn, 0, 0, 0);
+      if (!exp.fault || exp.implicit) $error("the reference missed out-of-range VPN %h", vpn);
+      reads_before = ar_count;
+      @(negedge clk);
+      present(k, 0, space, vpn, 0, 8'd1, 0);
+      wait_result(k, 0, 200);
+      if (ar_count != reads_before) begin
+        $error("space %0d: the walk of out-of-range VPN %h read memory", space, vpn);
+      end
+      drain(1000);
+    end
+  endtask
+
   // A scope that covers none of a walk's tables leaves its fill records
   // alone. With cold walk caches, a single-stage 4 KiB walk carries one fill
   // per non-leaf level, in slots 0 up.
@@ -3227,6 +3259,7 @@ module tb_walk;
       "fence":   test_fence_directed();
       "rate":    test_rate();
       "gpa":     test_gpa();
+      "mode_range": test_mode_range();
       "fill_fence": test_fill_fence();
       "held_result": test_held_result();
       "own_table": test_own_table();

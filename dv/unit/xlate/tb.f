@@ -1,0 +1,2 @@
+-f rtl/gdt_common.f
+dv/unit/xlate/tb_xlate.sv
