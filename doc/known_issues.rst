@@ -154,6 +154,18 @@ Weaknesses
 - The cross-check compares single-stage translations only, and no leaf
   that points outside memory, because the cluster checks no physical
   memory protection.
+- Mutant row 87 survives, so ``make mutants`` fails. The row lets an idle
+  core hold the phase-15 admission of a sweep window, and the lookup is
+  admitted at phase 16 of the same window. The interface specification
+  bounds the wait in windows, so no test from it can see the change, and
+  eqy cannot prove it equivalent because the ready timing changes. Both
+  waivers are used (dv/mutants/README.rst, Results).
+- The L1 and shadow bench and the slice bench call the package's
+  ``scope_match``, ``entry_overlap`` and ``level_mask`` in their reference
+  models, so a fault in those functions reaches the expected values too.
+  The mutant rows of ``gdt_xlate_pkg`` therefore name other benches, and
+  ``xlate_directed_1`` checks scopes and overlap against cases worked by
+  hand.
 - Mutant rows 46 and 53 survive and are waived. Row 46 changes the reset
   value of a flag in ``gdt_hit_pick`` that is written at the first clock
   edge after reset before anything reads it. Row 53 forces a free-waiter flag
@@ -184,7 +196,5 @@ Weaknesses
   ``walk_own_table_1``, which stays in the suite. Rows 29 (a term of the
   slice's bank reservation table) and 76 (the VS leaf's permissions in the
   walker's update branch) left with their lines in the timing work and the
-  single leaf translation of the walker. No new draw has given the new
-  files (``gdt_shadow_promote``, ``gdt_slice_book``, ``gdt_slice_probe``)
-  rows of their own.
+  single leaf translation of the walker.
 
