@@ -124,7 +124,8 @@ First review
      - critical
      - A sweep yields every bank for four cycles after every sixteen, and the
        bound is stated in the interface specification.
-     - ``slice_sweep_7``, ``slice_sweep_8``, ``top_sweep_bound``
+     - ``slice_sweep_7``, ``slice_sweep_8``, ``slice_sweep_idle_18``,
+       ``top_sweep_bound``
    * - DR-15
      - A reset in mid-traffic loses a fence a peer waits for, or a read from
        before the reset returns under a reused ID.

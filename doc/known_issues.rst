@@ -154,12 +154,6 @@ Weaknesses
 - The cross-check compares single-stage translations only, and no leaf
   that points outside memory, because the cluster checks no physical
   memory protection.
-- Mutant row 87 survives, so ``make mutants`` fails. The row lets an idle
-  core hold the phase-15 admission of a sweep window, and the lookup is
-  admitted at phase 16 of the same window. The interface specification
-  bounds the wait in windows, so no test from it can see the change, and
-  eqy cannot prove it equivalent because the ready timing changes. Both
-  waivers are used (dv/mutants/README.rst, Results).
 - The L1 and shadow bench and the slice bench call the package's
   ``scope_match``, ``entry_overlap`` and ``level_mask`` in their reference
   models, so a fault in those functions reaches the expected values too.

@@ -18,6 +18,10 @@ module tb_slice;
   // other core, so it is admitted within NumCores windows of its first
   // presentation and answered five cycles later.
   localparam int          SweepBound    = NumCores * 20 + AnswerDelay;
+  // The interface bound of a lookup with no older lookup of its core
+  // waiting (n = 0): it loses the window it arrives in and then waits at
+  // most four more, and the slice answers five cycles after admission.
+  localparam int          WindowBound   = 20 * (1 + 4 * (0 + 1)) + AnswerDelay;
   localparam int          SlotBound     = 400;
   localparam int          Watchdog      = 3000;
   localparam int          HotSets       = 8;
@@ -84,6 +88,7 @@ module tb_slice;
   int    hot_pct;
   int    pool_size;
   bit    check_sweep_bound;
+  bit    check_window_bound;
   bit    guest_sweeps;
 
   int    cycle;
@@ -151,6 +156,8 @@ module tb_slice;
   epoch_t     tree_epoch;
 
   bit         core_busy   [NumCores];
+  bit         core_quiet  [NumCores];
+  int         swept_starts[2];
   slice_req_t core_req    [NumCores];
   int         core_next   [NumCores];
   int         core_first  [NumCores];
@@ -516,6 +523,10 @@ module tb_slice;
         if (check_sweep_bound && latency > SweepBound) begin
           fail($sformatf("lookup answered after %0d cycles, bound %0d", latency, SweepBound));
         end
+        if (check_window_bound && latency > WindowBound) begin
+          fail($sformatf("lookup of core %0d answered after %0d cycles, bound %0d",
+                         m_lookups[i].req.core, latency, WindowBound));
+        end
       end
     end
     while (m_lookups.size() != 0 && m_lookups[0].admit + AnswerDelay <= cycle) begin
@@ -813,6 +824,10 @@ module tb_slice;
       for (int c = 0; c < NumCores; c++) begin
         if (lk_valid[c] && lk_ready[c]) core_busy[c] = 1'b0;
         else if (lk_valid[c]) core_next[c] = cycle + 2;
+        if (check_window_bound && core_busy[c] && cycle - core_first[c] == WindowBound - AnswerDelay) begin
+          fail($sformatf("lookup of core %0d not admitted %0d cycles after its first presentation",
+                         c, WindowBound - AnswerDelay));
+        end
         if (core_busy[c] && cycle - core_first[c] > Watchdog) $fatal(1, "core %0d lookup stuck", c);
         if (prm_valid[c] && prm_ready[c]) begin
           void'(prm_q[c].pop_front());
@@ -835,11 +850,12 @@ module tb_slice;
 
   task automatic drive();
     for (int c = 0; c < NumCores; c++) begin
-      if (auto_lookups && !core_busy[c] && $urandom_range(99) < lookup_pct) begin
+      if (auto_lookups && !core_quiet[c] && !core_busy[c] && $urandom_range(99) < lookup_pct) begin
         core_busy[c]  = 1'b1;
         core_req[c]   = make_lookup(c);
         core_next[c]  = cycle;
         core_first[c] = cycle;
+        if (rst_n && sweep_running()) swept_starts[cycle % 2]++;
       end
       lk_valid[c] = core_busy[c] && (core_next[c] == cycle);
       lk_req[c]   = lk_valid[c] ? core_req[c] : slice_req_t'($urandom());
@@ -1217,6 +1233,33 @@ module tb_slice;
     end
   endtask
 
+  // One core looks up through long sweeps while the others stay idle. Each
+  // idle core is admitted once before the active one, so every idle core
+  // is ahead of it in the least recently admitted order. Random gaps
+  // between lookups start them on both cycle parities.
+  task automatic idle_rounds(int length);
+    int core;
+    for (int active = 0; active < NumCores; active++) begin
+      for (int k = 1; k <= NumCores; k++) begin
+        core              = (active + k) % NumCores;
+        core_busy[core]   = 1'b1;
+        core_req[core]    = make_lookup(core);
+        core_next[core]   = cycle + 1;
+        core_first[core]  = cycle + 1;
+        settle();
+      end
+
+      for (int c = 0; c < NumCores; c++) core_quiet[c] = (c != active);
+      auto_lookups = 1'b1;
+      auto_scopes  = 1'b1;
+      step(length);
+      auto_lookups = 1'b0;
+      auto_scopes  = 1'b0;
+      settle();
+    end
+    for (int c = 0; c < NumCores; c++) core_quiet[c] = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1234,6 +1277,7 @@ module tb_slice;
     hot_pct           = 60;
     pool_size         = 48;
     check_sweep_bound = 1'b0;
+    check_window_bound = 1'b0;
     guest_sweeps      = 1'b0;
     auto_lookups      = 1'b1;
     auto_promos       = 1'b1;
@@ -1259,6 +1303,14 @@ module tb_slice;
         touch_pct         = 2;
         check_sweep_bound = 1'b1;
         guest_sweeps      = $test$plusargs("GUEST_SWEEPS");
+      end
+      "sweep_idle": begin
+        scope_pct          = 100;
+        wide_pct           = 100;
+        lookup_pct         = 40;
+        fill_pct           = 0;
+        touch_pct          = 0;
+        check_window_bound = 1'b1;
       end
       "widen": begin
         scope_pct     = 100;
@@ -1295,6 +1347,8 @@ module tb_slice;
     cycle     = 0;
     errors    = 0;
     double_rounds = 0;
+    swept_starts  = '{0, 0};
+    for (int c = 0; c < NumCores; c++) core_quiet[c] = 1'b0;
     dup_rounds    = 0;
     lk_valid  = '0;
     lk_req    = '0;
@@ -1325,6 +1379,7 @@ module tb_slice;
         fills_to_one_set(hot_set[0]);
       end
       "double_1g": double_1g(16);
+      "sweep_idle": idle_rounds(cycles / NumCores);
       "dup_clear": dup_clear(16);
       "scopes": begin
         hot_pct = 0;
@@ -1397,6 +1452,14 @@ module tb_slice;
     if (test_name == "double_1g" && double_rounds < 16) fail("too few double 1 GiB matches set up");
     if (test_name == "dup_clear" && dup_rounds < 16) fail("too few overlapping fills set up");
     if (guest_sweeps && hits_seen == 0) fail("no hit during the sweeps");
+    if (test_name == "sweep_idle") begin
+      $display("lookups started in a sweep: %0d on even cycles, %0d on odd", swept_starts[0],
+               swept_starts[1]);
+    end
+    if (test_name == "sweep_idle" && (swept_starts[0] < 50 || swept_starts[1] < 50)) begin
+      fail($sformatf("lookups started in a sweep: %0d on even cycles, %0d on odd",
+                     swept_starts[0], swept_starts[1]));
+    end
     if (m_acks_due != 0) fail("acknowledgment missing at the end");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
