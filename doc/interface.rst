@@ -330,6 +330,73 @@ instruction, and the access is not answered. A fence that covers a walk in
 flight restarts it as for any walk, and an AtomicCompare already sent
 completes.
 
+While ``CTRL.AD_HARDWARE`` is set, an access at the retire pointer waits a
+bounded time for its answer, whether or not it needs an update. The wait
+runs from cycle H, the first cycle in which the access is accepted, owed an
+answer and at its core's retire pointer, to its answer in cycle A. Every
+cycle of the wait falls into one of three kinds:
+
+* memory time of its own: one of its reads or AtomicCompares is at the
+  memory. A read counts from the cycle its AR is valid to its R beat, and
+  an AtomicCompare from the first cycle AW or a W beat is valid to the later
+  of its R and B. A read or AtomicCompare is the access's own when its
+  address is a PTE of one of the access's walks, in any page-table contents
+  since its acceptance.
+* context wait: another AtomicCompare is at the memory, or the memory holds
+  ``axi_ar_ready_i`` low against a valid AR, or at least 8 - h reads and
+  AtomicCompares are at the memory or were answered in the 32 cycles
+  before, where h counts the other cores whose access at the retire pointer
+  is owed an answer.
+* the cluster's own cycles: every other cycle. There are at most
+  32 * (r + a + 2) + 20 + 669 * n of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbol
+     - meaning
+   * - w
+     - reads of a whole walk of the access from the root without walk
+       caches, at most 24
+   * - u
+     - PTEs that its answer needs updated, at most six
+   * - g
+     - for an update of a VS-stage leaf, the reads of the G-stage walk of
+       the leaf's table page plus one, at most five; otherwise 0
+   * - f
+     - its AtomicCompares that failed because another agent changed the
+       PTE. Nothing here bounds f
+   * - n
+     - fences of any core in flight during the wait
+   * - r
+     - w * (1 + n), plus (w + u + g) * (1 + f + n) when the access needed an
+       update at any time since its acceptance
+   * - a
+     - u + f when the access needed an update, else 0
+
+The bound follows from the rules above. Memory time depends on the memory
+alone. A walk context is taken only while its walk has a read or
+AtomicCompare at the memory, for 32 cycles after a response or after the
+context is granted, or by the access at the retire pointer of another core.
+In any other cycle a context is free, and the access, being the oldest of
+its core, gets it next. From then on each read and AtomicCompare costs the
+cluster at most 32 cycles (the response steering, the step unit, two
+walk-cache lookups and the read port, each shared by eight contexts), and
+each of the two walks a parked access makes costs 32 more to start. The
+refill lane adds its 20 cycles, and each fence adds one scope, a sweep of at
+most 668 cycles (see Fences) and a restarted walk.
+
+Take a single-stage Sv48 store at the retire pointer whose 4 KiB leaf has A
+and D clear, with no fence and no other agent. Then w = 4, u = 1, g = 0,
+r = 4 + 5 = 9 and a = 1, so at most 32 * 12 + 20 = 404 cycles of the wait
+are the cluster's own. A nested store to a page that is clean at every place
+has w = 24, u = 6 and g = 5, so r = 59, a = 6 and the cluster may take 2,164
+cycles. The memory time and the context waits add to that without a limit
+from this rule. What the rule does exclude is an access at the retire
+pointer that neither works at the memory nor waits for a context, such as a
+parked waiter whose commit walk is never asked for, or a commit walk that
+keeps losing free contexts to younger walks.
+
 Faults are never cached. A store that finds a cached translation with D
 clear walks again. A guest translation is cached as one entry that covers the
 smaller of the VS-stage and G-stage pages, carries the VMID, and is checked

@@ -274,6 +274,9 @@ typedef struct {
   paddr_t    upd_addrs [RefMaxUpdates];
   bit        upd_d [RefMaxUpdates];
   int        nupd;
+  // G-stage reads that translate a VS-stage leaf's table page for its write
+  paddr_t    write_addrs [4];
+  int        nwrite;
 } ref_result_t;
 
 function automatic cause_e ref_page_fault(access_e access);
@@ -401,7 +404,7 @@ function automatic bit ref_g_stage(tb_memory mem, core_req_t req, csr_t csr, int
 endfunction
 
 // Before a VS leaf is updated, its table page is translated at the G-stage
-// for a store. Its reads are not listed, because the walk that answers
+// for a store. Its reads are listed apart, because the walk that answers
 // reads the same PTEs again. Returns 0 on the guest-page fault.
 function automatic bit ref_g_write(tb_memory mem, core_req_t req, csr_t csr, int unsigned ver,
                                    paddr_t pte_gpa, inout ref_result_t res);
@@ -410,6 +413,8 @@ function automatic bit ref_g_write(tb_memory mem, core_req_t req, csr_t csr, int
     paddr_t    addr = tb_memory::g_slot(level_table, pte_gpa, i);
     bit [63:0] pte  = mem.read_at(addr, ver);
     int        kind = ref_pte_kind(pte, i);
+    if (res.nwrite < 4) res.write_addrs[res.nwrite] = addr;
+    res.nwrite++;
     if (kind == 0) begin
       level_table = paddr_t'({pte[53:10], 12'b0});
       continue;
@@ -456,6 +461,7 @@ function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr
   res.naddr       = 0;
   res.ngpa        = 0;
   res.nupd        = 0;
+  res.nwrite      = 0;
 
   // decided at the port
   mode = res.virt ? csr.vsatp_mode : csr.satp_mode;
