@@ -330,11 +330,13 @@ instruction, and the access is not answered. A fence that covers a walk in
 flight restarts it as for any walk, and an AtomicCompare already sent
 completes.
 
-While ``CTRL.AD_HARDWARE`` is set, an access at the retire pointer waits a
-bounded time for its answer, whether or not it needs an update. The wait
-runs from cycle H, the first cycle in which the access is accepted, owed an
-answer and at its core's retire pointer, to its answer in cycle A. Every
-cycle of the wait falls into one of three kinds:
+While ``CTRL.AD_HARDWARE`` is set, the wait of an access at the retire
+pointer is bounded apart from the time the memory and other walks take,
+whether or not the access needs an update. The wait runs from cycle H, the
+first cycle in which the access is accepted, owed an answer and at its
+core's retire pointer, to its answer on the refill lane in cycle A (an
+answer on the hit lane keeps to T+2). Every cycle of the wait falls into one
+of three kinds:
 
 * memory time of its own: one of its reads or AtomicCompares is at the
   memory. A read counts from the cycle its AR is valid to its R beat, and
@@ -377,9 +379,10 @@ cycle of the wait falls into one of three kinds:
 The bound follows from the rules above. Memory time depends on the memory
 alone. A walk context is taken only while its walk has a read or
 AtomicCompare at the memory, for 32 cycles after a response or after the
-context is granted, or by the access at the retire pointer of another core.
-In any other cycle a context is free, and the access, being the oldest of
-its core, gets it next. From then on each read and AtomicCompare costs the
+context is granted, by the access at the retire pointer of another core, or
+while it waits for the AtomicCompare port or a free ID, which happens only
+in cycles of the other kinds of context wait. In any other cycle a context
+is free, and the access, being the oldest of its core, gets it next. From then on each read and AtomicCompare costs the
 cluster at most 32 cycles (the response steering, the step unit, two
 walk-cache lookups and the read port, each shared by eight contexts), and
 each of the two walks a parked access makes costs 32 more to start. The

@@ -180,6 +180,17 @@ Weaknesses
 - In the random miss-handler bench, a few seeds of the guest configurations
   do not reach the bench's own coverage goals (guest-page faults, G-stage
   updates, a repeated scope). The rows use seeds that reach them.
+- The answer floor of the random A/D rows (more than 200 answers) was set
+  from runs, not from the model. The core models draw their traffic from
+  the answers they get, so any change of timing gives a row a new stream.
+  On this RTL, seeds 121 to 132 of ``top_ad_random_1core`` answer between
+  144 and 333 accesses, and five of the twelve stay under the floor. With
+  the walk-cache pick registered (the change taken back in the timing work,
+  see Missed targets) the same seeds answer between 103 and 310, and every
+  access at the retire pointer keeps to the A/D wait bound of the interface
+  specification. The drop from 283 to 140 answers on seed 121 is therefore
+  mostly the draw, with walks a few cycles slower per walk-cache lookup,
+  and no stated rule is broken.
 - Mutant rows 2, 4, 21, 40, 48 and 56 left the table because their lines
   were rewritten by the A/D work. Row 40 had its own test,
   ``walk_own_table_1``, which stays in the suite. Rows 29 (a term of the

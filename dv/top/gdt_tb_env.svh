@@ -240,7 +240,7 @@ class tb_env;
     $display("  AtomicCompare: sent %0d, written %0d, compare failed %0d, error %0d; translations that needed an update %0d; stray B %0d",
              axi.atomics, axi.atomic_ok, axi.atomic_fail, axi.atomic_errors, ad_answers,
              axi.spurious_b_sent);
-    adw_report();
+    ad_wait_report();
   endfunction
 
   // Every AtomicCompare answered by the end, unless a reset took it
@@ -654,7 +654,7 @@ class tb_env;
   function void sample(bit rst_active);
     axi.sample(rst_active);
     foreach (cores[c]) cores[c].sample(rst_active);
-    adw_sample(rst_active);
+    ad_wait_sample(rst_active);
   endfunction
 
   function void drive(bit rst_active);
@@ -789,5 +789,7 @@ class tb_env;
                probe_hits, probe_l2, probe_l2_walked, probe_unused);
     if (axi.atomics > 0 || ad_change_cycles.size() > 0 || ad_hardware) ad_report();
   endfunction
+
+  // A/D wait bound
 `include "gdt_tb_ad_wait.svh"
 endclass
