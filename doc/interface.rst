@@ -157,12 +157,14 @@ presentation cycles the request lost: a slice refused it because of a bank
 conflict, the slice was busy with another core, or an older retry of the
 same core took the cycle. An older retry also takes the cycle when a squash
 in the cycle before removed all of its requests, and then no lookup of the
-core is presented in that cycle. A lookup whose slice answer is dropped because a
-fence overtook it is presented again and counts as three conflicts. With no
-conflict, k is zero. While a slice sweeps, k for a lookup to that slice is
-bounded as given under Fences. A request whose page is being
-looked up in L2 by an earlier request of the same core makes its own lookup,
-so it too answers at its own T+8+2k.
+core is presented in that cycle. A lookup is also presented again when a
+scope that touches its page (see Fences) overtakes its slice answer, and
+that counts as three conflicts. A scope that does not touch the page never
+costs a lookup a presentation. With no conflict, k is zero. How large k can
+grow, with sweeps and fences included, is bounded under Fences (L2 answers
+under fences). A request whose page is being looked up in L2 by an earlier
+request of the same core makes its own lookup, so it too answers at its own
+T+8+2k.
 
 A request that misses the slice waits for a walk (or joins a walk already in
 flight for the same 4 KiB page, context and need for D) and is answered on
@@ -517,11 +519,73 @@ among the cores. A lookup to a sweeping slice loses the window it arrives
 in, then waits for at most four windows (one per core) for each lookup of
 its own core that is ahead of it, and for itself. A core presents its
 waiting lookups oldest first, so an older lookup refused by any sweeping
-slice holds the younger ones back, whichever slice they go to. With n older
-lookups of the same core waiting for an L2 answer when the lookup begins
-(n is at most 7), it is answered by T + 8 + 20 * (1 + 4 * (n + 1)), so k is
-at most 10 + 40 * (n + 1): T+108 and k = 50 when it is its core's only
-waiting lookup, T+668 and k = 330 at worst.
+slice holds the younger ones back, whichever slice they go to.
+
+L2 answers under fences
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A scope touches a request when the entries it removes (the fence table
+above, or the scope kind of a remote request) include a non-global entry of
+the request's V, ASID and VMID for some page in the same 512 GiB region as
+the request's VA (VA bits 63:39 equal). A guest request takes its ASID from
+vsatp and its VMID from hgatp, and a host request its ASID from satp. Every
+HFENCE.GVMA touches every guest request of the VMIDs it names, whatever its
+address. For example, SFENCE.VMA with rs1 = 0x4000_0000 and rs2 = 3 touches
+a host load of 0x7f00_1000 under ASID 3, but not the same load under ASID 4
+and no guest request, and HFENCE.VVMA never touches a host request.
+
+A scope that touches a request can overtake its lookup: the requesting core
+applies the scope between the slice's admission of the lookup and the
+arrival of its answer. The answer is then dropped and the lookup presented
+again, as under Answers. It can also send an older request of the same core
+back to its L2 lookup once. A scope that touches neither the request nor
+any older request of its core does neither, and it delays the request only
+through the probe or the sweep it starts in a slice, which k counts.
+
+Every answer that comes from an L2 hit is sent by
+
+  T + 8 + (c + 1) * W + 6 * c, with W = 20 * (1 + 4 * (n + 1)),
+
+whether or not a slice sweeps during the wait. The symbols are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbol
+     - meaning
+   * - T
+     - the cycle the request was accepted
+   * - n
+     - older requests of the same core that were accepted before T, were not
+       answered on the hit lane and had no answer by T, counted up to 7
+   * - c
+     - fences, local or remote, whose scope touches the request or an older
+       request of the same core that had no answer by T, and which are in
+       flight in some cycle from T to the answer
+   * - W
+     - the longest wait of one presentation at a sweeping slice
+
+A local fence is in flight from its acceptance to its acknowledgment, and a
+SINVAL form from its acceptance until the next SFENCE.W.INVAL or
+SFENCE.INVAL.IR of its core is answered, or to the end of the wait if none
+is. A remote request is in flight from the cycle its address flit is taken
+until its acknowledgment leaves the fabric port, or to the end of the wait
+if a reset notice cancels the acknowledgment.
+
+W is the window the lookup arrives in, four windows (one per core) for each
+older lookup of its core that is ahead of it, and four for itself. A
+presentation that a touching scope overtakes is presented again from the
+cycle in which its answer was due, as if the request had been accepted two
+cycles before, so each such scope adds at most W and the six cycles of the
+lost pipeline. Older requests that one scope sends back to their lookups
+present once more each ahead of this one, which costs at most four windows
+each, less than W together.
+
+With c = 0 the bound is T + 8 + W, so k is at most 10 + 40 * (n + 1): T+108
+and k = 50 when the request is its core's only waiting lookup, T+668 and
+k = 330 at worst. One touching fence raises the first to T+214. A stream of
+fences that touch neither the request nor an older request of its core
+leaves the bound at c = 0, however often the fences come.
 
 AXI5 master
 -----------
@@ -804,6 +868,13 @@ Where requests meet
      - the old or the new translation, until a covering fence is acknowledged
    * - a request on one core while another core's fence is in flight
      - old or new translation until the acknowledgment, new only after
+   * - a fence and an L2 lookup of a page its scope touches
+     - the lookup gets the old or the new translation by the rule under
+       Translation (the order is free) and is answered within the bound
+       under Fences, with the fence counted in c
+   * - a fence and an L2 lookup or a walk of a page its scope does not touch
+     - the answer is the same as without the fence, and the fence costs the
+       lookup no presentation and the walk no restart
    * - a promotion and a lookup of the same page
      - the lookup may hit or miss; the answer is legal either way
    * - retire and squash in one cycle
