@@ -618,11 +618,11 @@ cycle it applies the scope. What a leaf holds across cycles is checked
 against the scope in place, and what survives moves to the new epoch.
 Anything in transit between leaves (a slice answer, a walk result, a
 promotion record) carries the epoch of its data, and the receiver drops it
-when that epoch is older than its own. The miss handler then repeats the
-lookup. A walk result is judged by its epoch alone, because the scheduler
-restarts every walk a scope covers. A fence that misses a walk in flight
-leaves its result good, and dropping it anyway would starve walks that take
-longer than the time between fences.
+when that epoch is older than its own. The miss handler refines this for
+slice answers and walk results, which it judges by the scopes that cover
+their key (see Answers in transit to the miss handler below). Dropping them
+on any scope let a steady stream of unrelated fences send one lookup back
+without limit.
 
 The architecture first gave one epoch to a whole group. That fails because
 leaves sit at different depths and apply the scopes of a group in different
@@ -651,6 +651,107 @@ every leaf follows:
   The epoch check matters because an address probe frees its filter slot
   about seven cycles after the scope arrives, before a fill that was queued
   ahead of the fence may write.
+
+Answers in transit to the miss handler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take a lookup that a slice admits in cycle A. The slice reads and filters
+the entry by P5 (cycle A+4), labels the answer with the epoch it holds in
+that cycle, and the answer reaches the miss handler in A+5. A scope can make
+the answer wrong only if the core applied it by A+5 while the slice had not
+applied it by A+3. The miss handler drops the answer in three cases:
+
+#. A scope that covers the entry's key was applied at the core in a cycle
+   from A to A+4. The entry's covered bit records this. Such a scope sets
+   it, and the admission of the entry's lookup clears it. Set wins, so a
+   scope applied in the admission cycle itself is kept.
+#. A scope applied at the core in A+5 covers the key.
+#. The answer's epoch is older than the core's epoch in cycle A. A
+   five-stage delay line of the core epoch supplies that value, and the
+   slice's fixed latency lines it up with the answer. This catches a scope
+   that the core applied before the admission and the slice had not applied
+   by its read, whether it covers the key or not.
+
+A scope covers the key when it matches the entry's 4 KiB VPN taken as a
+1 GiB page, with the entry's context and G clear. This is the probe the
+miss handler already uses for held results and faults. Every entry a slice
+can return for the key lies inside that page and has that context, so a
+scope that misses the probe misses the answer. The match is made once per
+entry for the scope of the cycle, and it serves the held results, the
+covered bits, the receipt check and the walk results.
+
+For example, a lookup of ASID 3 is admitted in cycle 100 and its answer
+arrives in 105. A remote SFENCE.VMA for ASID 4 reaches the core in 103, so
+the covered bit stays clear and the answer is kept. Had the fence named
+ASID 3, the bit would have been set in 103 and the lookup presented again
+in 106, three presentation cycles late. A scope that the core applied in
+cycle 98 is no concern, because the slice applied it no later than the core
+and read the entry after it.
+
+The third case never fires in this tree. A slice applies each scope no
+later than the cores do. On the way down no switch output is ever wanted by
+two inputs, because acknowledgments only go up and frames only travel
+between the engine and the fabric leaf, so a scope reaches every leaf after
+exactly its depth. Slices 0 and 1 sit at the cores' depth and slices 2
+and 3 one switch higher. The guard stays so that a change of the tree can
+never let a stale answer through. It would then cost only progress, and the
+cluster's assertion that no slice's epoch is ever behind a core's reports
+it.
+
+A kept answer has been checked against every scope the core applied up to
+its arrival, so its shadow insert carries the core's epoch of that cycle
+instead of the slice's. An L2 hit brings no walk-cache fills, so its entry
+is the only thing to check. When a scope arrives in A+5 itself, the insert
+is still older than the epoch the shadow buffer adopts and is dropped there,
+and the request is answered at T+8 all the same.
+
+Walk results follow the same rule at their arrival. The scheduler restarts
+every walk a scope covers and marks a finished result that one covers, so
+the marked result reaches the core with a stale epoch. A result is dropped
+when it is stale, when its walk was abandoned, or when a scope applied at
+the core in its arrival cycle covers the key, and no longer for any other
+scope of that cycle. A result kept past such a scope keeps the walker's
+epoch, so its shadow insert is older than the shadow buffer's new epoch and
+is dropped there. Its walk-cache fills, which that scope may cover, never
+reach a cache, and the request is still answered from the miss entry.
+
+With these rules a scope that does not cover the key never sends an entry
+back to its lookup, whether the entry holds a lookup in flight, a walk
+result on its way or a held result. A covering scope is applied at the core
+in one cycle, so it sends a given entry back at most once. That gives the
+bound of the interface specification (Fences, L2 answers under fences).
+Before, an answer was dropped whenever any scope reached the core between
+the admission and the arrival, and remote fences timed against the slice
+pipeline could send one lookup back again and again, past the 668-cycle
+worst case of the sweep bound.
+
+The changes are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - change
+   * - ``gdt_miss_entries``
+     - the covered bit is set only by a scope that covers the key, and the
+       key match of each entry is an output
+   * - ``gdt_miss_lookup``
+     - the three drop cases, with the delay line of the core epoch
+   * - ``gdt_miss_result``
+     - a walk result is dropped by a scope of its arrival cycle only when
+       the scope covers the key of its targets
+   * - ``gdt_miss_handler``
+     - the shadow insert of an L2 hit carries the core's epoch
+   * - ``gdt_cluster``
+     - the assertion that no slice's epoch is ever behind a core's
+
+The epoch rules above hold for every other leaf. At the miss handler they
+read as follows. A slice answer or walk result is judged against the scopes
+that the core applied and the sender had not, and only those that cover its
+key drop it. An arrival in the cycle the core applies a scope is checked
+against that scope, which the Murphi model allows in place of the
+comparison with the new epoch. A kept answer may move to the core's epoch,
+and a kept walk result may not, because its fills were not checked.
 
 Epochs are eight bits and compared modulo 256, so nothing may be in transit
 across more than 127 scopes. Queues between leaves are a few entries deep and
