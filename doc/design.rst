@@ -662,15 +662,19 @@ the answer wrong only if the core applied it by A+5 while the slice had not
 applied it by A+3. The miss handler drops the answer in three cases:
 
 #. A scope that covers the entry's key was applied at the core in a cycle
-   from A to A+4. The entry's covered bit records this. Such a scope sets
-   it, and the admission of the entry's lookup clears it. Set wins, so a
-   scope applied in the admission cycle itself is kept.
+   from A+1 to A+4. The entry's covered bit records this. Such a scope
+   sets it, and the admission of the entry's lookup clears it, whatever
+   scope comes in that cycle.
 #. A scope applied at the core in A+5 covers the key.
-#. The answer's epoch is older than the core's epoch in cycle A. A
-   five-stage delay line of the core epoch supplies that value, and the
+#. The answer's epoch is older than the epoch the core took on in cycle A.
+   A four-stage delay line of the core epoch supplies that value, and the
    slice's fixed latency lines it up with the answer. This catches a scope
-   that the core applied before the admission and the slice had not applied
-   by its read, whether it covers the key or not.
+   that the core applied up to the admission cycle and the slice had not
+   applied by its read, whether it covers the key or not.
+
+The admission cycle belongs to the third case because a lookup that takes
+a free entry is admitted in the cycle its key is written, when the entry's
+own key match still reads the old key.
 
 A scope covers the key when it matches the entry's 4 KiB VPN taken as a
 1 GiB page, with the entry's context and G clear. This is the probe the
@@ -685,8 +689,8 @@ arrives in 105. A remote SFENCE.VMA for ASID 4 reaches the core in 103, so
 the covered bit stays clear and the answer is kept. Had the fence named
 ASID 3, the bit would have been set in 103 and the lookup presented again
 in 106, three presentation cycles late. A scope that the core applied in
-cycle 98 is no concern, because the slice applied it no later than the core
-and read the entry after it.
+cycle 100 or before is no concern, because the slice applied it no later
+than the core and read the entry after it.
 
 The third case never fires in this tree. A slice applies each scope no
 later than the cores do. On the way down no switch output is ever wanted by

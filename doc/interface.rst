@@ -873,8 +873,9 @@ Where requests meet
        Translation (the order is free) and is answered within the bound
        under Fences, with the fence counted in c
    * - a fence and an L2 lookup or a walk of a page its scope does not touch
-     - the answer is the same as without the fence, and the fence costs the
-       lookup no presentation and the walk no restart
+     - the fence costs the lookup no presentation and the walk no restart.
+       A slice may still remove more than the scope asks for (a sweep of a
+       widened scope), and the lookup then misses and waits for a walk
    * - a promotion and a lookup of the same page
      - the lookup may hit or miss; the answer is legal either way
    * - retire and squash in one cycle
