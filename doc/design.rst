@@ -699,8 +699,8 @@ between the engine and the fabric leaf, so a scope reaches every leaf after
 exactly its depth. Slices 0 and 1 sit at the cores' depth and slices 2
 and 3 one switch higher. The guard stays so that a change of the tree can
 never let a stale answer through. It would then cost only progress, and the
-cluster's assertion that no slice's epoch is ever behind a core's reports
-it.
+assertion of the cluster bench that no slice's epoch is ever behind a
+core's reports it.
 
 A kept answer has been checked against every scope the core applied up to
 its arrival, so its shadow insert carries the core's epoch of that cycle
@@ -746,8 +746,9 @@ The changes are these:
        the scope covers the key of its targets
    * - ``gdt_miss_handler``
      - the shadow insert of an L2 hit carries the core's epoch
-   * - ``gdt_cluster``
-     - the assertion that no slice's epoch is ever behind a core's
+
+The cluster bench asserts that no slice's epoch is ever behind a core's,
+reading both through the verification hooks below.
 
 The epoch rules above hold for every other leaf. At the miss handler they
 read as follows. A slice answer or walk result is judged against the scopes
@@ -847,7 +848,7 @@ fixed, and a change to one of them must be made in the testbench too.
      - ``valid_q``, ``entry_q``, ``itlb_owner_q``, ``dtlb_owner_q``,
        ``fill_valid_q`` (entry, fill), ``fill_entry_q`` (entry, fill)
    * - ``g_slice[s].u_slice``
-     - ``valid_q`` (set, way), ``plru_q`` (set), and the bank RAMs
+     - ``valid_q`` (set, way), ``plru_q`` (set), ``epoch``, and the bank RAMs
        ``g_bank[b].u_ram.mem_q``; way w of set s is bits w * 128 and up of
        row s / 4 in bank s % 4
    * - ``u_walk_scheduler``
