@@ -418,3 +418,132 @@ paths were moved out of the RTL for timing.
      - The data is written without the scope, and a fill that the landing
        cycle's scope covers still takes its slot but leaves it invalid.
      - ``walk_cache_*``, ``walk_warm_fence_2``, ``walk_cache`` proof
+
+Review of L2 answers under fences
+---------------------------------
+
+These cases were found by reading the rule that keeps an L2 answer or walk
+result past a scope that does not cover its key, and the bound that goes
+with it, against the requirements and both specifications.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RP-1
+     - The interface drops an overtaken answer for every scope that touches
+       the request (any page of its 512 GiB region), and the design only for
+       a scope that matches the key's 1 GiB page in A+1 to A+5. Take a host
+       load of 0x7f00_1000 under ASID 3, admitted in cycle A, and
+       SFENCE.VMA with rs1 = 0x1000 and rs2 = 3 applied at the core in A+2.
+       The interface presents the lookup again (k + 3, and three more in
+       ``BANK_CONFLICTS``). The design keeps the answer at T+8+2k, so a
+       reference model written from the interface disagrees on every such
+       lookup.
+     - major
+     - The miss handler's probe matches VA bits 63:39, the region the
+       interface already names, which RP-2 needs anyway. The interface
+       also names the window exactly: a scope applied at the core in one of
+       the five cycles after the admission.
+     - ``miss_l2_fence_cover_1``: a scope in each cycle from A to A+6, in
+       the same 1 GiB page, in the same 512 GiB region and under another
+       ASID, each with its expected k
+   * - RP-2
+     - A 512 GiB leaf is cached as its 1 GiB part, and the L1 compare, the
+       slice's address probe (three sets of the address) and the new probe
+       all match it at 1 GiB. Under Sv48 and ASID 3 a level-3 leaf maps VA
+       0 to 512 GiB, and core 0 holds its part at 0x4000_0000. Software
+       changes the leaf and runs SFENCE.VMA with rs1 = 0x8000_0000 and
+       rs2 = 3, which orders that PTE for every address of the page. No
+       structure removes the entry, and a load accepted after the
+       acknowledgment gets the old translation. In transit the same scope,
+       applied at slice 0 and the core in A+4, passes the filter and the
+       probe, and the kept answer is relabeled with the new epoch. The gap
+       in the arrays predates this change.
+     - critical
+     - A translation from a 512 GiB leaf answers its waiters from the miss
+       entry and is never inserted into the shadow buffer, so no L1 or
+       slice can hold one. The probe of held results, covered bits,
+       answers and walk results matches VA bits 63:39 (RP-1), which covers
+       such a result while it is held.
+     - ``top_fence_512g_leaf``, and a 512 GiB leaf in the
+       ``fence_arrays`` proof
+   * - RP-3
+     - The bound is stated for every answer that comes from an L2 hit,
+       from T. With shared IDs, core 1 walks page P (ASID 3) and promotes
+       it into slice s at about T+10. Core 0 accepts a load of P at T with
+       no older request waiting (n = 0). Its lookup at T+2 misses, because
+       the fill has not landed, and it walks. The walk returns at T+400 in
+       the cycle core 0 applies SFENCE.VMA with rs1 = P + 0x1000 and
+       rs2 = 3 (c = 1), so the result is dropped and the entry goes back to
+       its lookup. The fence leaves P in the slice, and once its filter slot
+       has freed the repeated lookup hits, near T+410, past T+214.
+     - major
+     - The bound runs from the last time the request's entry goes back to
+       its lookup after a walk, as if the request had been accepted two
+       cycles before that presentation. The interface says that the total
+       latency of such a request is that of a walk answer.
+     - ``top_l2_bound_after_walk``, and the L2 bound property of the
+       ``miss_answer`` proof started from such a presentation
+   * - RP-4
+     - n and c count only older requests accepted before T, but a core may
+       present an older request later. Core 0 accepts load R (ROB 20) at T
+       with nothing older waiting, so n = 0 and the bound is T+108. It
+       accepts an older load O (ROB 10) at T+1. Both miss and go to slices
+       0 and 1, which sweep for ASID 9, while the other three cores keep a
+       lookup at each. O is presented first and holds R back. R loses its
+       arrival window, waits four windows for O and four for itself, and is
+       answered at T+188.
+     - minor
+     - n counts the older requests of the core that wait for an L2 answer
+       at any time before the answer, up to 7, and c the fences that touch
+       any of them. The worst case (T+668 at c = 0) is unchanged. The old
+       text had the same gap.
+     - ``top_sweep_bound_late_older``
+   * - RP-5
+     - A walk result is still dropped whenever it is stale, and only the
+       arrival cycle is judged by cover. A result that leaves the walker in
+       the cycle the walker applies a scope (SFENCE.VMA for ASID 9) carries
+       the old epoch. If the core applies that scope before the result
+       arrives, the result is stale there and dropped, although its key is
+       under ASID 3, and the entry goes back to its lookup. Fences timed
+       against walk returns repeat this without limit, and each time an
+       older request sent back this way presents ahead of a younger lookup,
+       with c = 0. This holds unless the walker applies every scope earlier
+       than every core by more than a result can spend in transit, queueing
+       included, which neither specification states and no assertion
+       checks.
+     - major
+     - Walk results get the treatment of slice answers: a covered bit set
+       by a covering scope between the result's departure and its arrival,
+       and an epoch guard against the core's epoch of the departure cycle.
+       If the tree does give the walker that lead over a fixed transit, the
+       design states it and the cluster bench asserts it beside the slice
+       assertion instead.
+     - ``miss_walk_fence_transit_1``: a non-covering scope in each cycle
+       of the transit keeps the result, a covering one drops it
+
+We also worked through the following and found them sound. A covering
+scope applied at the core in any cycle from A-1 to A+6 is either filtered
+by the slice (applied there by A+3, which holds for slices 0 and 1 at the
+core depth and slices 2 and 3 one switch higher) or dropped by the covered
+bit or the receipt check, and the answer is safe even if a slice lagged,
+because the epoch guard then catches what the filter missed. Relabeling a
+kept answer with the core's epoch is safe for the same reason, and a scope
+in A+5 drops its insert, as a scope in the arrival cycle does for a kept
+walk result and its fills. Global entries (the probe clears G, so it only
+drops more), HFENCE.GVMA by guest physical address (every guest key of the
+VMID, as the L1s and slices remove), mixed groups of local, remote and
+SINVAL scopes (one scope per cycle, each judged alone), a squash in the
+transit, the lack of merges into L2 lookups, the in-flight windows of c
+with a reset notice, the cluster reset, and the 8-bit epochs (the delay
+line spans five cycles) raise no case. The arithmetic holds: W is 100 and
+660 for n = 0 and 7, giving T+108, T+668, T+214 for one touching fence and
+k = 10 + 40 * (n + 1). We did not check that the match of a scope in A+5
+reaches the one-cycle-ahead retry pick in time, on which the cost of three
+conflicts for the receipt check depends.
