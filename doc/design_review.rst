@@ -470,12 +470,14 @@ with it, against the requirements and both specifications.
        entry and is never inserted into the shadow buffer, so no L1 or
        slice can hold one. The probe of held results, covered bits,
        answers and walk results matches VA bits 63:39 (RP-1), which covers
-       such a result while it is held.
+       such a result while it is held, and the walker restarts or marks a
+       walk that read a 512 GiB leaf on any address scope in that page, so
+       no request merges into it after the fence.
      - ``top_fence_512g_leaf``, and a 512 GiB leaf in the
        ``fence_arrays`` proof
    * - RP-3
      - The bound is stated for every answer that comes from an L2 hit,
-       from T. With shared IDs, core 1 walks page P (ASID 3) and promotes
+       from T. With shared IDs, core 1 walks the 4 KiB page P (ASID 3) and promotes
        it into slice s at about T+10. Core 0 accepts a load of P at T with
        no older request waiting (n = 0). Its lookup at T+2 misses, because
        the fill has not landed, and it walks. The walk returns at T+400 in
