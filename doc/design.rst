@@ -314,7 +314,8 @@ to update (see A/D update). The
 access checks (privilege, U, SUM, MXR, R, W, X) are made per waiter by the
 miss handler on the leaf's permissions, because one walk serves waiters of
 different access types and privileges. A 512 GiB leaf is split to the 1 GiB
-page that holds the address.
+page that holds the address, and the result is marked as such (see 512 GiB
+pages below).
 
 Nested walks
 ~~~~~~~~~~~~
@@ -676,12 +677,15 @@ The admission cycle belongs to the third case because a lookup that takes
 a free entry is admitted in the cycle its key is written, when the entry's
 own key match still reads the old key.
 
-A scope covers the key when it matches the entry's 4 KiB VPN taken as a
-1 GiB page, with the entry's context and G clear. This is the probe the
-miss handler already uses for held results and faults. Every entry a slice
-can return for the key lies inside that page and has that context, so a
-scope that misses the probe misses the answer. The match is made once per
-entry for the scope of the cycle, and it serves the held results, the
+A scope covers the key when it matches the entry's 4 KiB VPN taken over its
+whole 512 GiB region (VA bits 63:39, VPN bits 35:27), with the entry's
+context and G clear. This is exactly the rule by which a scope touches a
+request in the interface specification. Every entry a slice can return for
+the key, and every result a walk can bring, lies inside that region and has
+that context, so a scope that misses the probe misses the answer. The probe
+replaces the match of the held translation, which it contains, and it is
+needed at this width for the 512 GiB pages below. The match is made once
+per entry for the scope of the cycle, and it serves the held results, the
 covered bits, the receipt check and the walk results.
 
 For example, a lookup of ASID 3 is admitted in cycle 100 and its answer
@@ -709,15 +713,35 @@ is the only thing to check. When a scope arrives in A+5 itself, the insert
 is still older than the epoch the shadow buffer adopts and is dropped there,
 and the request is answered at T+8 all the same.
 
-Walk results follow the same rule at their arrival. The scheduler restarts
-every walk a scope covers and marks a finished result that one covers, so
-the marked result reaches the core with a stale epoch. A result is dropped
-when it is stale, when its walk was abandoned, or when a scope applied at
-the core in its arrival cycle covers the key, and no longer for any other
-scope of that cycle. A result kept past such a scope keeps the walker's
-epoch, so its shadow insert is older than the shadow buffer's new epoch and
-is dropped there. Its walk-cache fills, which that scope may cover, never
-reach a cache, and the request is still answered from the miss entry.
+Walk results follow the same rule. The scheduler restarts every walk a
+scope covers and marks a finished result that one covers, so the marked
+result keeps its old epoch. A result is registered as it leaves the
+contexts, carrying the walker's epoch of that cycle, and reaches the miss
+handlers in the next cycle. The walker sits at depth 3 and the cores at
+depth 4, so the walker applies every scope exactly one cycle before the
+cores. In the arrival cycle the core's registered epoch is therefore the
+one it held at the end of the departure cycle, and an unmarked result
+carries at least that epoch. The miss handler drops a result in three
+cases:
+
+#. Its walk was abandoned (``dropped``).
+#. Its epoch is older than the core's registered epoch. This is a marked
+   result, or one that a lagging walker sent.
+#. A scope applied at the core in the arrival cycle covers the key. This is
+   the one scope an unmarked result can have missed, because the walker
+   applied it in the departure cycle.
+
+This is the treatment of slice answers with a transit of one cycle, so the
+covered bit reduces to the check in the arrival cycle. No other scope of
+that cycle drops a result. A result kept past such a scope keeps the
+walker's epoch, so its shadow insert is older than the shadow buffer's new
+epoch and is dropped there. Its walk-cache fills, which that scope may
+cover, never reach a cache, and the request is still answered from the miss
+entry. The cluster bench asserts that no core's epoch is ever ahead of the
+walker's epoch of the cycle before, because a walker that lagged would turn
+the second case into a drop for any scope. In the formal configuration the
+walker and the cores sit at the same depth, so there a result that leaves
+in the cycle of any scope is dropped. That costs progress only.
 
 With these rules a scope that does not cover the key never sends an entry
 back to its lookup, whether the entry holds a lookup in flight, a walk
@@ -743,9 +767,13 @@ The changes are these:
      - the three drop cases, with the delay line of the core epoch
    * - ``gdt_miss_result``
      - a walk result is dropped by a scope of its arrival cycle only when
-       the scope covers the key of its targets
+       the scope covers the key of its targets, and a 512 GiB result is
+       never a shadow insert
    * - ``gdt_miss_handler``
      - the shadow insert of an L2 hit carries the core's epoch
+   * - ``gdt_walker``, ``gdt_walk_results``
+     - the ``huge`` bit of a 512 GiB leaf, carried in ``walk_end_t`` and
+       ``walk_rsp_t``
 
 The cluster bench asserts that no slice's epoch is ever behind a core's,
 reading both through the verification hooks below.
@@ -757,6 +785,30 @@ key drop it. An arrival in the cycle the core applies a scope is checked
 against that scope, which the Murphi model allows in place of the
 comparison with the new epoch. A kept answer may move to the core's epoch,
 and a kept walk result may not, because its fills were not checked.
+
+512 GiB pages
+~~~~~~~~~~~~~
+
+A 512 GiB leaf (an Sv48 leaf at level 3, or a guest walk whose combined
+page is at level 3) is never cached. A level field of two bits and the
+address probes of the L1s and slices stop at 1 GiB, so a 1 GiB part of such
+a page held in any array would survive an address fence at another part of
+the same page. For example, under ASID 3 a level-3 leaf maps VA 0 to
+512 GiB and core 0 holds the part at 0x4000_0000. SFENCE.VMA with
+rs1 = 0x8000_0000 and rs2 = 3 orders that leaf for every address of the
+page, but it would miss the entry.
+
+The walker sets ``huge`` in the result of such a leaf, and the miss handler
+answers the waiters of its targets from the entry without a shadow insert,
+so no L1, slice or walk cache receives anything from that walk. A later
+request to the page walks again. While the entry holds the result, the
+512 GiB probe above sends it back to its lookup on any address scope in the
+page. The walker already judges a walk at the level of its next read, or of
+its leaf once it has finished, so a scope anywhere in the 512 GiB page
+restarts a walk that may still read a level-3 leaf and marks a finished
+one. A G-stage leaf at level 3 is kept in the GPA record at that level, and
+HFENCE.GVMA removes every guest entry of its VMID whatever the address, so
+the G-stage side needs nothing new.
 
 Epochs are eight bits and compared modulo 256, so nothing may be in transit
 across more than 127 scopes. Queues between leaves are a few entries deep and

@@ -231,8 +231,11 @@ with R clear, or any of bits 63 to 54 set (no Svnapot or Svpbmt), when a
 non-leaf PTE has D, A or U set, when level 0 holds a non-leaf, or when a leaf
 is a misaligned superpage. A leaf with A clear, or D clear for a store, AMO
 or HSV, is a page fault while ``CTRL.AD_HARDWARE`` is clear and is updated
-while it is set (see A/D update below). A 512 GiB leaf is legal and
-translates as its 1 GiB part.
+while it is set (see A/D update below). A 512 GiB leaf is legal. Its
+translation is never held in a TLB or the shadow buffer, so every request to
+a 512 GiB page waits for a walk and is answered as a walk answer. This holds
+for a guest page when both stages end at level 3, or when vsatp is Bare and
+the G-stage leaf is at level 3.
 
 A nested walk (V = 1) runs the VS-stage in guest physical space. Every
 VS-stage table address (the vsatp root and each non-leaf PPN) and finally the
@@ -534,12 +537,16 @@ address. For example, SFENCE.VMA with rs1 = 0x4000_0000 and rs2 = 3 touches
 a host load of 0x7f00_1000 under ASID 3, but not the same load under ASID 4
 and no guest request, and HFENCE.VVMA never touches a host request.
 
-A scope that touches a request can overtake its lookup: the requesting core
-applies the scope between the slice's admission of the lookup and the
-arrival of its answer. The answer is then dropped and the lookup presented
-again, as under Answers. It can also send an older request of the same core
-back to its L2 lookup once. A scope that touches neither the request nor
-any older request of its core does neither, and it delays the request only
+A scope that touches a request can overtake its lookup. Take a lookup that
+the slice admits in cycle A. When the requesting core applies a touching
+scope in one of the cycles A+1 to A+5, the slice answer is dropped and the
+lookup presented again, as under Answers. A scope applied in cycle A or
+earlier, or in A+6 or later, never does this. The cycle a core applies a
+scope is not seen at the ports, so a model can only count every touching
+fence in flight during the lookup as a possible drop, and the bound below
+does so. A touching scope can also send an older request of the same core
+back to its L2 lookup once. A scope that touches neither the request nor any
+older request of its core does neither, and it delays the request only
 through the probe or the sweep it starts in a slice, which k counts.
 
 Every answer that comes from an L2 hit is sent by
@@ -554,14 +561,18 @@ whether or not a slice sweeps during the wait. The symbols are:
    * - symbol
      - meaning
    * - T
-     - the cycle the request was accepted
+     - the cycle the request was accepted, or, when its miss went back to
+       its L2 lookup after a walk (a dropped walk result or a held one that
+       a scope covered), two cycles before the first presentation after the
+       last such return
    * - n
-     - older requests of the same core that were accepted before T, were not
-       answered on the hit lane and had no answer by T, counted up to 7
+     - older requests of the same core that wait for an L2 answer in some
+       cycle from T to the answer, whenever they were accepted, counted up
+       to 7
    * - c
-     - fences, local or remote, whose scope touches the request or an older
-       request of the same core that had no answer by T, and which are in
-       flight in some cycle from T to the answer
+     - fences, local or remote, whose scope touches the request or one of
+       the older requests counted in n, and which are in flight in some
+       cycle from T to the answer
    * - W
      - the longest wait of one presentation at a sweeping slice
 
@@ -580,6 +591,12 @@ cycles before, so each such scope adds at most W and the six cycles of the
 lost pipeline. Older requests that one scope sends back to their lookups
 present once more each ahead of this one, which costs at most four windows
 each, less than W together.
+
+A request that went back to its lookup after a walk has, from its
+acceptance, the latency of a walk answer, and only the part from the T above
+is bounded here. For example, a request that walks, whose walk result a
+touching fence drops, and whose repeated lookup then hits, is answered by
+the bound counted from two cycles before that repeated lookup.
 
 With c = 0 the bound is T + 8 + W, so k is at most 10 + 40 * (n + 1): T+108
 and k = 50 when the request is its core's only waiting lookup, T+668 and
