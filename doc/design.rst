@@ -772,7 +772,7 @@ The changes are these:
    * - ``gdt_miss_handler``
      - the shadow insert of an L2 hit carries the core's epoch
    * - ``gdt_walker``, ``gdt_walk_results``
-     - the ``huge`` bit of a 512 GiB leaf, carried in ``walk_end_t`` and
+     - the ``huge_leaf`` bit of a 512 GiB leaf, carried in ``walk_end_t`` and
        ``walk_rsp_t``
 
 The cluster bench asserts that no slice's epoch is ever behind a core's,
@@ -790,16 +790,16 @@ and a kept walk result may not, because its fills were not checked.
 ~~~~~~~~~~~~~
 
 A 512 GiB leaf (an Sv48 leaf at level 3, or a guest walk whose combined
-page is at level 3) is never cached. A level field of two bits and the
-address probes of the L1s and slices stop at 1 GiB, so a 1 GiB part of such
-a page held in any array would survive an address fence at another part of
-the same page. For example, under ASID 3 a level-3 leaf maps VA 0 to
+page is at level 3) is never cached. The arrays hold pages of at most
+1 GiB and match fences at that size, so a 1 GiB part of such a page held in
+any array would survive an address fence at another part of the same page. For example, under ASID 3 a level-3 leaf maps VA 0 to
 512 GiB and core 0 holds the part at 0x4000_0000. SFENCE.VMA with
 rs1 = 0x8000_0000 and rs2 = 3 orders that leaf for every address of the
 page, but it would miss the entry.
 
-The walker sets ``huge`` in the result of such a leaf, and the miss handler
-answers the waiters of its targets from the entry without a shadow insert,
+The walker sets ``huge_leaf`` in the result of such a leaf, and the miss
+handler answers the waiters of its targets from the entry without a shadow
+insert,
 so no L1, slice or walk cache receives anything from that walk. A later
 request to the page walks again. While the entry holds the result, the
 512 GiB probe above sends it back to its lookup on any address scope in the

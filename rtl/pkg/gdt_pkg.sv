@@ -579,6 +579,7 @@ package gdt_pkg;
     logic   g;
     logic     update;
     ad_kind_e ad_kind;
+    logic     huge_leaf;      // 512 GiB leaf, never cached
   } walk_end_t;
 
   // A walk's cause is a kind only (CauseLoadPage, CauseLoadGuestPage or
@@ -598,6 +599,7 @@ package gdt_pkg;
     epoch_t     epoch;
     logic       update;      // stopped at a PTE that needs A or D, no translation
     ad_kind_e   ad_kind;
+    logic       huge_leaf;        // from a 512 GiB leaf, answered but never cached
   } walk_rsp_t;
 
   // Walk helpers

@@ -144,6 +144,7 @@ module gdt_walk_results
     send_rsp.epoch         = ctx_epoch_i[send_idx];
     send_rsp.update        = !ctx_drop_i[send_idx] && !result.fault && result.update;
     send_rsp.ad_kind       = result.ad_kind;
+    send_rsp.huge_leaf          = result.huge_leaf;
     send_rsp.fills.valid   = send_rsp.dropped || send_rsp.fault || send_rsp.update ? '0 :
                              fill_valid_q[send_idx];
     send_rsp.fills.entry   = fill_q[send_idx];

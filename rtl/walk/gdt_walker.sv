@@ -179,6 +179,7 @@ module gdt_walker
       leaf.vs_bare = info.mode == SatpBare;
       leaf.g       = state.any_global;
       leaf.gpa     = state.gpa;
+      leaf.huge_leaf    = combined_level == 2'd3;
     end else begin
       leaf.level = entry_level(state.vs_level);
       leaf.ppn   = page_ppn & ~level_low_ppn(entry_level(state.vs_level));
@@ -186,6 +187,7 @@ module gdt_walker
       leaf.gperm = info.virt ? '1 : '0;
       leaf.g     = state.any_global || pte_g;
       leaf.gpa   = info.virt ? final_gpa : '0;
+      leaf.huge_leaf  = state.vs_level == 2'd3;
     end
   end
 
