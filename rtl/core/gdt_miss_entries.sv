@@ -5,8 +5,8 @@
 // answers only the waiters it refuses, and the entry then parks without a
 // walk until one of its waiters reaches the retire pointer and sends the
 // commit walk. A commit walk belongs to that one waiter. An entry is freed
-// as soon as no live waiter is left, and a scope that covers a held result
-// sends it back to the lookup.
+// as soon as no live waiter is left, and a scope that covers the key's
+// 512 GiB region sends a held result back to the lookup.
 module gdt_miss_entries
   import gdt_pkg::*;
 #(
@@ -74,7 +74,8 @@ module gdt_miss_entries
 
   output logic [Entries-1:0] due_o,  // a waiting lookup may present this cycle
   output logic [Entries-1:0] retry_next_o,  // due next cycle, unless this cycle's squash frees it
-  output logic [Entries-1:0] poison_o,
+  output logic [Entries-1:0] covered_o,  // a covering scope came since the lookup was admitted
+  output logic [Entries-1:0] key_scope_o,  // this cycle's scope covers the key, apply or not
   output logic [Entries-1:0] older_than_o[Entries],  // [e][i]: i was allocated before e
 
   // key and result
@@ -109,8 +110,8 @@ module gdt_miss_entries
   // a lookup that waits presents again only on every second cycle from T+2.
   logic [Entries-1:0] due_q;
   logic [Entries-1:0] due_d;
-  logic [Entries-1:0] poison_q;
-  logic [Entries-1:0] poison_d;
+  logic [Entries-1:0] covered_q;
+  logic [Entries-1:0] covered_d;
   logic [Entries-1:0] older_q  [Entries];   // [i][j]: i was allocated before j
   logic [Entries-1:0] older_d  [Entries];
   logic [Entries-1:0] commit_q;
@@ -126,7 +127,7 @@ module gdt_miss_entries
   logic [Entries-1:0] implicit_q;
   logic [Entries-1:0] update_q;
   ad_kind_e           ad_kind_q  [Entries];
-  logic [Entries-1:0] in_scope;
+  logic [Entries-1:0] key_scope;
   logic               walk_update;
 
   assign walk_update = walk_rsp_i.update && !walk_rsp_i.fault;
@@ -148,20 +149,22 @@ module gdt_miss_entries
     end
   end
 
-  // A fault carries no page size, so it is judged as if it covered a whole
-  // 1 GiB region of its key, which is the widest match.
+  // Key match. The probe spans the key's 512 GiB region with G clear, which
+  // contains every translation or fault the entry can hold, a 512 GiB leaf
+  // included, so the held result needs no compare of its own.
+  localparam int unsigned RegionLsb = 3 * WalkIndexWidth;
+
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       tlb_entry_t probe;
-      probe         = '0;
-      probe.vpn     = vpn_q[e];
-      probe.level   = Level1G;
-      probe.virt    = ctx_q[e].virt;
-      probe.asid    = ctx_q[e].asid;
-      probe.vmid    = ctx_q[e].vmid;
-      probe.core    = ctx_q[e].core;
-      in_scope[e] = scope_match(inv_scope_i, probe) ||
-                      (!fault_q[e] && scope_match(inv_scope_i, trans_q[e]));
+      probe        = '0;
+      probe.vpn    = {vpn_q[e][VpnWidth-1:RegionLsb], inv_scope_i.vpn[RegionLsb-1:0]};
+      probe.level  = Level4K;
+      probe.virt   = ctx_q[e].virt;
+      probe.asid   = ctx_q[e].asid;
+      probe.vmid   = ctx_q[e].vmid;
+      probe.core   = ctx_q[e].core;
+      key_scope[e] = scope_match(inv_scope_i, probe);
     end
   end
 
@@ -237,7 +240,7 @@ module gdt_miss_entries
         EntAnswer: begin
           if (!(|live_next)) begin
             state_d[e] = EntFree;
-          end else if (inv_apply_i && in_scope[e]) begin
+          end else if (inv_apply_i && key_scope[e]) begin
             state_d[e]      = EntLookup;
             pending_clear_o = pending_clear_o | member_i[e];
           end else if (update_q[e] && !(|(live_next & pending_i))) begin
@@ -267,7 +270,10 @@ module gdt_miss_entries
         default: state_d[e] = EntFree;
       endcase
 
-      poison_d[e] = inv_apply_i || (poison_q[e] && !started && !walk_sent);
+      // The admission clears the bit whatever scope comes with it, because
+      // a new entry's key is written in that cycle and the epoch guard of
+      // the slice answer covers it.
+      covered_d[e] = !started && (covered_q[e] || (inv_apply_i && key_scope[e]));
     end
   end
 
@@ -287,7 +293,7 @@ module gdt_miss_entries
         EntSlice:  retry_next_o[e] = held && slice_valid_i && slice_drop_i &&
                                      (slice_index_i == entry_id_t'(e));
         EntWalk:   retry_next_o[e] = held && walk_target_i[e] && walk_drop_i[e];
-        EntAnswer: retry_next_o[e] = held && inv_apply_i && in_scope[e];
+        EntAnswer: retry_next_o[e] = held && inv_apply_i && key_scope[e];
         default:   retry_next_o[e] = 1'b0;
       endcase
       retry_next_o[e] = retry_next_o[e] && !due_q[e];
@@ -297,7 +303,7 @@ module gdt_miss_entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q        <= '0;
-      poison_q     <= '0;
+      covered_q    <= '0;
       update_q     <= '0;
       commit_q     <= '0;
       for (int unsigned e = 0; e < Entries; e++) begin
@@ -307,7 +313,7 @@ module gdt_miss_entries
     end else begin
       state_q      <= state_d;
       due_q        <= due_d;
-      poison_q     <= poison_d;
+      covered_q    <= covered_d;
       older_q      <= older_d;
       if (slice_answer_i) update_q[slice_index_i] <= 1'b0;
       if (walk_load_i) commit_q[walk_index_i] <= walk_commit_i;
@@ -342,7 +348,8 @@ module gdt_miss_entries
   end
 
   assign due_o        = due_q;
-  assign poison_o     = poison_q;
+  assign covered_o    = covered_q;
+  assign key_scope_o  = key_scope;
   assign vpn_o        = vpn_q;
   assign ctx_o        = ctx_q;
   assign needs_d_o    = needs_d_q;
@@ -416,6 +423,11 @@ module gdt_miss_entries
       state_q[e] != EntPark && state_d[e] == EntPark |->
         update_q[e] || (walk_target_i[e] && walk_update));
     // a commit walk keeps exactly the waiters it was sent with
+    a_key_covers_result :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[e] == EntAnswer && !fault_q[e] && scope_match(
+      inv_scope_i, trans_q[e]
+    ) |-> key_scope[e]);
     a_commit_no_new_member :
     assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o[e] && $past(
       commit_o[e]

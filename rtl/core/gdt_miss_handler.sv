@@ -192,7 +192,8 @@ module gdt_miss_handler
   waiter_id_t         ent_commit_waiter [Entries];
   logic [Entries-1:0] ent_due;
   logic [Entries-1:0] ent_retry_next;
-  logic [Entries-1:0] ent_poison;
+  logic [Entries-1:0] ent_covered;
+  logic [Entries-1:0] ent_key_scope;
   logic [Entries-1:0] ent_older_than [Entries];   // [e][i]: i was allocated before e
   vpn_t               ent_vpn      [Entries];
   tlb_ctx_t           ent_ctx      [Entries];
@@ -275,7 +276,8 @@ module gdt_miss_handler
     .commit_waiter_o (ent_commit_waiter),
     .due_o           (ent_due),
     .retry_next_o    (ent_retry_next),
-    .poison_o        (ent_poison),
+    .covered_o       (ent_covered),
+    .key_scope_o     (ent_key_scope),
     .older_than_o    (ent_older_than),
     .vpn_o           (ent_vpn),
     .ctx_o           (ent_ctx),
@@ -366,7 +368,8 @@ module gdt_miss_handler
     .due_i           (ent_due),
     .retry_next_i    (ent_retry_next),
     .live_next_i     (wt_live_next),
-    .poison_i        (ent_poison),
+    .covered_i       (ent_covered),
+    .key_scope_i     (ent_key_scope),
     .older_than_i    (ent_older_than),
     .vpn_i           (ent_vpn),
     .ctx_i           (ent_ctx),
@@ -418,6 +421,7 @@ module gdt_miss_handler
     .walk_rsp_i      (walk_rsp_i),
     .epoch_i         (epoch_i),
     .inv_apply_i     (inv_apply_i),
+    .key_scope_i     (ent_key_scope),
     .vpn_i           (ent_vpn),
     .member_i        (wt_member),
     .access_i        (wt_access),
@@ -513,7 +517,7 @@ module gdt_miss_handler
     .slice_id_i        (slice_hash(ent_vpn[slice_entry])),
     .slice_set_i       (slc_rsp_i.set),
     .slice_way_i       (slc_rsp_i.way),
-    .slice_epoch_i     (slc_rsp_i.epoch),
+    .slice_epoch_i     (epoch_i),
     .walk_valid_i      (walk_success),
     .walk_waiters_i    (walk_waiters),
     .walk_entry_i      (walk_rsp_i.entry),

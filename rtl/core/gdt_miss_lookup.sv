@@ -1,7 +1,8 @@
 // L2 lookups of the miss handler. Entries waiting to present go oldest first
 // on their own parity, a new miss is presented only when none waits, and
-// each slice answer is judged against the live waiters of its entry. The
-// bank-conflict count of the cycle is formed here too.
+// each slice answer is judged against the scopes that overtook it and the
+// live waiters of its entry. The bank-conflict count of the cycle is formed
+// here too.
 module gdt_miss_lookup
   import gdt_pkg::*;
 #(
@@ -21,7 +22,8 @@ module gdt_miss_lookup
   input logic     [Entries-1:0] due_i,
   input logic     [Entries-1:0] retry_next_i,
   input logic     [Waiters-1:0] live_next_i [Entries],
-  input logic     [Entries-1:0] poison_i,
+  input logic     [Entries-1:0] covered_i,
+  input logic     [Entries-1:0] key_scope_i,
   input logic     [Entries-1:0] older_than_i[Entries],
   input vpn_t                   vpn_i       [Entries],
   input tlb_ctx_t               ctx_i       [Entries],
@@ -138,8 +140,8 @@ module gdt_miss_lookup
   assign admit_o              = slc_req_valid_o && slc_req_ready_i;
 
   // Every candidate beyond the admitted one lost its presentation cycle. A
-  // slice answer that a fence overtook sends its lookup back to be presented
-  // again, which costs it three presentation cycles.
+  // slice answer that a covering scope overtook sends its lookup back to be
+  // presented again, which costs it three presentation cycles.
   logic slice_repeat;
 
   // The slice's ready comes back late, so the count of candidates and the
@@ -197,9 +199,26 @@ module gdt_miss_lookup
     .index_o(oldest)
   );
 
+  // Core epoch of the admission cycle, scope included. The slice's fixed
+  // latency lines the last stage up with the answer.
+  localparam int unsigned EpochDelay = 4;
+
+  epoch_t admit_epoch_q[EpochDelay];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < EpochDelay; i++) admit_epoch_q[i] <= '0;
+    end else begin
+      admit_epoch_q[0] <= epoch_i;
+      for (int unsigned i = 1; i < EpochDelay; i++) admit_epoch_q[i] <= admit_epoch_q[i-1];
+    end
+  end
+
+  // drop cases
   assign slice_index_o  = entry_id_t'(slc_rsp_i.miss);
-  assign slice_drop_o   = epoch_stale(slc_rsp_i.epoch, epoch_i) ||
-                          poison_i[slice_index_o] || inv_apply_i;
+  assign slice_drop_o   = epoch_stale(slc_rsp_i.epoch, admit_epoch_q[EpochDelay-1]) ||
+                          covered_i[slice_index_o] ||
+                          (inv_apply_i && key_scope_i[slice_index_o]);
   assign slice_usable_o = slc_rsp_i.hit && ((live_of_i[slice_index_o] & ~usable) == '0);
   assign primary_found  = oldest_found && !squash_i[oldest];
   assign slice_waiter_o = oldest;

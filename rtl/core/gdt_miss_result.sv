@@ -1,7 +1,8 @@
 // Walk results of the miss handler. A result names its target entries and
-// is dropped for all of them or none. A translation goes to the shadow
-// buffer. An update outcome is judged for every waiter with ad_verdict, and
-// the waiters it refuses are answered while the others wait for the update.
+// is dropped for each of them by the scopes that cover its key. A
+// translation goes to the shadow buffer unless it comes from a 512 GiB leaf.
+// An update outcome is judged for every waiter with ad_verdict, and the
+// waiters it refuses are answered while the others wait for the update.
 module gdt_miss_result
   import gdt_pkg::*;
 #(
@@ -15,6 +16,8 @@ module gdt_miss_result
   input walk_rsp_t walk_rsp_i,
   input epoch_t    epoch_i,
   input logic      inv_apply_i,
+
+  input logic [Entries-1:0] key_scope_i,
 
   input vpn_t                  vpn_i   [Entries],
   input logic    [Waiters-1:0] member_i[Entries],
@@ -32,23 +35,23 @@ module gdt_miss_result
   output slice_id_t               slice_o
 );
 
-  // Walk results are judged by epoch alone, unlike slice answers. The
-  // scheduler restarts every walk a scope covers, so a result whose walk saw
-  // a fence is still good, and dropping it would starve any walk that takes
-  // longer than the time between fences.
-  logic drop;
+  // A result left the walker one cycle ago with the walker's epoch, and the
+  // walker applies every scope one cycle before the core. It is stale
+  // against the core's registered epoch only when the walker marked it, and
+  // the scope the core applies now is the one it may have missed.
+  logic stale;
 
-  assign drop = walk_rsp_i.dropped || inv_apply_i || epoch_stale(walk_rsp_i.epoch, epoch_i);
+  assign stale = walk_rsp_i.dropped || epoch_stale(walk_rsp_i.epoch, epoch_i);
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       target_o[e] = walk_rsp_valid_i && walk_rsp_i.targets[CoreId][e];
-      drop_o[e]   = drop;
+      drop_o[e]   = stale || (inv_apply_i && key_scope_i[e]);
     end
   end
 
   assign success_o = walk_rsp_valid_i && !walk_rsp_i.fault && !walk_rsp_i.update &&
-                     (|(target_o & ~drop_o));
+                     !walk_rsp_i.huge_leaf && (|(target_o & ~drop_o));
 
   // Every waiter is judged, and the entry table keeps only the live ones
   // of its targets.

@@ -38,6 +38,10 @@ module tb_miss_ad;
   tlb_entry_t  slice_hits [vpn_t];   // pages the slice holds, else it misses
   int          answer_cycle [int];
   bit          refuse_at [int];      // cycles in which the slice refuses a lookup
+  scope_t      scope_at [int];       // scopes the core applies, by cycle
+  epoch_t      epoch_at [int];       // the core's registered epoch from this cycle on
+  epoch_t      slice_epoch;          // epoch the slice labels its answers with
+  int          conflicts_total;
 
   // Lookups that wait to be presented, in the order they arrived. A miss is
   // presented at T+2 and then every second cycle, the oldest waiting lookup
@@ -95,6 +99,7 @@ module tb_miss_ad;
       lookups++;
     end
     if (shadow_ins_valid) shadow_seen.push_back(shadow_ins);
+    conflicts_total += int'(conflict_count);
     @(posedge clk);
     #1;
     cycle++;
@@ -109,6 +114,11 @@ module tb_miss_ad;
     slc_req_ready    = !refuse_at.exists(cycle);
     slc_rsp_valid  = 1'b0;
     slc_rsp        = '0;
+    if (scope_at.exists(cycle)) begin
+      inv_apply = 1'b1;
+      inv_scope = scope_at[cycle];
+    end
+    if (epoch_at.exists(cycle)) epoch = epoch_at[cycle];
     if (slice_due.size() > 0 && slice_due[0] == cycle) begin
       vpn_t vpn;
       void'(slice_due.pop_front());
@@ -117,6 +127,7 @@ module tb_miss_ad;
       slc_rsp.core  = core_id_t'(CoreId);
       slc_rsp.miss  = slice_miss.pop_front();
       slc_rsp.hit   = slice_hits.exists(vpn);
+      slc_rsp.epoch = slice_epoch;
       if (slc_rsp.hit) slc_rsp.entry = slice_hits[vpn];
     end
   endtask
@@ -881,6 +892,196 @@ module tb_miss_ad;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Scopes that overtake L2 answers and walk results
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    ScopeSamePage,
+    ScopeSameRegion,
+    ScopeOtherAsid,
+    ScopeOtherRegion
+  } scope_case_e;
+
+  function automatic scope_t case_scope(scope_case_e kind, int page);
+    scope_t scope;
+    scope      = '0;
+    scope.kind = ScopeAddrAsid;
+    scope.vpn  = page_vpn(page);
+    scope.asid = asid_t'(16'h0042);
+    case (kind)
+      ScopeSameRegion: begin
+        scope.kind = ScopeAddr;
+        scope.vpn  = page_vpn(page) ^ vpn_t'(1 << 18);
+      end
+      ScopeOtherAsid: scope.asid = asid_t'(16'h0043);
+      ScopeOtherRegion: begin
+        scope.kind = ScopeAddr;
+        scope.vpn  = page_vpn(page) ^ vpn_t'(1 << 27);
+      end
+      default: ;
+    endcase
+    return scope;
+  endfunction
+
+  // One load that hits the slice, admitted in cycle A, with a scope applied
+  // at the core in A + offset. Scopes in the 512 GiB region of the key and
+  // in A+1 to A+5 drop the answer, which is presented again in A+6 and
+  // answered at T+14 with three conflicts, and every other answer comes at
+  // T+8. An epoch change, when asked for, comes with the scope, and the
+  // slice labels its answer with the old epoch.
+  task automatic cover_case(int page, rob_idx_t rob, scope_case_e kind, int offset,
+                            bit new_epoch);
+    int      admit;
+    int      first_conflicts;
+    bit      covers;
+    bit      drop;
+    epoch_t  old_epoch;
+    scope_t  scope;
+    string   what;
+    old_epoch = epoch;
+    scope     = case_scope(kind, page);
+    covers    = kind inside {ScopeSamePage, ScopeSameRegion};
+    what      = $sformatf("%s at A%s%0d%s", kind.name(), offset < 0 ? "-" : "+",
+                          offset < 0 ? -offset : offset, new_epoch ? " with a new epoch" : "");
+    slice_hits[page_vpn(page)] = leaf(page, 1'b0, PermRead, '0);
+    slice_epoch = old_epoch;
+    if (offset < 0) begin
+      inv_apply = 1'b1;
+      inv_scope = scope;
+      if (new_epoch) epoch_at[cycle + 1] = old_epoch + 1'b1;
+      step();
+    end
+    admit = cycle;
+    if (offset == 0) begin
+      inv_apply = 1'b1;
+      inv_scope = scope;
+    end else if (offset > 0) begin
+      scope_at[admit + offset] = scope;
+    end
+    if (new_epoch && offset >= 0) epoch_at[admit + offset + 1] = old_epoch + 1'b1;
+    first_conflicts = conflicts_total;
+    shadow_seen.delete();
+    present(page, 1'b0, rob, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h0c8);
+    // the slice takes the new epoch before a repeated lookup reads it
+    steps(4);
+    slice_epoch = epoch_at.exists(admit + offset + 1) ? epoch_at[admit + offset + 1] : old_epoch;
+    steps(16);
+    drop = (covers && offset >= 1 && offset <= 5) || (new_epoch && offset <= 0);
+    expect_answer(rob, CauseNone, pa_of(page, 12'h0c8), '0);
+    if (answer_cycle.exists(int'(rob)) &&
+        answer_cycle[int'(rob)] != admit + (drop ? 12 : 6)) begin
+      fail($sformatf("%s: answered in A+%0d, expected A+%0d", what,
+                     answer_cycle[int'(rob)] - admit, drop ? 12 : 6));
+    end
+    if (conflicts_total - first_conflicts != (drop ? 3 : 0)) begin
+      fail($sformatf("%s: %0d conflicts, expected %0d", what, conflicts_total - first_conflicts,
+                     drop ? 3 : 0));
+    end
+    // a kept answer's insert carries the core's epoch of its arrival
+    if (shadow_seen.size() != 1) begin
+      fail($sformatf("%s: %0d shadow inserts", what, shadow_seen.size()));
+    end else if (shadow_seen[0].epoch != epoch) begin
+      fail($sformatf("%s: insert epoch %0d, core epoch %0d", what, shadow_seen[0].epoch, epoch));
+    end
+    $display("%s: answered at A+%0d", what, answer_cycle[int'(rob)] - admit);
+    retire_ptr = rob + 1'b1;
+    steps(2);
+    slice_epoch = epoch;
+    expect_all_free();
+  endtask
+
+  task automatic test_l2_fence_cover();
+    int rob;
+    rob = 1;
+    retire_ptr = rob_idx_t'(rob);
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int offset = -1; offset <= 6; offset++) begin
+        // a covering scope meets a held answer in A+6, which is the held case
+        if (kind <= ScopeSameRegion && offset == 6) continue;
+        cover_case(40 + rob, rob_idx_t'(rob), scope_case_e'(kind), offset, 1'b0);
+        rob++;
+      end
+    end
+    // the epoch guard: a scope that the slice missed, up to the admission
+    // cycle, drops the answer whatever it covers, and a later one does not
+    for (int offset = -1; offset <= 2; offset++) begin
+      cover_case(40 + rob, rob_idx_t'(rob), ScopeOtherRegion, offset, 1'b1);
+      rob++;
+    end
+  endtask
+
+  // A load that misses the slice walks, and its result arrives in cycle R.
+  // A scope the core applies in R drops the result only when it covers the
+  // key, and a result older than the core's registered epoch is dropped
+  // whatever the scope. A dropped result sends the load back to its lookup,
+  // which misses again and walks.
+  task automatic transit_case(int page, rob_idx_t rob, scope_case_e kind, bit scope_now,
+                              bit marked, bit huge_leaf);
+    walk_req_t req;
+    walk_rsp_t rsp;
+    bit        drop;
+    int        first_walks;
+    string     what;
+    what = $sformatf("%s%s%s", scope_now ? kind.name() : "no scope", marked ? ", marked" : "",
+                     huge_leaf ? ", 512 GiB leaf" : "");
+    shadow_seen.delete();
+    first_walks = walk_reqs.size();
+    present(page, 1'b0, rob, AccLoad, PrivS, 1'b0, 1'b0, 1'b0, 12'h0c8);
+    next_walk(20, req);
+    check_plain_req(req, page);
+    steps(3);
+    rsp = translation_rsp(leaf(page, 1'b0, PermRead, '0), '0);
+    rsp.epoch = marked ? epoch - 1'b1 : epoch;
+    rsp.huge_leaf = huge_leaf;
+    if (scope_now) begin
+      inv_apply = 1'b1;
+      inv_scope = case_scope(kind, page);
+      epoch_at[cycle + 1] = epoch + 1'b1;
+      slice_epoch         = epoch + 1'b1;
+    end
+    walk_result(req, rsp);
+    drop = marked || (scope_now && kind inside {ScopeSamePage, ScopeSameRegion});
+    if (drop) begin
+      next_walk(30, req);
+      check_plain_req(req, page);
+      steps(3);
+      rsp       = translation_rsp(leaf(page, 1'b0, PermRead, '0), '0);
+      rsp.epoch = epoch;
+      walk_result(req, rsp);
+    end
+    steps(4);
+    expect_answer(rob, CauseNone, pa_of(page, 12'h0c8), '0);
+    if (walk_reqs.size() - first_walks != (drop ? 2 : 1)) begin
+      fail($sformatf("%s: %0d walks, expected %0d", what, walk_reqs.size() - first_walks,
+                     drop ? 2 : 1));
+    end
+    if (shadow_seen.size() != ((huge_leaf && !drop) ? 0 : 1)) begin
+      fail($sformatf("%s: %0d shadow inserts", what, shadow_seen.size()));
+    end
+    $display("%s: %0d walks", what, walk_reqs.size() - first_walks);
+    retire_ptr = rob + 1'b1;
+    steps(2);
+    expect_all_free();
+  endtask
+
+  task automatic test_walk_fence_transit();
+    int rob;
+    rob = 1;
+    retire_ptr = rob_idx_t'(rob);
+    for (int kind = 0; kind < 4; kind++) begin
+      transit_case(60 + rob, rob_idx_t'(rob), scope_case_e'(kind), 1'b1, 1'b0, 1'b0);
+      rob++;
+    end
+    transit_case(60 + rob, rob_idx_t'(rob), ScopeSamePage, 1'b0, 1'b1, 1'b0);
+    rob++;
+    transit_case(60 + rob, rob_idx_t'(rob), ScopeOtherAsid, 1'b1, 1'b1, 1'b0);
+    rob++;
+    transit_case(60 + rob, rob_idx_t'(rob), ScopeSamePage, 1'b0, 1'b0, 1'b1);
+    rob++;
+    transit_case(60 + rob, rob_idx_t'(rob), ScopeOtherAsid, 1'b1, 1'b0, 1'b1);
+    rob++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -922,6 +1123,8 @@ module tb_miss_ad;
     lookups         = 0;
     slc_req_ready     = 1'b1;
     retry_watch     = 1'b0;
+    slice_epoch     = '0;
+    conflicts_total = 0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -941,6 +1144,8 @@ module tb_miss_ad;
       "retry_order":      test_retry_order();
       "walk_squash_held": test_walk_squash_held();
       "walk_squash_held_merge": test_walk_squash_held_merge();
+      "l2_fence_cover":   test_l2_fence_cover();
+      "walk_fence_transit": test_walk_fence_transit();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     steps(4);

@@ -675,13 +675,13 @@ module tb_miss_handler
     if (dut.new_merge && !dut.new_squashed) cov_merge++;
     for (int e = 0; e < Cfg.MissEntries; e++) begin
       if (dut.walk_target[e] && dut.walk_drop[e] && (|dut.wt_live_of[e])) cov_walk_repeat++;
-      if (dut.walk_target[e] && dut.ent_poison[e]) cov_poison_drop++;
-      if (dut.ent_answer[e] && inv_apply && dut.u_entries.in_scope[e] && (|dut.wt_live_of[e])) begin
+      if (dut.walk_target[e] && dut.ent_covered[e]) cov_poison_drop++;
+      if (dut.ent_answer[e] && inv_apply && dut.u_entries.key_scope[e] && (|dut.wt_live_of[e])) begin
         cov_scope_repeat++;
       end
     end
     if (slc_rsp_valid && dut.slice_drop && (|dut.wt_live_of[slc_rsp.miss])) cov_slice_repeat++;
-    if (slc_rsp_valid && dut.ent_poison[slc_rsp.miss]) cov_poison_drop++;
+    if (slc_rsp_valid && dut.ent_covered[slc_rsp.miss]) cov_poison_drop++;
     if (dut.u_insert.spare_load) cov_spare++;
     if (dut.new_merge && !dut.new_squashed && !miss_live[dut.merge_pick.index]) cov_late_merge++;
     if (squash_valid && squash_idx == retire_ptr - 1'b1) begin
@@ -713,6 +713,15 @@ module tb_miss_handler
   walk_outcome_e delivered_outcome;
   bit            delivered_live;
 
+  // A scope of the arrival cycle drops a walk result when it covers the
+  // key's 512 GiB region. This bench sends only ScopeAll and ScopeAddr of
+  // the run's own VMID.
+  function automatic bit scope_covers_key(vpn_t vpn);
+    if (!inv_apply) return 1'b0;
+    if (inv_scope.kind == ScopeAll) return 1'b1;
+    return inv_scope.vpn[VpnWidth-1:27] == vpn[VpnWidth-1:27];
+  endfunction
+
   // A live update outcome judges every waiter of its key that arrived before
   // it. A waiter that another result of its key may have answered is left
   // out, because it need not belong to the entry that parks.
@@ -722,7 +731,7 @@ module tb_miss_handler
     bit         update;
     key    = key_name(delivered_job.vpn, delivered_job.asid, delivered_job.needs_d);
     update = delivered_live && delivered_outcome == WalkUpdate && walk_rsp.epoch == epoch &&
-             !inv_apply;
+             !scope_covers_key(delivered_job.vpn);
     if (delivered_job.commit) begin
       if (!delivered_live) cov_ad_commit_dropped++;
       else if (delivered_outcome == WalkUpdate) cov_ad_commit_update++;
