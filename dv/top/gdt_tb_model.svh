@@ -848,8 +848,9 @@ typedef struct {
   vmid_t       vmid;       // hgatp VMID of the fencing core
 } fence_record_t;
 
+// A 512 GiB leaf is ordered by a fence at any address of its page.
 function automatic bit fence_page_hit(vaddr_t a, vaddr_t b, int level, int top_bit);
-  int shift = 12 + 9 * (level > 2 ? 2 : (level < 0 ? 0 : level));
+  int shift = 12 + 9 * (level > 3 ? 3 : (level < 0 ? 0 : level));
   return ((a ^ b) & ((64'd1 << (top_bit + 1)) - 1)) >> shift == 0;
 endfunction
 

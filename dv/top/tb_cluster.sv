@@ -448,4 +448,21 @@ module tb_cluster;
     finish_test();
   end
 
+`ifndef GDT_GATE_LEVEL
+  // Epoch order of the tree. A slice applies every scope no later than the
+  // cores, and the walker exactly one cycle earlier, which the epoch guards
+  // of the miss handler need to keep answers that no scope covers.
+  for (genvar c = 0; c < Cores; c++) begin : g_epoch_order
+    for (genvar s = 0; s < ReleaseCfg.NumSlices; s++) begin : g_slice
+      a_slice_not_behind :
+      assert property (@(posedge clk) disable iff (!rst_ni)
+        !epoch_stale(u_dut.g_slice[s].u_slice.epoch, u_dut.g_core[c].u_core_tlb.epoch_q));
+    end
+    a_walker_ahead :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      !epoch_stale($past(u_dut.u_walk_scheduler.u_fence.epoch_q),
+                   u_dut.g_core[c].u_core_tlb.epoch_q));
+  end
+`endif
+
 endmodule

@@ -796,6 +796,45 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // 512 GiB leaf
+  // ---------------------------------------------------------------------------
+  // Core 0 translates one 1 GiB part of a 512 GiB page twice, the leaf moves,
+  // and an address fence names another 1 GiB part of the same page. The
+  // fence orders the leaf for every address of the page, so only the new
+  // translation is legal after the acknowledgment.
+  task automatic test_fence_512g_leaf();
+    vaddr_t base = 64'h0000_0380_0000_0000;
+    tb_core c0   = env.cores[0];
+    build_tables(16, 0);
+    env.mem.map(env.roots[0], base, paddr_t'(56'h1) << 39, 3, PteLeafRw);
+    reset_cluster();
+    for (int round = 0; round < 6; round++) begin
+      tb_core  cf       = env.cores[round % 2];
+      bit      rs2_zero = round >= 4;
+      vaddr_t  va       = base + 64'(1 + round % 3) * 64'h4000_0000 + 64'(round) * 64'h1000;
+      vaddr_t  fence_va = base + 64'(5 + round) * 64'h4000_0000 + 64'h123;
+      paddr_t  pa       = paddr_t'(round + 2) << 39;
+      tb_instr in;
+      tb_instr fence;
+      in = c0.alloc_mem(va + 8, AccLoad);
+      wait_done(in);
+      tick(20);
+      in = c0.alloc_mem(va + 16, AccLoad);
+      wait_done(in);
+      change_pte(0, base, 3, pa, PteLeafRw);
+      fence = cf.alloc_fence(0, fence_va, rs2_zero, env.asids[0]);
+      wait_done(fence);
+      tick(2);
+      in = c0.alloc_mem(va + 24, AccLoad);
+      wait_done(in);
+      require(in.rsp.cause == CauseNone && in.rsp.pa == (pa | paddr_t'(va[38:0] + 24)),
+              $sformatf("round %0d: stale 512 GiB translation after a fence at %h", round,
+                        fence_va));
+      drain(20000, 20);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   task automatic run_fence_test(string name, output bit found);
     found = 1;
     case (name)
@@ -811,6 +850,7 @@
       "fabric_malformed":    test_fabric_malformed(0, 8);
       "fabric_malformed_inside": test_fabric_malformed(9, fabric.MalformedKinds - 1);
       "fabric_reset":        test_fabric_reset();
+      "fence_512g_leaf":     test_fence_512g_leaf();
       default:               found = 0;
     endcase
   endtask
