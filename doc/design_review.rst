@@ -446,13 +446,18 @@ with it, against the requirements and both specifications.
        reference model written from the interface disagrees on every such
        lookup.
      - major
-     - The miss handler's probe matches VA bits 63:39, the region the
-       interface already names, which RP-2 needs anyway. The interface
-       also names the window exactly: a scope applied at the core in one of
-       the five cycles after the admission.
-     - ``miss_l2_fence_cover_1``: a scope in each cycle from A to A+6, in
-       the same 1 GiB page, in the same 512 GiB region and under another
-       ASID, each with its expected k
+     - The miss handler's probe matches the key's 512 GiB region (VA bits
+       63:39), which is the interface's rule for a scope that touches a
+       request, so the two agree. The interface names the window (a
+       touching scope applied at the core in A+1 to A+5) and says that a
+       model, which cannot see that cycle, counts every touching fence in
+       flight as a possible drop.
+     - ``miss_l2_fence_cover_1``: a scope in each cycle from A-1 to A+6
+       (A+5 for covering ones) in the same 4 KiB page, in another 1 GiB
+       part of the same 512 GiB region, under another ASID and in another
+       region, each with its expected answer cycle and k, and the epoch
+       guard for a scope up to A. The ``drop`` task of the ``fence_miss``
+       proof.
    * - RP-2
      - A 512 GiB leaf is cached as its 1 GiB part, and the L1 compare, the
        slice's address probe (three sets of the address) and the new probe
@@ -466,15 +471,19 @@ with it, against the requirements and both specifications.
        probe, and the kept answer is relabeled with the new epoch. The gap
        in the arrays predates this change.
      - critical
-     - A translation from a 512 GiB leaf answers its waiters from the miss
-       entry and is never inserted into the shadow buffer, so no L1 or
-       slice can hold one. The probe of held results, covered bits,
-       answers and walk results matches VA bits 63:39 (RP-1), which covers
-       such a result while it is held, and the walker restarts or marks a
-       walk that read a 512 GiB leaf on any address scope in that page, so
-       no request merges into it after the fence.
-     - ``top_fence_512g_leaf``, and a 512 GiB leaf in the
-       ``fence_arrays`` proof
+     - The walker marks a result from a 512 GiB leaf (``huge_leaf``), and
+       the miss handler answers its waiters from the entry without a shadow
+       insert, so no L1, slice or walk cache can hold one. The probe of
+       held results matches the 512 GiB region (RP-1). The walker already
+       judges a walk at the level of its next read or its leaf, which is
+       the whole 512 GiB page at level 3, so it restarts or marks such a
+       walk on any address scope in the page. A G-stage leaf at level 3 is
+       kept in the GPA record at its level. The reference model of the
+       cluster bench now covers a 512 GiB leaf by a fence at any address of
+       the page; it had matched only the 1 GiB part.
+     - ``top_fence_512g_leaf`` (fails without the fix: every round answers
+       the old translation from the L1 at T+2), and the 512 GiB cases of
+       ``miss_walk_fence_transit_1``
    * - RP-3
      - The bound is stated for every answer that comes from an L2 hit,
        from T. With shared IDs, core 1 walks the 4 KiB page P (ASID 3) and promotes
@@ -490,8 +499,7 @@ with it, against the requirements and both specifications.
        its lookup after a walk, as if the request had been accepted two
        cycles before that presentation. The interface says that the total
        latency of such a request is that of a walk answer.
-     - ``top_l2_bound_after_walk``, and the L2 bound property of the
-       ``miss_answer`` proof started from such a presentation
+     - no directed test yet (doc/known_issues.rst)
    * - RP-4
      - n and c count only older requests accepted before T, but a core may
        present an older request later. Core 0 accepts load R (ROB 20) at T
@@ -506,7 +514,7 @@ with it, against the requirements and both specifications.
        at any time before the answer, up to 7, and c the fences that touch
        any of them. The worst case (T+668 at c = 0) is unchanged. The old
        text had the same gap.
-     - ``top_sweep_bound_late_older``
+     - no directed test yet (doc/known_issues.rst)
    * - RP-5
      - A walk result is still dropped whenever it is stale, and only the
        arrival cycle is judged by cover. A result that leaves the walker in
@@ -521,14 +529,20 @@ with it, against the requirements and both specifications.
        included, which neither specification states and no assertion
        checks.
      - major
-     - Walk results get the treatment of slice answers: a covered bit set
-       by a covering scope between the result's departure and its arrival,
-       and an epoch guard against the core's epoch of the departure cycle.
-       If the tree does give the walker that lead over a fixed transit, the
-       design states it and the cluster bench asserts it beside the slice
-       assertion instead.
-     - ``miss_walk_fence_transit_1``: a non-covering scope in each cycle
-       of the transit keeps the result, a covering one drops it
+     - The tree gives the walker that lead. The walker (depth 3) applies
+       every scope exactly one cycle before the cores (depth 4), and a
+       result is registered as it leaves and arrives in the next cycle. The
+       core's registered epoch at arrival is then its epoch of the
+       departure cycle, which an unmarked result carries, and the scope
+       the core applies in the arrival cycle is the only one it can have
+       missed. A result is dropped when marked, stale against that epoch,
+       or covered in the arrival cycle, which is the slice-answer rule with
+       a transit of one cycle. The design states the lead, and the cluster
+       bench asserts it for every core beside the slice assertion.
+     - ``miss_walk_fence_transit_1`` (a scope of each kind in the arrival
+       cycle, with a new epoch, and marked results), the ``drop`` task of
+       the ``fence_miss`` proof, ``a_walker_ahead`` and
+       ``a_slice_not_behind`` in every cluster test
 
 We also worked through the following and found them sound. A covering
 scope applied at the core in any cycle from A-1 to A+6 is either filtered

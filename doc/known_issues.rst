@@ -64,8 +64,8 @@ Checks not in CI yet
   lines and 28 of 28 branches over eleven top-level rows and the core TLB
   fence rows. The ``tb.f`` cluster model builds under Verilator, and 24 of
   26 of its top-level rows passed there on the sources before the slice
-  split. ``top_sweep_bound`` failed there (see Weaknesses) and
-  ``top_random_4core_shared`` answered a load from L2 after 11 cycles, which
+  split. ``top_sweep_bound`` failed there, on RTL that dropped a slice
+  answer for any scope, and ``top_random_4core_shared`` answered a load from L2 after 11 cycles, which
   is not 8 + 2k. That row passes in the simulator, where its random stream
   differs, and it has not been run again under Verilator on the final
   sources. The ``tb_state.f`` model's conversion had not finished after 15
@@ -105,14 +105,17 @@ Weaknesses
   group within 12 cycles of its last scope, which is not proved for the
   whole tree. The fence property at the core arrays runs without an epoch
   wrap; the miss handler, slice and walk scheduler tasks wrap.
-- ``top_sweep_bound`` checks every L2 answer against the sweep bound of the
-  interface specification (Fences, Bounds) with the lookup's own n, and it
-  passes on this RTL. On an intermediate RTL of the timing work, one lookup
-  (seed 63, n = 6) got a slice hit in time that a fence overtook, was
-  presented again, and was answered 30 cycles past the bound. The stated
-  bound does not allow for a slice answer that a fence drops during a
-  sweep, so it holds on this RTL by the schedule of these runs, not by a
-  rule. The worst case of the specification (T+668) was never exceeded.
+- The L2 bound of the interface specification (Fences, L2 answers under
+  fences) has no directed test for a request that goes back to its lookup
+  after a walk, or for an older request accepted after T. Both cases were
+  fixed in the specification only.
+- A request to a 512 GiB page always waits for a walk, because such a
+  translation is never cached. The ``fence_arrays`` proof has no 512 GiB
+  leaf, and a guest page whose combined size is 512 GiB has no directed
+  test at the top level.
+- The key match of a scope in the slice answer's arrival cycle now feeds
+  the retry pick of the next cycle, and the walk result's match feeds it
+  too. Synthesis has not been run on this change.
 - Four fences from four cores in the same cycle are acknowledged in 22
   cycles at the core (``top_shootdown_bound``), two short of the 24-cycle
   bound.

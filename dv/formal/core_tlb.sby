@@ -3,13 +3,15 @@
 # the environment answers promptly, and nothing of a squashed instruction
 # promoted. The hit, answer and bound tasks cut the L1s and the shadow buffer
 # loose (their outputs become free), which only widens what the miss path
-# may see.
+# may see. The scopes task adds scopes that cover no key of the miss
+# handler, and each one may delay the answer by its cycle.
 [tasks]
 hit    bmc cut full
 answer bmc cut narrow
 bound  bmc cut prompt
 squash bmc narrow cutl1 cutfence
 cover  narrow
+scopes bmc cut
 
 [options]
 hit: mode bmc
@@ -18,6 +20,8 @@ answer: mode bmc
 answer: depth 11
 bound: mode bmc
 bound: depth 26
+scopes: mode bmc
+scopes: depth 26
 squash: mode bmc
 squash: depth 14
 cover: mode cover
@@ -32,6 +36,7 @@ cover: smtbmc yices
 full: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv
 narrow: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1
 prompt: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1 -G Prompt=1 -G AnswerBound=22
+scopes: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1 -G Prompt=1 -G FreeScopes=1 -G AnswerBound=22
 prep -top gdt_core_tlb_fv
 memory_map
 opt -fast
@@ -39,6 +44,7 @@ hit: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answe
 answer: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_hit_at_two* c:*f_pending*
 squash: chformal -assert -remove c:*f_answer* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending*
 bound: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind*
+scopes: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending*
 cut: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o w:u_dut.u_shadow.hit_o w:u_dut.u_shadow.hit_perm_ok_o w:u_dut.u_shadow.hit_entry_o w:u_dut.u_shadow.prm_valid_o w:u_dut.u_shadow.prm_o w:u_dut.u_shadow.itlb_ins_valid_o w:u_dut.u_shadow.dtlb_ins_valid_o w:u_dut.u_shadow.itlb_ins_entry_o w:u_dut.u_shadow.dtlb_ins_entry_o
 cut: opt_clean
 cutl1: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o

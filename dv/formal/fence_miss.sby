@@ -1,10 +1,14 @@
 # Miss handler at a fence: from the cycle after the leaf applies a symbolic
 # scope, no refill answer and no miss entry carries a translation that the
 # scope covers from an older epoch, and a shadow insert that does still
-# carries its old epoch
+# carries its old epoch. The drop task checks that a slice answer is dropped
+# exactly for a covering scope in A+1 to A+5 or an epoch older than the
+# leaf's after A, and a walk result exactly when it is marked, stale or
+# covered in its arrival cycle.
 [tasks]
-bmc base
-wrap bmc start250
+bmc base safe
+wrap bmc start250 safe
+drop bmc base droponly
 wrapcover start250
 cover base
 
@@ -28,6 +32,8 @@ start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_miss_oldest.sv gdt_mi
 prep -top gdt_fence_miss_fv
 memory_map
 opt -fast
+safe: chformal -assert -remove c:*f_slice_drop* c:*f_walk_drop*
+droponly: chformal -assert -remove c:*f_entries_clean* c:*f_refill_clean* c:*f_insert_stale*
 
 [files]
 ../../rtl/pkg/gdt_pkg.sv

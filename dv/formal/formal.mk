@@ -19,7 +19,8 @@ FORMAL_SWITCH_TASKS := $(foreach s,sw0 sw1 sw2 sw3,$(s)_table $(s)_clamp $(s)_wi
 FORMAL_TASKS := \
   core_tlb:bound core_tlb:squash core_tlb:answer fence_walk:sticky core_tlb:cover \
   fence_slice:bmc fence_walk:bmc fence_walk:wrap fence_slice:wrap fence_arrays:bmc \
-  shadow_buffer:bmc shadow_fill:bmc fence_miss:bmc fence_miss:wrap \
+  shadow_buffer:bmc shadow_fill:bmc fence_miss:bmc fence_miss:wrap fence_miss:drop \
+  core_tlb:scopes \
   core_tlb:hit fence_walk:cover fence_walk:stickycover fence_walk:wrapcover \
   fence_slice:cover fence_slice:wrapcover fence_miss:cover fence_miss:wrapcover \
   fence_arrays:cover fence_engine:prove fence_engine:cover \

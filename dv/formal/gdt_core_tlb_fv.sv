@@ -10,6 +10,7 @@ module gdt_core_tlb_fv
   parameter int unsigned FenceLatency = 4,   // prompt environment: fence done by then
   parameter int unsigned AnswerBound = 22,   // prompt environment: lookup answered by T+AnswerBound
   parameter bit          Prompt      = 1'b0, // environment answers promptly, no scopes
+  parameter bit          FreeScopes  = 1'b0, // prompt environment with scopes that cover no key
   parameter int unsigned Window      = 16    // requests at most this far ahead of the retire pointer
 ) (
   input  logic       clk_i,
@@ -368,7 +369,9 @@ module gdt_core_tlb_fv
     f_fence_ready : assume property (@(posedge clk_i) !rst_ni || fence_ready_i);
     f_fence_prompt : assume property (@(posedge clk_i)
       !rst_ni || fences_open_q == '0 || fence_age_q < AgeWidth'(FenceLatency) || fence_done_i);
-    f_no_scopes : assume property (@(posedge clk_i) !rst_ni || !inv_valid_i);
+    if (!FreeScopes) begin : g_no_scopes
+      f_no_scopes : assume property (@(posedge clk_i) !rst_ni || !inv_valid_i);
+    end
     f_no_squash : assume property (@(posedge clk_i) !rst_ni || !squash_valid_i);
 
     f_walk_kept : assume property (@(posedge clk_i)
@@ -476,9 +479,50 @@ module gdt_core_tlb_fv
     !rst_ni || wait_acks_q <= AgeWidth'(FenceQueue));
 
   // Prompt environment: every lookup is answered within its bound
-  if (Prompt) begin : g_bound
+  if (Prompt && !FreeScopes) begin : g_bound
     f_answer_bound : assert property (@(posedge clk_i)
       !rst_ni || !track_live_q || track_fence_q || track_age_q < AgeWidth'(AnswerBound));
+  end
+
+  // Scopes that cover no key of the miss handler send nothing back to its
+  // lookup. Each one still takes the refill lane for its cycle, so the
+  // bound grows by one per scope applied while the request waits. A scope
+  // covers a key when it removes a non-global entry of the key's context in
+  // the key's 512 GiB region, and every page here lies in one region.
+  if (Prompt && FreeScopes) begin : g_free_scopes
+    logic [AgeWidth-1:0] track_scopes_q;
+    logic                scope_covers_key;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        track_scopes_q <= '0;
+      end else if (track_accept) begin
+        track_scopes_q <= '0;
+      end else if (inv_valid_i && track_scopes_q != '1) begin
+        track_scopes_q <= track_scopes_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      scope_covers_key = 1'b0;
+      for (int e = 0; e < Cfg.MissEntries; e++) begin
+        tlb_entry_t probe;
+        probe      = '0;
+        probe.vpn  = inv_flit.scope.vpn;
+        probe.virt = u_dut.u_miss.ent_ctx[e].virt;
+        probe.asid = u_dut.u_miss.ent_ctx[e].asid;
+        probe.vmid = u_dut.u_miss.ent_ctx[e].vmid;
+        if (!u_dut.u_miss.ent_free[e] && scope_match(inv_flit.scope, probe)) begin
+          scope_covers_key = 1'b1;
+        end
+      end
+    end
+
+    f_scopes_miss_keys : assume property (@(posedge clk_i)
+      !rst_ni || !inv_valid_i || !scope_covers_key);
+    f_answer_bound_scopes : assert property (@(posedge clk_i)
+      !rst_ni || !track_live_q || track_fence_q ||
+      track_age_q < AgeWidth'(AnswerBound) + track_scopes_q);
   end
 
 `ifndef FORMAL

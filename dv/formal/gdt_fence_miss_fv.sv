@@ -275,6 +275,90 @@ module gdt_fence_miss_fv
   f_squash_window : assume property (@(posedge clk_i)
     !rst_ni || !squash_valid_i || int'(squash_offset_i) <= 8);
 
+  // A slice hit and a walk translation match the key they answer, as every
+  // slice and the walker guarantee.
+  logic walk_key_ok;
+
+  always_comb begin
+    walk_key_ok = 1'b1;
+    for (int e = 0; e < Entries; e++) begin
+      if (walk_targets_i[e] && !entry_match(walk_rsp.entry, u_dut.ent_vpn[e], u_dut.ent_ctx[e],
+                                            1'b0)) begin
+        walk_key_ok = 1'b0;
+      end
+    end
+  end
+
+  f_slice_key : assume property (@(posedge clk_i)
+    !rst_ni || !slc_rsp_valid || !slc_hit_i ||
+    entry_match(slc_rsp.entry, u_dut.ent_vpn[slc_rsp.miss], u_dut.ent_ctx[slc_rsp.miss], 1'b0));
+  f_walk_key : assume property (@(posedge clk_i)
+    !rst_ni || !walk_rsp_valid_i || walk_dropped_i || walk_fault_i || walk_key_ok);
+
+  // ---------------------------------------------------------------------------
+  // Drop rule
+  // ---------------------------------------------------------------------------
+  // A scope covers a key when it removes some non-global entry of the key's
+  // context in the key's 512 GiB region. Every page of this harness lies in
+  // one region, so the scope's own page stands for that entry.
+  function automatic logic key_covered(scope_t scope, vpn_t vpn, tlb_ctx_t ctx);
+    tlb_entry_t probe;
+    probe      = '0;
+    probe.vpn  = scope.vpn;
+    probe.virt = ctx.virt;
+    probe.asid = ctx.asid;
+    probe.vmid = ctx.vmid;
+    return vpn[VpnWidth-1:27] == '0 && scope_match(scope, probe);
+  endfunction
+
+  // Each admitted lookup carries its key, whether a covering scope came in
+  // the cycles after its admission, and the leaf epoch after its admission
+  // cycle.
+  vpn_t     [SliceLatency-1:0] admit_vpn_q;
+  tlb_ctx_t [SliceLatency-1:0] admit_ctx_q;
+  logic     [SliceLatency-1:0] admit_covered_q;
+  epoch_t                      admit_epoch_q;
+  epoch_t   [SliceLatency-1:0] after_admit_epoch_q;
+
+  always_ff @(posedge clk_i) begin
+    admit_vpn_q <= {admit_vpn_q[SliceLatency-2:0], slc_req.vpn};
+    admit_ctx_q <= {admit_ctx_q[SliceLatency-2:0], slc_req.ctx};
+    admit_covered_q[0] <= 1'b0;
+    after_admit_epoch_q[0] <= epoch_q;
+    for (int i = 1; i < SliceLatency; i++) begin
+      admit_covered_q[i] <= admit_covered_q[i-1] ||
+                            (inv_apply && key_covered(inv_scope, admit_vpn_q[i-1],
+                                                      admit_ctx_q[i-1]));
+      after_admit_epoch_q[i] <= after_admit_epoch_q[i-1];
+    end
+  end
+
+  // The leaf epoch one cycle after the admission is the epoch the leaf took
+  // on in the admission cycle.
+  logic slice_drop_expected;
+  logic [Entries-1:0] walk_drop_expected;
+
+  assign slice_drop_expected =
+    admit_covered_q[SliceLatency-1] ||
+    (inv_apply && key_covered(inv_scope, admit_vpn_q[SliceLatency-1],
+                              admit_ctx_q[SliceLatency-1])) ||
+    epoch_stale(slc_epoch, after_admit_epoch_q[SliceLatency-2]);
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      walk_drop_expected[e] = walk_dropped_i || epoch_stale(walk_epoch, epoch_q) ||
+                              (inv_apply && key_covered(inv_scope, u_dut.ent_vpn[e],
+                                                        u_dut.ent_ctx[e]));
+    end
+  end
+
+  f_slice_drop : assert property (@(posedge clk_i)
+    !rst_ni || !slc_rsp_valid || !admit_pipe_q[SliceLatency-1] ||
+    u_dut.slice_drop == slice_drop_expected);
+  f_walk_drop : assert property (@(posedge clk_i)
+    !rst_ni || !walk_rsp_valid_i ||
+    ((u_dut.walk_drop ^ walk_drop_expected) & walk_targets_i) == '0);
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -412,6 +496,20 @@ module tb_fence_miss_fv;
   int unsigned answers_after;
   int unsigned marked_before;
 
+  // key of a miss entry in the harness's narrow form
+  function automatic logic [1:0] entry_ctx(int e);
+    return {u_harness.u_dut.ent_ctx[e].virt, u_harness.u_dut.ent_ctx[e].asid[0]};
+  endfunction
+
+  function automatic logic same_key(int a, int b);
+    return u_harness.u_dut.ent_vpn[a] == u_harness.u_dut.ent_vpn[b] &&
+           u_harness.u_dut.ent_ctx[a] == u_harness.u_dut.ent_ctx[b];
+  endfunction
+
+  // A walk result answers entries of one key, and a slice hit matches the
+  // key it answers.
+  int walk_first;
+
   // Misses keep to the harness rules: room, a fresh ROB index, and walk
   // results only for entries that asked.
   always @(negedge clk) begin
@@ -427,14 +525,25 @@ module tb_fence_miss_fv;
     fence_ack_valid   = chance(2);
     slc_req_ready     = chance(70);
     slc_hit           = chance(50);
-    slc_entry         = random_entry(u_harness.slc_req.vpn[2:0], miss_ctx);
+    slc_entry         = random_entry(u_harness.u_dut.ent_vpn[u_harness.slc_rsp.miss][2:0],
+                                     entry_ctx(int'(u_harness.slc_rsp.miss)));
     slc_epoch_offset  = chance(50) ? 5'd16 : 5'($urandom_range(31));
     walk_req_ready    = chance(70);
-    walk_targets      = u_harness.walk_asked_q & MaxMissEntries'($urandom);
+    walk_first        = $urandom_range(FormalCfg.MissEntries - 1);
+    walk_targets      = '0;
+    if (u_harness.walk_asked_q[walk_first]) begin
+      walk_targets[walk_first] = 1'b1;
+      for (int e = 0; e < FormalCfg.MissEntries; e++) begin
+        if (u_harness.walk_asked_q[e] && same_key(e, walk_first) && chance(50)) begin
+          walk_targets[e] = 1'b1;
+        end
+      end
+    end
     walk_rsp_valid    = chance(20) && walk_targets != '0;
     walk_dropped      = chance(10);
     walk_fault        = chance(10);
-    walk_entry        = random_entry(miss_page, miss_ctx);
+    walk_entry        = random_entry(u_harness.u_dut.ent_vpn[walk_first][2:0],
+                                     entry_ctx(walk_first));
     walk_epoch_offset = chance(50) ? 5'd16 : 5'($urandom_range(31));
     inv_valid         = chance(1) &&
                         int'(u_harness.flit_epoch) <= int'(fence_epoch) + 100;
