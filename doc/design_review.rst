@@ -418,6 +418,23 @@ paths were moved out of the RTL for timing.
      - The data is written without the scope, and a fill that the landing
        cycle's scope covers still takes its slot but leaves it invalid.
      - ``walk_cache_*``, ``walk_warm_fence_2``, ``walk_cache`` proof
+   * - RC-P1
+     - A slice answer was dropped whenever any scope reached the core
+       between the admission and the arrival, and a walk result whenever
+       one reached it in the arrival cycle, whatever the page. Remote
+       fences timed against the slice pipeline could send one lookup back
+       without limit. On an intermediate RTL one lookup (n = 6) was
+       answered 30 cycles past the sweep bound after such a drop.
+     - major
+     - A slice answer is dropped only for a scope that covers the key's
+       512 GiB region and that the core applied in A+1 to A+5, or for an
+       epoch older than the core's after A. A walk result is dropped only
+       when marked, stale or covered in its arrival cycle. The bound
+       counts the touching fences in c (review of L2 answers under fences
+       below).
+     - ``miss_l2_fence_cover_1``, ``miss_walk_fence_transit_1``,
+       ``top_sweep_bound``, the ``drop`` task of the ``fence_miss`` proof
+       and the ``core_tlb`` scopes task
 
 Review of L2 answers under fences
 ---------------------------------

@@ -11,7 +11,8 @@ answer bmc cut narrow
 bound  bmc cut prompt
 squash bmc narrow cutl1 cutfence
 cover  narrow
-scopes bmc cut
+scopes bmc cut freescopes
+scopescover cut freescopes
 
 [options]
 hit: mode bmc
@@ -22,6 +23,8 @@ bound: mode bmc
 bound: depth 26
 scopes: mode bmc
 scopes: depth 26
+scopescover: mode cover
+scopescover: depth 26
 squash: mode bmc
 squash: depth 14
 cover: mode cover
@@ -31,12 +34,13 @@ timeout 1200
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+scopescover: smtbmc yices
 
 [script]
 full: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv
 narrow: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1
 prompt: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1 -G Prompt=1 -G AnswerBound=22
-scopes: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1 -G Prompt=1 -G FreeScopes=1 -G AnswerBound=22
+freescopes: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit_pick.sv gdt_l1_tlb.sv gdt_shadow_promote.sv gdt_shadow_buffer.sv gdt_fence_slot.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_core_tlb.sv gdt_core_tlb_fv.sv --top gdt_core_tlb_fv -G Window=8 -G RetireWidth=1 -G Prompt=1 -G FreeScopes=1 -G AnswerBound=22
 prep -top gdt_core_tlb_fv
 memory_map
 opt -fast
@@ -44,7 +48,8 @@ hit: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answe
 answer: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_hit_at_two* c:*f_pending*
 squash: chformal -assert -remove c:*f_answer* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending*
 bound: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind*
-scopes: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending*
+freescopes: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending*
+scopescover: chformal -cover -remove c:*c_promotion_after_squash* c:*c_squash_live*
 cut: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o w:u_dut.u_shadow.hit_o w:u_dut.u_shadow.hit_perm_ok_o w:u_dut.u_shadow.hit_entry_o w:u_dut.u_shadow.prm_valid_o w:u_dut.u_shadow.prm_o w:u_dut.u_shadow.itlb_ins_valid_o w:u_dut.u_shadow.dtlb_ins_valid_o w:u_dut.u_shadow.itlb_ins_entry_o w:u_dut.u_shadow.dtlb_ins_entry_o
 cut: opt_clean
 cutl1: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o

@@ -523,6 +523,8 @@ module gdt_core_tlb_fv
     f_answer_bound_scopes : assert property (@(posedge clk_i)
       !rst_ni || !track_live_q || track_fence_q ||
       track_age_q < AgeWidth'(AnswerBound) + track_scopes_q);
+    c_answer_after_scopes : cover property (@(posedge clk_i)
+      rst_ni && track_refill_answer && !track_fence_q && track_scopes_q >= AgeWidth'(2));
   end
 
 `ifndef FORMAL

@@ -404,6 +404,25 @@ module gdt_fence_miss_fv
   c_insert_after : cover property (@(posedge clk_i)
     rst_ni && applied_q && shadow_ins_valid && scope_match(fence_scope, shadow_ins.entry));
 
+  // an answer kept past scopes in its window, and one dropped by a covering scope
+  logic [SliceLatency-1:0] admit_scoped_q;
+
+  always_ff @(posedge clk_i) begin
+    admit_scoped_q[0] <= 1'b0;
+    for (int i = 1; i < SliceLatency; i++) begin
+      admit_scoped_q[i] <= admit_scoped_q[i-1] || inv_apply;
+    end
+  end
+
+  c_slice_kept_past_scope : cover property (@(posedge clk_i)
+    rst_ni && slc_rsp_valid && admit_scoped_q[SliceLatency-1] && slc_hit_i &&
+    !u_dut.slice_drop);
+  c_slice_dropped_covered : cover property (@(posedge clk_i)
+    rst_ni && slc_rsp_valid && admit_covered_q[SliceLatency-1] && u_dut.slice_drop &&
+    !epoch_stale(slc_epoch, after_admit_epoch_q[SliceLatency-2]));
+  c_walk_kept_past_scope : cover property (@(posedge clk_i)
+    rst_ni && walk_rsp_valid_i && inv_apply && (walk_targets_i & ~u_dut.walk_drop) != '0);
+
 endmodule
 
 `ifndef FORMAL

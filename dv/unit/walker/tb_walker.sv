@@ -254,6 +254,7 @@ module tb_walker;
       page             = ppn + (g_stage ? gpa_page : va_page) % pages_of(level);
       if (g_stage && st.g_final) begin
         entry_lvl        = (st.vs_level < level) ? st.vs_level : level;
+        e.result.huge_leaf = entry_lvl == 3;
         if (entry_lvl > 2) entry_lvl = 2;
         e.result.level   = level_e'(entry_lvl);
         e.result.ppn     = page >> (9 * entry_lvl) << (9 * entry_lvl);
@@ -262,6 +263,7 @@ module tb_walker;
         e.result.g       = st.any_global;
         e.result.gpa     = st.gpa;
       end else if (!g_stage) begin
+        e.result.huge_leaf = level == 3;
         entry_lvl        = (level > 2) ? 2 : level;
         e.result.level   = level_e'(entry_lvl);
         e.result.ppn     = page >> (9 * entry_lvl) << (9 * entry_lvl);
@@ -313,6 +315,7 @@ module tb_walker;
         return e;
       end
       entry_lvl              = (st.vs_level < level) ? st.vs_level : level;
+      e.result.huge_leaf = entry_lvl == 3;
       if (entry_lvl > 2) entry_lvl = 2;
       e.walk_end             = 1;
       e.result.level         = level_e'(entry_lvl);
@@ -375,6 +378,7 @@ module tb_walker;
       e.next.vs_perm    = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
       return e;
     end
+    e.result.huge_leaf = level == 3;
     entry_lvl        = (level > 2) ? 2 : level;
     e.walk_end       = 1;
     e.result.level   = level_e'(entry_lvl);
