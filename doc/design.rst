@@ -321,7 +321,8 @@ to update (see A/D update). The
 access checks (privilege, U, SUM, MXR, R, W, X) are made per waiter by the
 miss handler on the leaf's permissions, because one walk serves waiters of
 different access types and privileges. A 512 GiB leaf is split to the 1 GiB
-page that holds the address.
+page that holds the address, and the result is marked as such (see 512 GiB
+pages below).
 
 Nested walks
 ~~~~~~~~~~~~
@@ -625,11 +626,11 @@ cycle it applies the scope. What a leaf holds across cycles is checked
 against the scope in place, and what survives moves to the new epoch.
 Anything in transit between leaves (a slice answer, a walk result, a
 promotion record) carries the epoch of its data, and the receiver drops it
-when that epoch is older than its own. The miss handler then repeats the
-lookup. A walk result is judged by its epoch alone, because the scheduler
-restarts every walk a scope covers. A fence that misses a walk in flight
-leaves its result good, and dropping it anyway would starve walks that take
-longer than the time between fences.
+when that epoch is older than its own. The miss handler refines this for
+slice answers and walk results, which it judges by the scopes that cover
+their key (see Answers in transit to the miss handler below). Dropping them
+on any scope let a steady stream of unrelated fences send one lookup back
+without limit.
 
 The architecture first gave one epoch to a whole group. That fails because
 leaves sit at different depths and apply the scopes of a group in different
@@ -658,6 +659,163 @@ every leaf follows:
   The epoch check matters because an address probe frees its filter slot
   about seven cycles after the scope arrives, before a fill that was queued
   ahead of the fence may write.
+
+Answers in transit to the miss handler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take a lookup that a slice admits in cycle A. The slice reads and filters
+the entry by P5 (cycle A+4), labels the answer with the epoch it holds in
+that cycle, and the answer reaches the miss handler in A+5. A scope can make
+the answer wrong only if the core applied it by A+5 while the slice had not
+applied it by A+3. The miss handler drops the answer in three cases:
+
+#. A scope that covers the entry's key was applied at the core in a cycle
+   from A+1 to A+4. The entry's covered bit records this. Such a scope
+   sets it, and the admission of the entry's lookup clears it, whatever
+   scope comes in that cycle.
+#. A scope applied at the core in A+5 covers the key.
+#. The answer's epoch is older than the epoch the core took on in cycle A.
+   A four-stage delay line of the core epoch supplies that value, and the
+   slice's fixed latency lines it up with the answer. This catches a scope
+   that the core applied up to the admission cycle and the slice had not
+   applied by its read, whether it covers the key or not.
+
+The admission cycle belongs to the third case because a lookup that takes
+a free entry is admitted in the cycle its key is written, when the entry's
+own key match still reads the old key.
+
+A scope covers the key when it matches the entry's 4 KiB VPN taken over its
+whole 512 GiB region (VA bits 63:39, VPN bits 35:27), with the entry's
+context and G clear. This is exactly the rule by which a scope touches a
+request in the interface specification. Every entry a slice can return for
+the key, and every result a walk can bring, lies inside that region and has
+that context, so a scope that misses the probe misses the answer. The probe
+replaces the match of the held translation, which it contains, and it is
+needed at this width for the 512 GiB pages below. The match is made once
+per entry for the scope of the cycle, and it serves the held results, the
+covered bits, the receipt check and the walk results.
+
+For example, a lookup of ASID 3 is admitted in cycle 100 and its answer
+arrives in 105. A remote SFENCE.VMA for ASID 4 reaches the core in 103, so
+the covered bit stays clear and the answer is kept. Had the fence named
+ASID 3, the bit would have been set in 103 and the lookup presented again
+in 106, three presentation cycles late. A scope that the core applied in
+cycle 100 or before is no concern, because the slice applied it no later
+than the core and read the entry after it.
+
+The third case never fires in this tree. A slice applies each scope no
+later than the cores do. On the way down no switch output is ever wanted by
+two inputs, because acknowledgments only go up and frames only travel
+between the engine and the fabric leaf, so a scope reaches every leaf after
+exactly its depth. Slices 0 and 1 sit at the cores' depth and slices 2
+and 3 one switch higher. The guard stays so that a change of the tree can
+never let a stale answer through. It would then cost only progress, and the
+assertion of the cluster bench that no slice's epoch is ever behind a
+core's reports it.
+
+A kept answer has been checked against every scope the core applied up to
+its arrival, so its shadow insert carries the core's epoch of that cycle
+instead of the slice's. An L2 hit brings no walk-cache fills, so its entry
+is the only thing to check. When a scope arrives in A+5 itself, the insert
+is still older than the epoch the shadow buffer adopts and is dropped there,
+and the request is answered at T+8 all the same.
+
+Walk results follow the same rule. The scheduler restarts every walk a
+scope covers and marks a finished result that one covers, so the marked
+result keeps its old epoch. A result is registered as it leaves the
+contexts, carrying the walker's epoch of that cycle, and reaches the miss
+handlers in the next cycle. The walker sits at depth 3 and the cores at
+depth 4, so the walker applies every scope exactly one cycle before the
+cores. In the arrival cycle the core's registered epoch is therefore the
+one it held at the end of the departure cycle, and an unmarked result
+carries at least that epoch. The miss handler drops a result in three
+cases:
+
+#. Its walk was abandoned (``dropped``).
+#. Its epoch is older than the core's registered epoch. This is a marked
+   result, or one that a lagging walker sent.
+#. A scope applied at the core in the arrival cycle covers the key. This is
+   the one scope an unmarked result can have missed, because the walker
+   applied it in the departure cycle.
+
+This is the treatment of slice answers with a transit of one cycle, so the
+covered bit reduces to the check in the arrival cycle. No other scope of
+that cycle drops a result. A result kept past such a scope keeps the
+walker's epoch, so its shadow insert is older than the shadow buffer's new
+epoch and is dropped there. Its walk-cache fills, which that scope may
+cover, never reach a cache, and the request is still answered from the miss
+entry. The cluster bench asserts that no core's epoch is ever ahead of the
+walker's epoch of the cycle before, because a walker that lagged would turn
+the second case into a drop for any scope. In the formal configuration the
+walker and the cores sit at the same depth, so there a result that leaves
+in the cycle of any scope is dropped. That costs progress only.
+
+With these rules a scope that does not cover the key never sends an entry
+back to its lookup, whether the entry holds a lookup in flight, a walk
+result on its way or a held result. A covering scope is applied at the core
+in one cycle, so it sends a given entry back at most once. That gives the
+bound of the interface specification (Fences, L2 answers under fences).
+Before, an answer was dropped whenever any scope reached the core between
+the admission and the arrival, and remote fences timed against the slice
+pipeline could send one lookup back again and again, past the 668-cycle
+worst case of the sweep bound.
+
+The changes are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - change
+   * - ``gdt_miss_entries``
+     - the covered bit is set only by a scope that covers the key, and the
+       key match of each entry is an output
+   * - ``gdt_miss_lookup``
+     - the three drop cases, with the delay line of the core epoch
+   * - ``gdt_miss_result``
+     - a walk result is dropped by a scope of its arrival cycle only when
+       the scope covers the key of its targets, and a 512 GiB result is
+       never a shadow insert
+   * - ``gdt_miss_handler``
+     - the shadow insert of an L2 hit carries the core's epoch
+   * - ``gdt_walker``, ``gdt_walk_results``
+     - the ``huge_leaf`` bit of a 512 GiB leaf, carried in ``walk_end_t`` and
+       ``walk_rsp_t``
+
+The cluster bench asserts that no slice's epoch is ever behind a core's,
+reading both through the verification hooks below.
+
+The epoch rules above hold for every other leaf. At the miss handler they
+read as follows. A slice answer or walk result is judged against the scopes
+that the core applied and the sender had not, and only those that cover its
+key drop it. An arrival in the cycle the core applies a scope is checked
+against that scope, which the Murphi model allows in place of the
+comparison with the new epoch. A kept answer may move to the core's epoch,
+and a kept walk result may not, because its fills were not checked.
+
+512 GiB pages
+~~~~~~~~~~~~~
+
+A 512 GiB leaf (an Sv48 leaf at level 3, or a guest walk whose combined
+page is at level 3) is never cached. The arrays hold pages of at most
+1 GiB and match fences at that size, so a 1 GiB part of such a page held in
+any array would survive an address fence at another part of the same page. For example, under ASID 3 a level-3 leaf maps VA 0 to
+512 GiB and core 0 holds the part at 0x4000_0000. SFENCE.VMA with
+rs1 = 0x8000_0000 and rs2 = 3 orders that leaf for every address of the
+page, but it would miss the entry.
+
+The walker sets ``huge_leaf`` in the result of such a leaf, and the miss
+handler answers the waiters of its targets from the entry without a shadow
+insert,
+so no L1, slice or walk cache receives anything from that walk. A later
+request to the page walks again. While the entry holds the result, the
+512 GiB probe above sends it back to its lookup on any address scope in the
+page. The walker already judges a walk at the level of its next read, or of
+its leaf once it has finished, so a scope anywhere in the 512 GiB page
+restarts a walk that may still read a level-3 leaf and marks a finished
+one. A G-stage leaf at level 3 is kept in the GPA record at that level, and
+HFENCE.GVMA removes every guest entry of its VMID whatever the address, so
+the G-stage side needs nothing new.
 
 Epochs are eight bits and compared modulo 256, so nothing may be in transit
 across more than 127 scopes. Queues between leaves are a few entries deep and
@@ -749,7 +907,7 @@ fixed, and a change to one of them must be made in the testbench too.
      - ``valid_q``, ``entry_q``, ``itlb_owner_q``, ``dtlb_owner_q``,
        ``fill_valid_q`` (entry, fill), ``fill_entry_q`` (entry, fill)
    * - ``g_slice[s].u_slice``
-     - ``valid_q`` (set, way), ``plru_q`` (set), and the bank RAMs
+     - ``valid_q`` (set, way), ``plru_q`` (set), ``epoch``, and the bank RAMs
        ``g_bank[b].u_ram.mem_q``; way w of set s is bits w * 128 and up of
        row s / 4 in bank s % 4
    * - ``u_walk_scheduler``

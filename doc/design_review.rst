@@ -419,3 +419,165 @@ paths were moved out of the RTL for timing.
      - The data is written without the scope, and a fill that the landing
        cycle's scope covers still takes its slot but leaves it invalid.
      - ``walk_cache_*``, ``walk_warm_fence_2``, ``walk_cache`` proof
+   * - RC-P1
+     - A slice answer was dropped whenever any scope reached the core
+       between the admission and the arrival, and a walk result whenever
+       one reached it in the arrival cycle, whatever the page. Remote
+       fences timed against the slice pipeline could send one lookup back
+       without limit. On an intermediate RTL one lookup (n = 6) was
+       answered 30 cycles past the sweep bound after such a drop.
+     - major
+     - A slice answer is dropped only for a scope that covers the key's
+       512 GiB region and that the core applied in A+1 to A+5, or for an
+       epoch older than the core's after A. A walk result is dropped only
+       when marked, stale or covered in its arrival cycle. The bound
+       counts the touching fences in c (review of L2 answers under fences
+       below).
+     - ``miss_l2_fence_cover_1``, ``miss_walk_fence_transit_1``,
+       ``top_sweep_bound``, the ``drop`` task of the ``fence_miss`` proof
+       and the ``core_tlb`` scopes task
+
+Review of L2 answers under fences
+---------------------------------
+
+These cases were found by reading the rule that keeps an L2 answer or walk
+result past a scope that does not cover its key, and the bound that goes
+with it, against the requirements and both specifications.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RP-1
+     - The interface drops an overtaken answer for every scope that touches
+       the request (any page of its 512 GiB region), and the design only for
+       a scope that matches the key's 1 GiB page in A+1 to A+5. Take a host
+       load of 0x7f00_1000 under ASID 3, admitted in cycle A, and
+       SFENCE.VMA with rs1 = 0x1000 and rs2 = 3 applied at the core in A+2.
+       The interface presents the lookup again (k + 3, and three more in
+       ``BANK_CONFLICTS``). The design keeps the answer at T+8+2k, so a
+       reference model written from the interface disagrees on every such
+       lookup.
+     - major
+     - The miss handler's probe matches the key's 512 GiB region (VA bits
+       63:39), which is the interface's rule for a scope that touches a
+       request, so the two agree. The interface names the window (a
+       touching scope applied at the core in A+1 to A+5) and says that a
+       model, which cannot see that cycle, counts every touching fence in
+       flight as a possible drop.
+     - ``miss_l2_fence_cover_1``: a scope in each cycle from A-1 to A+6
+       (A+5 for covering ones) in the same 4 KiB page, in another 1 GiB
+       part of the same 512 GiB region, under another ASID and in another
+       region, each with its expected answer cycle and k, and the epoch
+       guard for a scope up to A. The ``drop`` task of the ``fence_miss``
+       proof.
+   * - RP-2
+     - A 512 GiB leaf is cached as its 1 GiB part, and the L1 compare, the
+       slice's address probe (three sets of the address) and the new probe
+       all match it at 1 GiB. Under Sv48 and ASID 3 a level-3 leaf maps VA
+       0 to 512 GiB, and core 0 holds its part at 0x4000_0000. Software
+       changes the leaf and runs SFENCE.VMA with rs1 = 0x8000_0000 and
+       rs2 = 3, which orders that PTE for every address of the page. No
+       structure removes the entry, and a load accepted after the
+       acknowledgment gets the old translation. In transit the same scope,
+       applied at slice 0 and the core in A+4, passes the filter and the
+       probe, and the kept answer is relabeled with the new epoch. The gap
+       in the arrays predates this change.
+     - critical
+     - The walker marks a result from a 512 GiB leaf (``huge_leaf``), and
+       the miss handler answers its waiters from the entry without a shadow
+       insert, so no L1, slice or walk cache can hold one. The probe of
+       held results matches the 512 GiB region (RP-1). The walker already
+       judges a walk at the level of its next read or its leaf, which is
+       the whole 512 GiB page at level 3, so it restarts or marks such a
+       walk on any address scope in the page. A G-stage leaf at level 3 is
+       kept in the GPA record at its level. The reference model of the
+       cluster bench now covers a 512 GiB leaf by a fence at any address of
+       the page; it had matched only the 1 GiB part.
+     - ``top_fence_512g_leaf`` (fails without the fix: every round answers
+       the old translation from the L1 at T+2), and the 512 GiB cases of
+       ``miss_walk_fence_transit_1``
+   * - RP-3
+     - The bound is stated for every answer that comes from an L2 hit,
+       from T. With shared IDs, core 1 walks the 4 KiB page P (ASID 3) and promotes
+       it into slice s at about T+10. Core 0 accepts a load of P at T with
+       no older request waiting (n = 0). Its lookup at T+2 misses, because
+       the fill has not landed, and it walks. The walk returns at T+400 in
+       the cycle core 0 applies SFENCE.VMA with rs1 = P + 0x1000 and
+       rs2 = 3 (c = 1), so the result is dropped and the entry goes back to
+       its lookup. The fence leaves P in the slice, and once its filter slot
+       has freed the repeated lookup hits, near T+410, past T+214.
+     - major
+     - The bound runs from the last time the request's entry goes back to
+       its lookup after a walk, as if the request had been accepted two
+       cycles before that presentation. The interface says that the total
+       latency of such a request is that of a walk answer.
+     - no directed test yet (doc/known_issues.rst)
+   * - RP-4
+     - n and c count only older requests accepted before T, but a core may
+       present an older request later. Core 0 accepts load R (ROB 20) at T
+       with nothing older waiting, so n = 0 and the bound is T+108. It
+       accepts an older load O (ROB 10) at T+1. Both miss and go to slices
+       0 and 1, which sweep for ASID 9, while the other three cores keep a
+       lookup at each. O is presented first and holds R back. R loses its
+       arrival window, waits four windows for O and four for itself, and is
+       answered at T+188.
+     - minor
+     - n counts the older requests of the core that wait for an L2 answer
+       at any time before the answer, up to 7, and c the fences that touch
+       any of them. The worst case (T+668 at c = 0) is unchanged. The old
+       text had the same gap.
+     - no directed test yet (doc/known_issues.rst)
+   * - RP-5
+     - A walk result is still dropped whenever it is stale, and only the
+       arrival cycle is judged by cover. A result that leaves the walker in
+       the cycle the walker applies a scope (SFENCE.VMA for ASID 9) carries
+       the old epoch. If the core applies that scope before the result
+       arrives, the result is stale there and dropped, although its key is
+       under ASID 3, and the entry goes back to its lookup. Fences timed
+       against walk returns repeat this without limit, and each time an
+       older request sent back this way presents ahead of a younger lookup,
+       with c = 0. This holds unless the walker applies every scope earlier
+       than every core by more than a result can spend in transit, queueing
+       included, which neither specification states and no assertion
+       checks.
+     - major
+     - The tree gives the walker that lead. The walker (depth 3) applies
+       every scope exactly one cycle before the cores (depth 4), and a
+       result is registered as it leaves and arrives in the next cycle. The
+       core's registered epoch at arrival is then its epoch of the
+       departure cycle, which an unmarked result carries, and the scope
+       the core applies in the arrival cycle is the only one it can have
+       missed. A result is dropped when marked, stale against that epoch,
+       or covered in the arrival cycle, which is the slice-answer rule with
+       a transit of one cycle. The design states the lead, and the cluster
+       bench asserts it for every core beside the slice assertion.
+     - ``miss_walk_fence_transit_1`` (a scope of each kind in the arrival
+       cycle, with a new epoch, and marked results), the ``drop`` task of
+       the ``fence_miss`` proof, ``a_walker_ahead`` and
+       ``a_slice_not_behind`` in every cluster test
+
+We also worked through the following and found them sound. A covering
+scope applied at the core in any cycle from A-1 to A+6 is either filtered
+by the slice (applied there by A+3, which holds for slices 0 and 1 at the
+core depth and slices 2 and 3 one switch higher) or dropped by the covered
+bit or the receipt check, and the answer is safe even if a slice lagged,
+because the epoch guard then catches what the filter missed. Relabeling a
+kept answer with the core's epoch is safe for the same reason, and a scope
+in A+5 drops its insert, as a scope in the arrival cycle does for a kept
+walk result and its fills. Global entries (the probe clears G, so it only
+drops more), HFENCE.GVMA by guest physical address (every guest key of the
+VMID, as the L1s and slices remove), mixed groups of local, remote and
+SINVAL scopes (one scope per cycle, each judged alone), a squash in the
+transit, the lack of merges into L2 lookups, the in-flight windows of c
+with a reset notice, the cluster reset, and the 8-bit epochs (the delay
+line spans five cycles) raise no case. The arithmetic holds: W is 100 and
+660 for n = 0 and 7, giving T+108, T+668, T+214 for one touching fence and
+k = 10 + 40 * (n + 1). We did not check that the match of a scope in A+5
+reaches the one-cycle-ahead retry pick in time, on which the cost of three
+conflicts for the receipt check depends.
