@@ -10,9 +10,15 @@ const
   PerFlitEpoch: true;
 
   -- true: an item that arrives in the cycle its receiver applies a scope is
-  -- compared with the epoch of that scope.
+  -- judged against that scope. The slice compares it with the new epoch, and
+  -- the miss handler checks a walk result against the scope itself.
   -- false: it is compared with the epoch the receiver had before the scope.
-  ArrivalSeesNewEpoch: true;
+  ArrivalSeesScope: true;
+
+  -- true: a walk result is dropped in its arrival cycle only by a scope that
+  -- covers the page.
+  -- false: it is compared with the new epoch, so any scope drops it.
+  ResultCoveringOnly: true;
 
   LeafSlice:  2;
   LeafWalker: 3;
@@ -64,6 +70,11 @@ type
   end;
 
 var
+  -- The walker applies every scope exactly one cycle before the cores, as
+  -- in the tree. Otherwise the leaves apply scopes in any order.
+  tree_timing:    boolean;
+  walker_applied: boolean;                   -- in the cycle before
+
   in_scope:    array [fence_t] of boolean;   -- fence covers the page
   launched:    array [fence_t] of boolean;
   fence_epoch: array [fence_t] of epoch_t;
@@ -132,10 +143,19 @@ begin
   end;
 end;
 
+-- A walk result in the miss entry keeps its epoch, because its walk-cache
+-- fills were not checked against the scope.
+procedure check_result(var item: item_t; f: fence_t);
+begin
+  if item.valid & in_scope[f] then
+    clear_item(item);
+  end;
+end;
+
 -- The epoch an arrival is compared with
 function arrival_epoch(l: leaf_t; apply: boolean): epoch_t;
 begin
-  if apply & ArrivalSeesNewEpoch then
+  if apply & ArrivalSeesScope then
     return fence_epoch[leaf_applied[l]];
   else
     return leaf_epoch[l];
@@ -187,7 +207,7 @@ end;
 procedure core_cycle(c: core_t; apply: boolean; act: boolean; taken: boolean);
 var f: fence_t;
 var arrival: boolean;
-var own: epoch_t;
+var keep: boolean;
 var retire: boolean;
 var lookup: boolean;
 begin
@@ -205,9 +225,12 @@ begin
     clear_item(cores[c].shadow);
   end;
 
-  -- shadow insert and refill answer
+  -- Refill answer and shadow insert. An insert older than the shadow
+  -- buffer's epoch of this cycle is dropped, and the answer still goes out.
   if cores[c].miss = MissHeld then
-    cores[c].shadow := cores[c].held;
+    if !stale_epoch(cores[c].held.epoch, arrival_epoch(c, apply)) then
+      cores[c].shadow := cores[c].held;
+    end;
     clear_item(cores[c].held);
     cores[c].miss := MissIdle;
   end;
@@ -215,8 +238,18 @@ begin
   -- walk result arrives
   arrival := false;
   if result.valid & result.targets[c] & cores[c].miss = MissWait then
-    own := arrival_epoch(c, apply);
-    if !stale_epoch(result.epoch, own) then
+    keep := !stale_epoch(result.epoch, leaf_epoch[c]);
+    if apply & ArrivalSeesScope then
+      if ResultCoveringOnly then
+        keep := keep & !in_scope[leaf_applied[c]];
+      else
+        keep := keep & !stale_epoch(result.epoch, fence_epoch[leaf_applied[c]]);
+      end;
+    end;
+    if tree_timing & !keep & !(apply & in_scope[leaf_applied[c]]) then
+      error "walk result dropped by a scope that does not cover the page";
+    end;
+    if keep then
       arrival := true;
       cores[c].held.valid := true;
       cores[c].held.epoch := result.epoch;
@@ -227,10 +260,10 @@ begin
 
   if apply then
     f := leaf_applied[c];
-    -- An arrival in this cycle is not held yet, so only its epoch compare
-    -- protects it.
+    -- An arrival in this cycle is not held yet, and it was judged against
+    -- this scope on its way in.
     if !arrival then
-      check_held(cores[c].held, f);
+      check_result(cores[c].held, f);
       if !cores[c].held.valid & cores[c].miss = MissHeld then
         cores[c].miss := MissWait;
       end;
@@ -318,9 +351,11 @@ begin
   return forall f: fence_t do launched[f] -> acked(f) end;
 end;
 
-ruleset s0: boolean; s1: boolean do
+ruleset s0: boolean; s1: boolean; tree: boolean do
   startstate "reset"
   begin
+    tree_timing := tree;
+    walker_applied := false;
     in_scope[0] := s0;
     in_scope[1] := s1;
     for f: fence_t do
@@ -364,7 +399,8 @@ ruleset engine_op: 0..2;
     (apply_walker -> can_apply(LeafWalker)) &
     (memory -> walker.phase = WalkRead) &
     (act0 -> can_act(0)) &
-    (act1 -> can_act(1))
+    (act1 -> can_act(1)) &
+    (tree_timing -> (apply0 = walker_applied & apply1 = walker_applied))
   ==>
   var taken:   array [core_t] of boolean;
   var waiting: array [core_t] of boolean;
@@ -386,6 +422,7 @@ ruleset engine_op: 0..2;
     core_cycle(0, apply0, act0, taken[0]);
     core_cycle(1, apply1, act1, taken[1]);
     walker_cycle(apply_walker, memory, waiting);
+    walker_applied := tree_timing & apply_walker;
 
     if engine_op != 0 then
       launch(engine_op = 2);

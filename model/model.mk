@@ -7,13 +7,15 @@ MODEL_THREADS ?= 2
 MODEL_BUILD   ?= $(BUILD_DIR)/model
 
 MODEL_BINS := fence_messages fence_epoch_path fence_epoch_per_group fence_epoch_old_arrival \
-              fabric_protocol fabric_stale_answer fabric_late_ack fabric_no_apply \
+              fence_epoch_any_scope l2_answer_path l2_guard_before_admission l2_no_guard \
+              l2_any_scope fabric_protocol fabric_stale_answer fabric_late_ack fabric_no_apply \
               fabric_absent_notice
 
 # The fabric variants that must fail run with one fence and no reset where
 # that is enough to show the fault
 FABRIC_SMALL := -e 's/^  FenceBudget: 3;/  FenceBudget: 1;/' -e 's/^  ResetBudget: 1;/  ResetBudget: 0;/'
 FABRIC_HANG  := 'liveness property "every broadcast completes and both links settle" violated'
+STALE_ANSWER := -e 'invariant "no stale translation' -e 'translation read before an acknowledged fence'
 
 .PHONY: model
 
@@ -24,9 +26,19 @@ model: $(addprefix $(MODEL_BUILD)/,$(MODEL_BINS))
 	$(MODEL_BUILD)/fence_epoch_path >$(MODEL_BUILD)/fence_epoch_path.log
 	grep -q 'No error found' $(MODEL_BUILD)/fence_epoch_path.log
 	! $(MODEL_BUILD)/fence_epoch_per_group >$(MODEL_BUILD)/fence_epoch_per_group.log
-	grep -q 'invariant "no stale translation' $(MODEL_BUILD)/fence_epoch_per_group.log
+	grep -q $(STALE_ANSWER) $(MODEL_BUILD)/fence_epoch_per_group.log
 	! $(MODEL_BUILD)/fence_epoch_old_arrival >$(MODEL_BUILD)/fence_epoch_old_arrival.log
-	grep -q 'invariant "no stale translation' $(MODEL_BUILD)/fence_epoch_old_arrival.log
+	grep -q $(STALE_ANSWER) $(MODEL_BUILD)/fence_epoch_old_arrival.log
+	! $(MODEL_BUILD)/fence_epoch_any_scope >$(MODEL_BUILD)/fence_epoch_any_scope.log
+	grep -q 'walk result dropped by a scope that does not cover the page' $(MODEL_BUILD)/fence_epoch_any_scope.log
+	$(MODEL_BUILD)/l2_answer_path >$(MODEL_BUILD)/l2_answer_path.log
+	grep -q 'No error found' $(MODEL_BUILD)/l2_answer_path.log
+	! $(MODEL_BUILD)/l2_guard_before_admission >$(MODEL_BUILD)/l2_guard_before_admission.log
+	grep -q $(STALE_ANSWER) $(MODEL_BUILD)/l2_guard_before_admission.log
+	! $(MODEL_BUILD)/l2_no_guard >$(MODEL_BUILD)/l2_no_guard.log
+	grep -q $(STALE_ANSWER) $(MODEL_BUILD)/l2_no_guard.log
+	! $(MODEL_BUILD)/l2_any_scope >$(MODEL_BUILD)/l2_any_scope.log
+	grep -q 'invariant "every lookup answered in time"' $(MODEL_BUILD)/l2_any_scope.log
 	$(MODEL_BUILD)/fabric_protocol >$(MODEL_BUILD)/fabric_protocol.log
 	grep -q 'No error found' $(MODEL_BUILD)/fabric_protocol.log
 	! $(MODEL_BUILD)/fabric_stale_answer >$(MODEL_BUILD)/fabric_stale_answer.log
@@ -60,8 +72,35 @@ $(MODEL_BUILD)/fence_epoch_per_group.m: model/fence_epoch_path.m
 
 $(MODEL_BUILD)/fence_epoch_old_arrival.m: model/fence_epoch_path.m
 	@mkdir -p $(MODEL_BUILD)
-	sed 's/^  ArrivalSeesNewEpoch: true;/  ArrivalSeesNewEpoch: false;/' $< >$@
-	grep -q '^  ArrivalSeesNewEpoch: false;' $@
+	sed 's/^  ArrivalSeesScope: true;/  ArrivalSeesScope: false;/' $< >$@
+	grep -q '^  ArrivalSeesScope: false;' $@
+
+$(MODEL_BUILD)/fence_epoch_any_scope.m: model/fence_epoch_path.m
+	@mkdir -p $(MODEL_BUILD)
+	sed 's/^  ResultCoveringOnly: true;/  ResultCoveringOnly: false;/' $< >$@
+	grep -q '^  ResultCoveringOnly: false;' $@
+
+$(MODEL_BUILD)/l2_%.c: $(MODEL_BUILD)/l2_%.m
+	$(RUMUR) --threads $(MODEL_THREADS) --deadlock-detection off --output $@ $<
+
+$(MODEL_BUILD)/l2_answer_path.m: model/l2_answer_path.m
+	@mkdir -p $(MODEL_BUILD)
+	cp $< $@
+
+$(MODEL_BUILD)/l2_guard_before_admission.m: model/l2_answer_path.m
+	@mkdir -p $(MODEL_BUILD)
+	sed 's/^  GuardAtAdmission: true;/  GuardAtAdmission: false;/' $< >$@
+	grep -q '^  GuardAtAdmission: false;' $@
+
+$(MODEL_BUILD)/l2_no_guard.m: model/l2_answer_path.m
+	@mkdir -p $(MODEL_BUILD)
+	sed 's/^  AnswerGuard: true;/  AnswerGuard: false;/' $< >$@
+	grep -q '^  AnswerGuard: false;' $@
+
+$(MODEL_BUILD)/l2_any_scope.m: model/l2_answer_path.m
+	@mkdir -p $(MODEL_BUILD)
+	sed 's/^  CoveringScopesOnly: true;/  CoveringScopesOnly: false;/' $< >$@
+	grep -q '^  CoveringScopesOnly: false;' $@
 
 $(MODEL_BUILD)/fabric_%.c: $(MODEL_BUILD)/fabric_%.m
 	$(RUMUR) --threads $(MODEL_THREADS) --deadlock-detection off --output $@ $<
