@@ -782,9 +782,12 @@ The epoch rules above hold for every other leaf. At the miss handler they
 read as follows. A slice answer or walk result is judged against the scopes
 that the core applied and the sender had not, and only those that cover its
 key drop it. An arrival in the cycle the core applies a scope is checked
-against that scope, which the Murphi model allows in place of the
-comparison with the new epoch. A kept answer may move to the core's epoch,
-and a kept walk result may not, because its fills were not checked.
+against that scope in place of the comparison with the new epoch. A kept
+answer may move to the core's epoch, and a kept walk result may not,
+because its fills were not checked. The Murphi models check both paths
+with these rules, with a slice or walker that lags the cores, and show
+that in the tree order a scope that does not cover the key never sends a
+lookup or a walk result back.
 
 512 GiB pages
 ~~~~~~~~~~~~~

@@ -474,7 +474,8 @@ with it, against the requirements and both specifications.
        part of the same 512 GiB region, under another ASID and in another
        region, each with its expected answer cycle and k, and the epoch
        guard for a scope up to A. The ``drop`` task of the ``fence_miss``
-       proof.
+       proof. ``make model`` (l2_answer_path, fence_epoch_path and their
+       variants that must fail).
    * - RP-2
      - A 512 GiB leaf is cached as its 1 GiB part, and the L1 compare, the
        slice's address probe (three sets of the address) and the new probe
