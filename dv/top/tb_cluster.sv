@@ -461,7 +461,7 @@ module tb_cluster;
     end
     a_walker_ahead :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      !epoch_stale($past(u_dut.u_walk_scheduler.u_fence.epoch_q),
+      !epoch_stale($past(u_dut.u_walk.u_walk_scheduler.u_fence.epoch_q),
                    u_dut.g_core[c].u_core_tlb.epoch_q));
   end
 `endif
