@@ -373,8 +373,10 @@ A/D update
 With ``CTRL.AD_HARDWARE`` set, a walk that reaches a PTE needing A or D
 does not fault. It ends with an update outcome instead, which carries the
 kind of PTE (``ad_kind_e``) and the leaves found so far, and it gives its
-context back. The miss handler judges every waiter with ``ad_verdict``.
-A waiter the leaf refuses takes its fault at once, and the others stay
+context back. The miss handler judges every waiter of its targets with
+``ad_verdict`` once, when the outcome arrives (``gdt_miss_result``), and each
+keeps its verdict in its waiter slot (two bits). A waiter the leaf refuses
+takes its fault at once, answered from that verdict, and the others stay
 unanswered while the entry parks. A parked entry holds no context and takes
 no merges, so younger stores waiting for their turn cannot block the walk of
 the oldest instruction (review finding DR-04).

@@ -129,11 +129,6 @@ Weaknesses
 - ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
   about 45,000 cycles, and took 825 to 1,108 seconds on a loaded machine,
   the slowest row of ``make test``.
-- The A/D verdict of a waiter is still computed twice, for every waiter
-  when an update outcome arrives (``gdt_miss_result``) and again for the
-  waiter answered (``gdt_miss_refill``). Keeping it per waiter (two bits a
-  slot) was written, but it made ``top_ad_random_1core`` answer 140
-  accesses instead of about 280 on the merged RTL, so it was left out.
 - ``gdt_fabric_port`` has about 623 lines of logic, just past the split
   point.
 - When three shadow inserts arrive within two cycles, the walk insert is

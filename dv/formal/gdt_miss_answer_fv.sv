@@ -67,7 +67,7 @@ module gdt_miss_answer_fv
   tlb_entry_t            trans    [Entries];
   cause_e                cause    [Entries];
   pa_t                   gpa      [Entries];
-  ad_kind_e              ad_kind  [Entries];
+  ad_verdict_e           verdict  [Waiters];
 
   // The lane picks by slot and age only, so every waiter reads entry 0,
   // which holds an answer
@@ -78,13 +78,13 @@ module gdt_miss_answer_fv
       access[w]   = AccLoad;
       priv[w]     = PrivS;
       offset[w]   = '0;
+      verdict[w]  = AdNeeded;
     end
     for (int e = 0; e < Entries; e++) begin
       vpn[e]     = '0;
       trans[e]   = '0;
       cause[e]   = CauseNone;
       gpa[e]     = '0;
-      ad_kind[e] = ad_kind_e'(0);
     end
   end
 
@@ -110,6 +110,7 @@ module gdt_miss_answer_fv
     .mxr_i            ('0),
     .gmxr_i           ('0),
     .offset_i         (offset),
+    .verdict_i        (verdict),
     .answer_i         ('1),
     .vpn_i            (vpn),
     .trans_i          (trans),
@@ -118,7 +119,6 @@ module gdt_miss_answer_fv
     .gpa_i            (gpa),
     .implicit_i       ('0),
     .update_i         ('0),
-    .ad_kind_i        (ad_kind),
     .slice_answer_i   (slice_answer_i),
     .slice_index_i    ('0),
     .slice_waiter_i   (slice_waiter_i),

@@ -19,18 +19,19 @@ module gdt_miss_answer
   input logic     inv_apply_i,
 
   // waiters
-  input logic     [     Waiters-1:0]              pending_i,
-  input logic     [     Waiters-1:0]              live_i,
-  input logic     [     Waiters-1:0]              squash_i,
-  input logic     [     Waiters-1:0][Waiters-1:0] older_i,
-  input logic     [EntryIdWidth-1:0]              entry_i  [Waiters],
-  input rob_idx_t [     Waiters-1:0]              rob_i,
-  input access_e                                  access_i [Waiters],
-  input priv_e                                    priv_i   [Waiters],
-  input logic     [     Waiters-1:0]              sum_i,
-  input logic     [     Waiters-1:0]              mxr_i,
-  input logic     [     Waiters-1:0]              gmxr_i,
-  input logic     [PageOffWidth-1:0]              offset_i [Waiters],
+  input logic        [     Waiters-1:0]              pending_i,
+  input logic        [     Waiters-1:0]              live_i,
+  input logic        [     Waiters-1:0]              squash_i,
+  input logic        [     Waiters-1:0][Waiters-1:0] older_i,
+  input logic        [EntryIdWidth-1:0]              entry_i  [Waiters],
+  input rob_idx_t    [     Waiters-1:0]              rob_i,
+  input access_e                                     access_i [Waiters],
+  input priv_e                                       priv_i   [Waiters],
+  input logic        [     Waiters-1:0]              sum_i,
+  input logic        [     Waiters-1:0]              mxr_i,
+  input logic        [     Waiters-1:0]              gmxr_i,
+  input logic        [PageOffWidth-1:0]              offset_i [Waiters],
+  input ad_verdict_e                                 verdict_i[Waiters],
 
   // held results
   input logic       [Entries-1:0] answer_i,
@@ -41,7 +42,6 @@ module gdt_miss_answer
   input pa_t                      gpa_i     [Entries],
   input logic       [Entries-1:0] implicit_i,
   input logic       [Entries-1:0] update_i,
-  input ad_kind_e                 ad_kind_i [Entries],
 
   // L2 hit answered in this cycle
   input logic                           slice_answer_i,
@@ -79,7 +79,7 @@ module gdt_miss_answer
     pa_t             gpa;
     logic            implicit;
     logic            update;
-    ad_kind_e        ad_kind;
+    ad_verdict_e     verdict;
   } held_t;
 
   // pending waiters
@@ -175,7 +175,7 @@ module gdt_miss_answer
       pick[p].gpa                        = gpa_i[entry];
       pick[p].implicit                   = implicit_i[entry];
       pick[p].update                     = update_i[entry];
-      pick[p].ad_kind                    = ad_kind_i[entry];
+      pick[p].verdict                    = verdict_i[waiter[p]];
     end
     held_first  = pick[0];
     held_oldest = pick[1];
@@ -224,7 +224,7 @@ module gdt_miss_answer
     .gpa_i          (held.gpa),
     .implicit_i     (held.implicit),
     .update_i       (held.update),
-    .ad_kind_i      (held.ad_kind),
+    .verdict_i      (held.verdict),
     .refill_valid_o (refill_valid_o),
     .refill_o       (refill_o)
   );

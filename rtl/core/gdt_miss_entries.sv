@@ -86,8 +86,7 @@ module gdt_miss_entries
   output cause_e                   cause_o   [Entries],
   output pa_t                      gpa_o     [Entries],
   output logic       [Entries-1:0] implicit_o,
-  output logic       [Entries-1:0] update_o,
-  output ad_kind_e                 ad_kind_o [Entries]
+  output logic       [Entries-1:0] update_o
 );
 
   typedef logic [EntryIdWidth-1:0] entry_id_t;
@@ -125,7 +124,6 @@ module gdt_miss_entries
   pa_t                gpa_q      [Entries];
   logic [Entries-1:0] implicit_q;
   logic [Entries-1:0] update_q;
-  ad_kind_e           ad_kind_q  [Entries];
   logic [Entries-1:0] in_scope;
   logic               walk_update;
 
@@ -336,7 +334,6 @@ module gdt_miss_entries
         cause_q[e]    <= walk_rsp_i.cause;
         gpa_q[e]      <= walk_rsp_i.gpa;
         implicit_q[e] <= walk_rsp_i.implicit;
-        ad_kind_q[e]  <= walk_rsp_i.ad_kind;
       end
     end
   end
@@ -352,7 +349,6 @@ module gdt_miss_entries
   assign gpa_o        = gpa_q;
   assign implicit_o   = implicit_q;
   assign update_o     = update_q;
-  assign ad_kind_o    = ad_kind_q;
   assign commit_waiter_o = commit_waiter_q;
 
   // the targets, drop flag and epoch of a walk result are judged outside

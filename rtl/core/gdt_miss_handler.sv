@@ -133,6 +133,9 @@ module gdt_miss_handler
   logic                            free_waiter_found;
   logic [Waiters-1:0]              pending_set;
   logic [Waiters-1:0]              pending_clear;
+  logic [Waiters-1:0]              verdict_set;
+  ad_verdict_e                     verdict      [Waiters];
+  ad_verdict_e                     wt_verdict   [Waiters];
 
   logic         new_waiter;
   entry_id_t    new_entry;
@@ -158,6 +161,8 @@ module gdt_miss_handler
     .answer_index_i (answer_waiter),
     .pending_set_i  (pending_set),
     .pending_clear_i(pending_clear),
+    .verdict_set_i  (verdict_set),
+    .verdict_i      (verdict),
     .pending_o      (wt_pending),
     .entry_o        (wt_entry),
     .rob_o          (wt_rob),
@@ -167,6 +172,7 @@ module gdt_miss_handler
     .mxr_o          (wt_mxr),
     .gmxr_o         (wt_gmxr),
     .spec_o         (wt_spec),
+    .verdict_o      (wt_verdict),
     .offset_o       (wt_offset),
     .older_o        (wt_older),
     .squash_o       (wt_squash),
@@ -203,7 +209,6 @@ module gdt_miss_handler
   pa_t                ent_gpa      [Entries];
   logic [Entries-1:0] ent_implicit;
   logic [Entries-1:0] ent_update;
-  ad_kind_e           ent_ad_kind  [Entries];
 
   logic               new_alloc;
   entry_pick_t        free_entry_pick;
@@ -285,8 +290,7 @@ module gdt_miss_handler
     .cause_o         (ent_cause),
     .gpa_o           (ent_gpa),
     .implicit_o      (ent_implicit),
-    .update_o        (ent_update),
-    .ad_kind_o       (ent_ad_kind)
+    .update_o        (ent_update)
   );
 
   // ---------------------------------------------------------------------------
@@ -429,6 +433,8 @@ module gdt_miss_handler
     .drop_o          (walk_drop),
     .success_o       (walk_success),
     .refused_o       (walk_refused),
+    .judged_o        (verdict_set),
+    .verdict_o       (verdict),
     .waiters_o       (walk_waiters),
     .slice_o         (walk_slice)
   );
@@ -459,6 +465,7 @@ module gdt_miss_handler
     .mxr_i            (wt_mxr),
     .gmxr_i           (wt_gmxr),
     .offset_i         (wt_offset),
+    .verdict_i        (wt_verdict),
     .answer_i         (ent_answer),
     .vpn_i            (ent_vpn),
     .trans_i          (ent_trans),
@@ -467,7 +474,6 @@ module gdt_miss_handler
     .gpa_i            (ent_gpa),
     .implicit_i       (ent_implicit),
     .update_i         (ent_update),
-    .ad_kind_i        (ent_ad_kind),
     .slice_answer_i   (slice_answer),
     .slice_index_i    (slice_entry),
     .slice_waiter_i   (slice_waiter),

@@ -26,20 +26,20 @@ module gdt_miss_refill
   input tlb_entry_t            slice_trans_i,
 
   // a held result and its waiter
-  input rob_idx_t              rob_i,
-  input access_e               access_i,
-  input priv_e                 priv_i,
-  input logic                  sum_i,
-  input logic                  mxr_i,
-  input logic                  gmxr_i,
-  input logic       [XLEN-1:0] va_i,
-  input tlb_entry_t            trans_i,
-  input logic                  fault_i,
-  input cause_e                fault_kind_i,
-  input pa_t                   gpa_i,
-  input logic                  implicit_i,
-  input logic                  update_i,      // refused by an update outcome
-  input ad_kind_e              ad_kind_i,
+  input rob_idx_t               rob_i,
+  input access_e                access_i,
+  input priv_e                  priv_i,
+  input logic                   sum_i,
+  input logic                   mxr_i,
+  input logic                   gmxr_i,
+  input logic        [XLEN-1:0] va_i,
+  input tlb_entry_t             trans_i,
+  input logic                   fault_i,
+  input cause_e                 fault_kind_i,
+  input pa_t                    gpa_i,
+  input logic                   implicit_i,
+  input logic                   update_i,      // refused by an update outcome
+  input ad_verdict_e            verdict_i,     // and the waiter's verdict from it
 
   output logic refill_valid_o,
   output rsp_t refill_o
@@ -55,7 +55,7 @@ module gdt_miss_refill
   function automatic rsp_t answer_for(rob_idx_t rob, access_e access, priv_e priv, logic sum,
                                       logic mxr, logic gmxr, logic [XLEN-1:0] va, tlb_entry_t trans,
                                       logic fault, cause_e fault_kind, pa_t gpa, logic implicit,
-                                      logic update, ad_kind_e ad_kind);
+                                      logic update, ad_verdict_e verdict);
     rsp_t            answer;
     logic [XLEN-1:0] access_gpa;
     access_gpa       = {{(XLEN - PaWidth){1'b0}}, gpa[PaWidth-1:PageOffWidth],
@@ -65,7 +65,7 @@ module gdt_miss_refill
     answer.fence_ack = 1'b0;
     answer.cause     = CauseNone;
     if (update) begin
-      if (ad_verdict(ad_kind, trans, access, priv, sum, mxr, gmxr) == AdGuestFault) begin
+      if (verdict == AdGuestFault) begin
         answer.cause = guest_page_fault_cause(access);
         answer.gpa   = access_gpa;
       end else begin
@@ -111,10 +111,10 @@ module gdt_miss_refill
 
   assign slice_answer = answer_for(slice_rob_i, slice_access_i, slice_priv_i, slice_sum_i,
                                    slice_mxr_i, slice_gmxr_i, slice_va_i, slice_trans_i,
-                                   1'b0, CauseNone, '0, 1'b0, 1'b0, AdTable);
+                                   1'b0, CauseNone, '0, 1'b0, 1'b0, AdNeeded);
   assign held_answer  = answer_for(rob_i, access_i, priv_i, sum_i, mxr_i, gmxr_i, va_i,
                                    trans_i, fault_i, fault_kind_i, gpa_i, implicit_i, update_i,
-                                   ad_kind_i);
+                                   verdict_i);
 
   always_comb begin
     if (fence_ack_i) begin
@@ -165,10 +165,7 @@ module gdt_miss_refill
       refill_q.gpa == '0 && !refill_q.implicit);
   a_update_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_i && !fence_ack_i && !slice_i && update_i |->
-      ad_verdict(
-    ad_kind_i, trans_i, access_i, priv_i, sum_i, mxr_i, gmxr_i
-  ) != AdNeeded);
+    load_i && !fence_ack_i && !slice_i && update_i |-> verdict_i != AdNeeded);
   a_fence_ack_plain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     refill_valid_q && refill_q.fence_ack |-> refill_q.cause == CauseNone);

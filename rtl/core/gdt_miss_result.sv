@@ -1,7 +1,9 @@
 // Walk results of the miss handler. A result names its target entries and
 // is dropped for all of them or none. A translation goes to the shadow
-// buffer. An update outcome is judged for every waiter with ad_verdict, and
-// the waiters it refuses are answered while the others wait for the update.
+// buffer. An update outcome is judged for every waiter with ad_verdict, here
+// and nowhere else: the waiters of its targets keep their verdict in the
+// waiter table, the waiters it refuses are answered from that verdict, and
+// the others wait for the update.
 module gdt_miss_result
   import gdt_pkg::*;
 #(
@@ -24,12 +26,14 @@ module gdt_miss_result
   input logic    [Waiters-1:0] mxr_i,
   input logic    [Waiters-1:0] gmxr_i,
 
-  output logic      [Entries-1:0] target_o,
-  output logic      [Entries-1:0] drop_o,
-  output logic                    success_o,  // a translation for the shadow buffer
-  output logic      [Waiters-1:0] refused_o,  // waiters an update outcome answers
-  output logic      [Waiters-1:0] waiters_o,  // every waiter of the targets
-  output slice_id_t               slice_o
+  output logic        [Entries-1:0] target_o,
+  output logic        [Entries-1:0] drop_o,
+  output logic                      success_o,           // a translation for the shadow buffer
+  output logic        [Waiters-1:0] refused_o,           // waiters an update outcome answers
+  output logic        [Waiters-1:0] judged_o,            // waiters that keep verdict_o
+  output ad_verdict_e               verdict_o[Waiters],
+  output logic        [Waiters-1:0] waiters_o,           // every waiter of the targets
+  output slice_id_t                 slice_o
 );
 
   // Walk results are judged by epoch alone, unlike slice answers. The
@@ -51,14 +55,21 @@ module gdt_miss_result
                      (|(target_o & ~drop_o));
 
   // Every waiter is judged, and the entry table keeps only the live ones
-  // of its targets.
+  // of its targets. The waiters of the targets of an update outcome that is
+  // not dropped keep their verdict, and a refused one is answered from it.
+  logic update;
+
+  assign update = walk_rsp_i.update && !walk_rsp_i.fault;
+
   always_comb begin
     for (int unsigned w = 0; w < Waiters; w++) begin
-      refused_o[w] = walk_rsp_i.update && !walk_rsp_i.fault &&
-        (ad_verdict(walk_rsp_i.ad_kind, walk_rsp_i.entry, access_i[w], priv_i[w], sum_i[w],
-                    mxr_i[w], gmxr_i[w]) != AdNeeded);
+      verdict_o[w] = ad_verdict(walk_rsp_i.ad_kind, walk_rsp_i.entry, access_i[w], priv_i[w],
+                                sum_i[w], mxr_i[w], gmxr_i[w]);
+      refused_o[w] = update && (verdict_o[w] != AdNeeded);
     end
   end
+
+  assign judged_o = (update && !drop) ? waiters_o : '0;
 
   // Owners are taken from every target, which keeps the epoch compare off
   // the owner search. Every target shares the walk's 4 KiB VPN, so any of

@@ -1,6 +1,7 @@
 // Waiter table of the miss handler. Each slot holds one request that waits
-// on a miss entry, with what its answer needs, and an age matrix that
-// orders the live waiters. A squash frees the slots it covers in the cycle
+// on a miss entry, with what its answer needs (the A/D verdict of the last
+// update outcome of its entry included), and an age matrix that orders the
+// live waiters. A squash frees the slots it covers in the cycle
 // it is presented, so every output below already reflects it.
 module gdt_miss_waiters
   import gdt_pkg::*;
@@ -31,6 +32,10 @@ module gdt_miss_waiters
   input logic [      Waiters-1:0] pending_set_i,
   input logic [      Waiters-1:0] pending_clear_i,
 
+  // A/D verdicts of an update outcome, kept by the waiters of its targets
+  input logic        [Waiters-1:0] verdict_set_i,
+  input ad_verdict_e               verdict_i    [Waiters],
+
   // table
   output logic [Waiters-1:0] pending_o,
   output logic [EntryIdWidth-1:0] entry_o[Waiters],
@@ -41,6 +46,7 @@ module gdt_miss_waiters
   output logic [Waiters-1:0] mxr_o,
   output logic [Waiters-1:0] gmxr_o,
   output logic [Waiters-1:0] spec_o,
+  output ad_verdict_e verdict_o[Waiters],
   output logic [PageOffWidth-1:0] offset_o[Waiters],
   output logic [Waiters-1:0][Waiters-1:0] older_o,  // [i][j]: waiter i is older than waiter j
 
@@ -69,6 +75,7 @@ module gdt_miss_waiters
   logic [Waiters-1:0]              mxr_q;
   logic [Waiters-1:0]              gmxr_q;
   logic [Waiters-1:0]              spec_q;
+  ad_verdict_e                     verdict_q[Waiters];  // two bits per slot
   logic [PageOffWidth-1:0]         offset_q [Waiters];
   logic [Waiters-1:0][Waiters-1:0] older_q;
 
@@ -176,6 +183,14 @@ module gdt_miss_waiters
     end
   end
 
+  // A verdict is read only for a waiter that its entry answers from an update
+  // outcome, which judged that waiter, so the slot needs no reset.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      if (verdict_set_i[w]) verdict_q[w] <= verdict_i[w];
+    end
+  end
+
   assign pending_o = pending_q;
   assign entry_o   = entry_q;
   assign rob_o     = rob_q;
@@ -185,6 +200,7 @@ module gdt_miss_waiters
   assign mxr_o     = mxr_q;
   assign gmxr_o    = gmxr_q;
   assign spec_o    = spec_q;
+  assign verdict_o = verdict_q;
   assign offset_o  = offset_q;
   assign older_o   = older_q;
 
@@ -213,6 +229,8 @@ module gdt_miss_waiters
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer_valid_i |=> !valid_q[$past(
     answer_index_i
   )]);
+  a_verdict_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (verdict_set_i & ~valid_q) == '0);
   a_pending_disjoint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_set_i & pending_clear_i) == '0);
 
