@@ -496,14 +496,21 @@ A G bit on any non-leaf PTE of the path makes the entry global, as it makes
 every leaf below it global.
 
 The VS cache has one lookup port and the GPA and G caches share a second.
-Each port takes one lookup per cycle, chosen round-robin among the contexts
-that wait for it, and a context makes one lookup at a time, the VS cache
-first. The compare is registered, and in the next cycle the deepest match is
-selected and applied to the walk state. A context whose lookups all missed
-keeps its read address and may take the AXI read port in that same cycle,
-so a miss costs one cycle and a hit saves at least one memory read. A nested
-walk whose VS lookup hits goes on to look up the new table's guest physical
-page.
+Each port picks one lookup per cycle, round-robin among the contexts that
+wait for it, and a context makes one lookup at a time, the VS cache first.
+A lookup takes three cycles. The pick registers the context's probe, the
+cache compares it with every entry in the next cycle and registers the
+matches, and in the third cycle the deepest match is selected and applied to
+the walk state. A context whose lookups all missed keeps its read address
+and may take the AXI read port in that third cycle, so a miss costs two
+cycles and a hit saves at least one memory read. A nested walk whose VS
+lookup hits goes on to look up the new table's guest physical page.
+
+A port makes no pick for a cache that a fill reaches in the next cycle. A
+pick made in a cycle that applies a scope is dropped, because the scope may
+restart the walk, and so is a compare that meets a scope. The context then
+asks again. A scope therefore never meets a lookup between its pick and its
+answer, and the answer applies to the walk state the probe was taken from.
 
 Fills
 ~~~~~

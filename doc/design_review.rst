@@ -418,3 +418,34 @@ paths were moved out of the RTL for timing.
      - The data is written without the scope, and a fill that the landing
        cycle's scope covers still takes its slot but leaves it invalid.
      - ``walk_cache_*``, ``walk_warm_fence_2``, ``walk_cache`` proof
+   * - RC-T4
+     - The walk scheduler's walk-cache lookup (pick, probe select and
+       compare in one cycle) missed the clock by 196 ps before repair, and
+       the A/D verdict of a waiter was computed twice, for every waiter when
+       an update outcome arrived and again for the waiter answered.
+       Registering the pick and keeping the verdict per waiter were each
+       taken back, because ``top_ad_random_1core`` then answered 138 to 140
+       accesses instead of 283 on its seed, read as a lost wake-up. Traced,
+       the runs part at the first walk read (cycle 34 against 37), and from
+       there the bench draws a different program, because it draws it as
+       the run goes: no access of the two runs is the same after cycle 38.
+       No cycle is lost in the RTL. In every cycle an access spends at the
+       retire pointer, in both runs, one of its own reads or AtomicCompares
+       is at the memory (at most 94 cycles in a row), or it is in a step of
+       the cluster of at most 9 cycles in a row (an L2 lookup, the grant of
+       its walk request, a walk-cache lookup, a read issue, one cycle
+       parked before its commit request). On the RTL before the change, one memory read
+       made a cycle slower by the bench alone gives 184 to 290 answers, and
+       18 other seeds give 110 to 338 (mean 205). The verdict kept per
+       waiter gives the same run, cycle for cycle, as the RTL before it.
+     - major
+     - The pick is registered a cycle ahead of the compare (doc/design.rst,
+       Walk caches), and the verdict is computed once, in
+       ``gdt_miss_result``, kept in two bits per waiter slot, and answered
+       from in ``gdt_miss_refill``; the miss entries no longer keep the
+       kind of the update. With the pick registered, 18 seeds give 120 to
+       331 answers (mean 228). ``top_ad_random_1core`` stays below the
+       bench's floor of 200 on its seed (doc/known_issues.rst).
+     - ``top_ad_random_1core``, top-level A/D wait bound check (worst slack
+       148 cycles on that row), ``walk_warm_1``, ``miss_ad_mixed_1``,
+       ``miss_random_ad_1`` to ``_4``, ``top_ad_nested``

@@ -1,9 +1,10 @@
 // Lookup and fill ports of the three walk caches. The VS cache has a lookup
 // port of its own, and the GPA and G caches share one, because they look up
-// the same guest physical page. Each port serves the waiting contexts
-// round-robin, one lookup per cycle, and the answer is turned into the
-// context's next walk state in the cycle after. Promoted fills are taken one
-// per cycle, round-robin among the cores.
+// the same guest physical page. Each port picks one waiting context per
+// cycle, round-robin, and registers its probe. The caches compare the probe
+// in the next cycle, and in the cycle after that the answer is turned into
+// the context's next walk state. Promoted fills are taken one per cycle,
+// round-robin among the cores.
 module gdt_walk_cache_ports
   import gdt_pkg::*;
 #(
@@ -12,6 +13,8 @@ module gdt_walk_cache_ports
 ) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
+  // scope applied by the walker leaf in this cycle
+  input  logic                         scope_valid_i,
   // contexts
   input  logic        [    NumCtx-1:0] ctx_lookup_i,
   input  logic        [    NumCtx-1:0] ctx_look_vs_i,
@@ -21,7 +24,7 @@ module gdt_walk_cache_ports
   input  walk_info_t  [    NumCtx-1:0] ctx_info_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  walk_state_t [    NumCtx-1:0] ctx_walk_i,
-  // answers, one cycle after their lookup
+  // answers, two cycles after the pick
   output logic                         vs_rsp_o,
   output logic                         g_rsp_o,
   output logic        [    NumCtx-1:0] vs_answer_o,
@@ -81,29 +84,46 @@ module gdt_walk_cache_ports
   // Lookups
   // ---------------------------------------------------------------------------
   // A context makes one lookup at a time, the VS cache first.
-  logic     [NumCtx-1:0] vs_want;
-  logic     [NumCtx-1:0] vs_grant;
-  ctx_idx_t              vs_idx;
-  logic                  vs_fire;
-  logic     [NumCtx-1:0] g_want;
-  logic     [NumCtx-1:0] g_grant;
-  ctx_idx_t              g_idx;
-  logic                  g_fire;
-  logic                  vs_rsp_q;
-  ctx_idx_t              vs_ctx_q;
-  logic     [NumCtx-1:0] vs_asked_q;
-  logic                  g_rsp_q;
-  ctx_idx_t              g_ctx_q;
-  logic     [NumCtx-1:0] g_asked_q;
+  logic      [NumCtx-1:0] vs_want;
+  logic      [NumCtx-1:0] vs_grant;
+  ctx_idx_t               vs_idx;
+  logic                   vs_pick;
+  logic      [NumCtx-1:0] g_want;
+  logic      [NumCtx-1:0] g_grant;
+  ctx_idx_t               g_idx;
+  logic                   g_pick;
+  wc_entry_t              vs_probe;
+  wc_entry_t              g_probe;
+  logic                   vs_mxr;
+  logic                   g_mxr;
+  logic                   vs_picked_q;
+  logic      [NumCtx-1:0] vs_pick_q;
+  ctx_idx_t               vs_pick_idx_q;
+  wc_entry_t              vs_probe_q;
+  logic                   vs_mxr_q;
+  logic                   g_picked_q;
+  logic      [NumCtx-1:0] g_pick_q;
+  ctx_idx_t               g_pick_idx_q;
+  wc_entry_t              g_probe_q;
+  logic                   g_mxr_q;
+  logic                   gpa_skip_q;
+  logic                   vs_fire;
+  logic                   g_fire;
+  logic                   vs_rsp_q;
+  ctx_idx_t               vs_ctx_q;
+  logic      [NumCtx-1:0] vs_asked_q;
+  logic                   g_rsp_q;
+  ctx_idx_t               g_ctx_q;
+  logic      [NumCtx-1:0] g_asked_q;
 
-  // A context is not offered again in its answer cycle. The one-hot copies
-  // of the last grants keep the index decode off the lookup path.
+  // A context is offered again only once its answer is applied. The one-hot
+  // copies of the picks keep the index decode off the pick path.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       logic waiting;
-      waiting    = ctx_lookup_i[c] && !vs_asked_q[c] && !g_asked_q[c];
+      waiting = ctx_lookup_i[c] && !vs_pick_q[c] && !g_pick_q[c] && !vs_asked_q[c] && !g_asked_q[c];
       vs_want[c] = waiting && ctx_look_vs_i[c];
-      g_want[c]  = waiting && !ctx_look_vs_i[c] && ctx_look_g_i[c];
+      g_want[c] = waiting && !ctx_look_vs_i[c] && ctx_look_g_i[c];
     end
   end
 
@@ -113,7 +133,7 @@ module gdt_walk_cache_ports
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .req_i      (vs_want),
-    .advance_i  (vs_fire),
+    .advance_i  (vs_pick),
     .grant_o    (vs_grant),
     .grant_idx_o(vs_idx)
   );
@@ -124,54 +144,97 @@ module gdt_walk_cache_ports
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .req_i      (g_want),
-    .advance_i  (g_fire),
+    .advance_i  (g_pick),
     .grant_o    (g_grant),
     .grant_idx_o(g_idx)
   );
 
-  assign vs_fire     = (vs_want != '0) && vs_ready_i;
-  assign g_fire      = (g_want != '0) && g_ready_i && gpa_ready_i;
-
-  // Table pages only: the final page of a walk is never a GPA entry. A
-  // table page translated for a store skips the GPA cache, whose entries
-  // were read for loads.
-  assign vs_valid_o  = vs_fire;
-  assign g_valid_o   = g_fire;
-  assign gpa_valid_o = g_fire && !ctx_walk_i[g_idx].g_final && !ctx_walk_i[g_idx].g_write;
+  // No pick is made for a cache that a fill reaches in the next cycle,
+  // because that cache refuses the compare then.
+  assign vs_pick = running_q && (vs_want != '0) && !vs_fill_valid_o;
+  assign g_pick  = running_q && (g_want != '0) && !g_fill_valid_o && !gpa_fill_valid_o;
 
   always_comb begin
     logic [NumCtx-1:0] ctx_mxr;
     for (int c = 0; c < NumCtx; c++) ctx_mxr[c] = ctx_info_i[c].g_mxr;
-    vs_mxr_o = (vs_grant & ctx_mxr) != '0;
-    g_mxr_o  = (g_grant & ctx_mxr) != '0;
+    vs_mxr = (vs_grant & ctx_mxr) != '0;
+    g_mxr  = (g_grant & ctx_mxr) != '0;
   end
 
   // Probes are selected by the one-hot grants
   always_comb begin
-    vs_probe_o = '0;
-    g_probe_o  = '0;
+    vs_probe = '0;
+    g_probe  = '0;
     for (int c = 0; c < NumCtx; c++) begin
       if (vs_grant[c]) begin
-        vs_probe_o.level = vs_probe_o.level | ctx_walk_i[c].vs_level;
-        vs_probe_o.page  = vs_probe_o.page | ctx_info_i[c].vpn;
-        vs_probe_o.virt  = vs_probe_o.virt | ctx_tags_i[c].virt;
-        vs_probe_o.asid  = vs_probe_o.asid | ctx_tags_i[c].asid;
-        vs_probe_o.vmid  = vs_probe_o.vmid | ctx_tags_i[c].vmid;
-        vs_probe_o.core  = vs_probe_o.core | ctx_tags_i[c].core;
+        vs_probe.level = vs_probe.level | ctx_walk_i[c].vs_level;
+        vs_probe.page  = vs_probe.page | ctx_info_i[c].vpn;
+        vs_probe.virt  = vs_probe.virt | ctx_tags_i[c].virt;
+        vs_probe.asid  = vs_probe.asid | ctx_tags_i[c].asid;
+        vs_probe.vmid  = vs_probe.vmid | ctx_tags_i[c].vmid;
+        vs_probe.core  = vs_probe.core | ctx_tags_i[c].core;
       end
       if (g_grant[c]) begin
-        g_probe_o.page = g_probe_o.page | vpn_t'(ctx_walk_i[c].gpa[GpaWidth-1:PageOffWidth]);
-        g_probe_o.vmid = g_probe_o.vmid | ctx_tags_i[c].vmid;
-        g_probe_o.core = g_probe_o.core | ctx_tags_i[c].core;
+        g_probe.page = g_probe.page | vpn_t'(ctx_walk_i[c].gpa[GpaWidth-1:PageOffWidth]);
+        g_probe.vmid = g_probe.vmid | ctx_tags_i[c].vmid;
+        g_probe.core = g_probe.core | ctx_tags_i[c].core;
       end
     end
-    vs_probe_o.kind  = WcVs;
-    g_probe_o.kind   = WcG;
-    g_probe_o.level  = 2'd3;
-    g_probe_o.virt   = 1'b1;
-    gpa_probe_o      = g_probe_o;
+    vs_probe.kind = WcVs;
+    g_probe.kind  = WcG;
+    g_probe.level = 2'd3;
+    g_probe.virt  = 1'b1;
+  end
+
+  // Pick register. A scope applied in the pick cycle may restart the picked
+  // walk, so that pick is dropped and the context asks again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vs_picked_q <= 1'b0;
+      g_picked_q  <= 1'b0;
+      vs_pick_q   <= '0;
+      g_pick_q    <= '0;
+    end else begin
+      vs_picked_q <= vs_pick && !scope_valid_i;
+      g_picked_q  <= g_pick && !scope_valid_i;
+      vs_pick_q   <= vs_pick ? vs_grant : '0;
+      g_pick_q    <= g_pick ? g_grant : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vs_pick) begin
+      vs_pick_idx_q <= vs_idx;
+      vs_probe_q    <= vs_probe;
+      vs_mxr_q      <= vs_mxr;
+    end
+    if (g_pick) begin
+      g_pick_idx_q <= g_idx;
+      g_probe_q    <= g_probe;
+      g_mxr_q      <= g_mxr;
+      gpa_skip_q   <= ctx_walk_i[g_idx].g_final || ctx_walk_i[g_idx].g_write;
+    end
+  end
+
+  // Compare. The GPA and G caches compare together. Table pages only: the
+  // final page of a walk is never a GPA entry. A table page translated for
+  // a store skips the GPA cache, whose entries were read for loads. A
+  // compare refused by a scope is lost, and the context asks again.
+  assign vs_valid_o = vs_picked_q;
+  assign g_valid_o = g_picked_q && gpa_ready_i;
+  assign gpa_valid_o = g_picked_q && g_ready_i && !gpa_skip_q;
+  assign vs_fire = vs_picked_q && vs_ready_i;
+  assign g_fire = g_picked_q && g_ready_i && gpa_ready_i;
+
+  always_comb begin
+    vs_probe_o       = vs_probe_q;
+    g_probe_o        = g_probe_q;
+    gpa_probe_o      = g_probe_q;
     gpa_probe_o.kind = WcGpa;
   end
+
+  assign vs_mxr_o = vs_mxr_q;
+  assign g_mxr_o  = g_mxr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,14 +245,14 @@ module gdt_walk_cache_ports
     end else begin
       vs_rsp_q   <= vs_fire;
       g_rsp_q    <= g_fire;
-      vs_asked_q <= vs_fire ? vs_grant : '0;
-      g_asked_q  <= g_fire ? g_grant : '0;
+      vs_asked_q <= vs_fire ? vs_pick_q : '0;
+      g_asked_q  <= g_fire ? g_pick_q : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (vs_fire) vs_ctx_q <= vs_idx;
-    if (g_fire) g_ctx_q <= g_idx;
+    if (vs_fire) vs_ctx_q <= vs_pick_idx_q;
+    if (g_fire) g_ctx_q <= g_pick_idx_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -308,7 +371,17 @@ module gdt_walk_cache_ports
   ));
   a_one_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(vs_fire && g_fire && (vs_idx == g_idx)));
+    !(vs_pick && g_pick && (vs_idx == g_idx)));
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_check
+    a_one_stage :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {vs_pick_q[c], g_pick_q[c], vs_asked_q[c], g_asked_q[c]}
+    ));
+  end
+  a_vs_picked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vs_picked_q |-> $onehot(vs_pick_q));
+  a_g_picked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) g_picked_q |-> $onehot(g_pick_q));
   a_write_no_gpa :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     g_rsp_q && ctx_walk_i[g_ctx_q].g_write |-> !gpa_hit_i);

@@ -242,6 +242,7 @@ module gdt_walk_scheduler
   ) u_cache_ports (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .scope_valid_i     (apply),
     .ctx_lookup_i      (ctx_lookup),
     .ctx_look_vs_i     (ctx_look_vs),
     .ctx_look_g_i      (ctx_look_g),
