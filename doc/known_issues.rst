@@ -97,9 +97,13 @@ Checks not in CI yet
   cover tasks, not in simulation: ``c_marked_hit_before`` and
   ``c_marked_record_after`` (core arrays), ``c_marked_hit_after`` (slice)
   and ``c_marked_result`` (walk scheduler).
-- ``make formal`` (53 tasks) passed on this RTL with four jobs in 31
-  minutes on a machine shared with other heavy jobs. The tasks add up to 99
-  minutes of run time.
+- ``make formal`` (53 tasks) passed with four jobs in 31 minutes on a
+  machine shared with other heavy jobs, on the RTL before the registered
+  walk-cache lookup pick and the per-waiter A/D verdict. The tasks add up to
+  99 minutes of run time. After those two changes, the tasks that read the
+  changed units passed again (``miss_answer`` prove and cover, ``fence_miss``
+  bmc and wrap, ``fence_walk`` bmc, sticky, wrap and cover, ``core_tlb``
+  answer, squash and bound); the others were not run again.
 
 Weaknesses
 ----------
