@@ -41,9 +41,13 @@ Missed targets
   walk-cache lookup (-196, pick, probe select and compare in one cycle), is
   no longer on the list: the pick is registered a cycle ahead of the
   compare, as in the earlier attempt whose run met that path with 434 ps to
-  spare. That figure is the earlier attempt's and was not measured again on
-  this release, and the scheduler's worst path on this RTL is not known
-  until ``make synth`` runs. The core TLB has had its two attempts; a
+  spare. That figure is the earlier attempt's; ``make synth`` was not run
+  again. The per-unit synthesis of the walk unit on this RTL (``make
+  pnr-synth-walk``) has no path failing before repair (worst +0.3 ps, from
+  ``walk_req_i`` to the context control; the pick register +132 ps, the
+  compare +645 ps), but its port delays stand in for the cluster, so the
+  scheduler's figure in a whole-cluster run is not known. The core TLB has
+  had its two attempts; a
   second attempt on the walk scheduler, an allocation hold that ignores the
   abandon, broke ``walk_abandon_1`` and was taken back.
 - Coverage: ``make coverage`` has not passed. No complete run was made on
@@ -59,7 +63,9 @@ Layout
 ------
 
 - Layout is done unit by unit (README, Measured results), and every unit
-  meets the layout targets at both corners. The slice crossbar, the APB
+  meets the layout targets at both corners. The walk unit and the core TLB
+  were laid out on the RTL before the registered walk-cache lookup pick and
+  the per-waiter A/D verdict, and not again since. The slice crossbar, the APB
   registers and the cluster as a whole are not laid out, and port delays
   stand in for the neighbouring units. The figures come from runs of each
   unit's steps, not from one ``make pnr`` call.
