@@ -434,10 +434,11 @@ paths were moved out of the RTL for timing.
        is at the memory (at most 94 cycles in a row), or it is in a step of
        the cluster of at most 9 cycles in a row (an L2 lookup, the grant of
        its walk request, a walk-cache lookup, a read issue, one cycle
-       parked before its commit request). On the RTL before the change, one memory read
-       made a cycle slower by the bench alone gives 184 to 290 answers, and
-       18 other seeds give 110 to 338 (mean 205). The verdict kept per
-       waiter gives the same run, cycle for cycle, as the RTL before it.
+       parked before its commit request). On the RTL before the change,
+       one memory read made a cycle slower by the bench alone gives 184 to
+       290 answers, and 18 other seeds give 110 to 338 (mean 205). The
+       verdict kept per waiter gives the same run, cycle for cycle, as the
+       RTL before it, on this seed and on ``top_ad_random_4core_1``'s.
      - major
      - The pick is registered a cycle ahead of the compare (doc/design.rst,
        Walk caches), and the verdict is computed once, in
