@@ -9,26 +9,47 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-No test is known to fail.
+- ``top_ad_random_1core``: answers 140 accesses on its seed (121), under
+  the bench's floor of 200, since the walk-cache lookup pick is registered.
+  The RTL loses no time there: in every cycle an access waits at the retire
+  pointer, one of its own reads or AtomicCompares is at the memory (at most
+  93 cycles in a row), or it is in a step of the cluster of at most 7
+  cycles in a row (an L2 lookup, the grant of its walk request, a
+  walk-cache lookup, a read issue, one cycle parked before its commit
+  request), and the row meets the A/D wait
+  bound of the interface specification (top-level A/D wait bound check,
+  worst slack 148 cycles). The count follows the bench's random program,
+  which is drawn as the run goes, so any one-cycle change makes another
+  run. On the RTL before the change, one memory read made a cycle slower by
+  the bench alone gives 184 to 290 answers on this seed, and 18 other seeds
+  give 110 to 338 (mean 205, 8 of 18 under 200); with the pick registered
+  they give 120 to 331 (mean 228, 6 of 18 under 200). The floor needs a
+  margin from such a sweep or a longer run, which is the bench's to set
+  (design review RC-T4).
 
 Missed targets
 --------------
 
 - Clock. The cluster meets 533 MHz only by the layout estimate of
   synthesis (+5 ps in the last ``make synth``), and paths miss it before
-  buffering repair by up to 494 ps in the core TLB, 196 ps in the walk
-  scheduler, 39 ps in the AXI master, 12 ps in the fabric port and 10 ps in
-  the slices. The core TLB's worst paths start at the retire pointer port
-  and end in the miss handler's waiters (-494) and the shadow buffer's
-  owners (-447). Its old worst path, the promotion order into the L1
-  insert (-506), passes a register stage now. The walk scheduler's worst
-  path is the walk-cache lookup (pick, probe select and compare in one
-  cycle). Registering the pick a cycle ahead met it with 434 ps to spare,
-  but ``top_ad_random_1core`` then answered 138 accesses instead of 283 on
-  the same seed, for a reason not found, so it was taken back. A second
-  attempt, an allocation hold that ignores the abandon, broke
-  ``walk_abandon_1`` and was taken back too. Both units have had their two
-  attempts.
+  buffering repair by up to 494 ps in the core TLB, 39 ps in the AXI
+  master, 12 ps in the fabric port and 10 ps in the slices. The core TLB's
+  worst paths start at the retire pointer port and end in the miss
+  handler's waiters (-494) and the shadow buffer's owners (-447). Its old
+  worst path, the promotion order into the L1 insert (-506), passes a
+  register stage now. The walk scheduler's worst path in that run, the
+  walk-cache lookup (-196, pick, probe select and compare in one cycle), is
+  no longer on the list: the pick is registered a cycle ahead of the
+  compare, as in the earlier attempt whose run met that path with 434 ps to
+  spare. That figure is the earlier attempt's; ``make synth`` was not run
+  again. The per-unit synthesis of the walk unit on this RTL (``make
+  pnr-synth-walk``) has no path failing before repair (worst +0.3 ps, from
+  ``walk_req_i`` to the context control; the pick register +132 ps, the
+  compare +645 ps), but its port delays stand in for the cluster, so the
+  scheduler's figure in a whole-cluster run is not known. The core TLB has
+  had its two attempts; a
+  second attempt on the walk scheduler, an allocation hold that ignores the
+  abandon, broke ``walk_abandon_1`` and was taken back.
 - Coverage: ``make coverage`` has not passed. No complete run was made on
   the RTL of this release (see Checks not in CI yet).
 - CI run time and content: CI runs lint, elab, mutants and test, not
@@ -42,7 +63,9 @@ Layout
 ------
 
 - Layout is done unit by unit (README, Measured results), and every unit
-  meets the layout targets at both corners. The slice crossbar, the APB
+  meets the layout targets at both corners. The walk unit and the core TLB
+  were laid out on the RTL before the registered walk-cache lookup pick and
+  the per-waiter A/D verdict, and not again since. The slice crossbar, the APB
   registers and the cluster as a whole are not laid out, and port delays
   stand in for the neighbouring units. The figures come from runs of each
   unit's steps, not from one ``make pnr`` call.
@@ -81,9 +104,13 @@ Checks not in CI yet
   cover tasks, not in simulation: ``c_marked_hit_before`` and
   ``c_marked_record_after`` (core arrays), ``c_marked_hit_after`` (slice)
   and ``c_marked_result`` (walk scheduler).
-- ``make formal`` (53 tasks) passed on this RTL with four jobs in 31
-  minutes on a machine shared with other heavy jobs. The tasks add up to 99
-  minutes of run time.
+- ``make formal`` (53 tasks) passed with four jobs in 31 minutes on a
+  machine shared with other heavy jobs, on the RTL before the registered
+  walk-cache lookup pick and the per-waiter A/D verdict. The tasks add up to
+  99 minutes of run time. After those two changes, the tasks that read the
+  changed units passed again (``miss_answer`` prove and cover, ``fence_miss``
+  bmc and wrap, ``fence_walk`` bmc, sticky, wrap and cover, ``core_tlb``
+  answer, squash and bound); the others were not run again.
 
 Weaknesses
 ----------
@@ -133,11 +160,6 @@ Weaknesses
 - ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
   about 45,000 cycles, and took 825 to 1,108 seconds on a loaded machine,
   the slowest row of ``make test``.
-- The A/D verdict of a waiter is still computed twice, for every waiter
-  when an update outcome arrives (``gdt_miss_result``) and again for the
-  waiter answered (``gdt_miss_refill``). Keeping it per waiter (two bits a
-  slot) was written, but it made ``top_ad_random_1core`` answer 140
-  accesses instead of about 280 on the merged RTL, so it was left out.
 - When three shadow inserts arrive within two cycles, the walk insert is
   dropped. Only performance is lost, because the shadow buffer is a cache.
 - A full shadow buffer with a wrong-path burst leaves the same translations
