@@ -745,9 +745,9 @@ fixed, and a change to one of them must be made in the testbench too.
      - ``valid_q`` (set, way), ``plru_q`` (set), and the bank RAMs
        ``g_bank[b].u_ram.mem_q``; way w of set s is bits w * 128 and up of
        row s / 4 in bank s % 4
-   * - ``u_walk_scheduler``
+   * - ``u_walk.u_walk_scheduler``
      - ``ctx_valid_q``
-   * - ``u_walk_scheduler.u_wc_vs``, ``.u_wc_g``, ``.u_wc_gpa``
+   * - ``u_walk.u_walk_scheduler.u_wc_vs``, ``.u_wc_g``, ``.u_wc_gpa``
      - ``valid_q``, ``entry_q``, ``repl_q``
 
 PLRU bit 0 picks the half (0 means ways 0 and 1), bits 1 and 2 pick the way
