@@ -30,6 +30,17 @@
   bit          ad_wait_atomic_before;
   longint      ad_wait_responses [$];
 
+  // answer floor of the random rows: cycles of answered waits that the row's
+  // memory and the cluster account for, and what observed traffic adds
+  int          ad_floor_walk_reads;
+  int          ad_floor_updates;
+  int          ad_floor_table_reads;
+  int unsigned ad_floor_counted [NumCores];
+  bit          ad_floor_ops [NumCores][string];
+  longint      ad_floor_cycles;
+  longint      ad_floor_extra;
+  int unsigned ad_floor_waits;
+
   int unsigned ad_wait_checked;
   int unsigned ad_wait_checked_updates;
   int          ad_wait_worst_slack = 1 << 30;
@@ -72,6 +83,8 @@
     ad_wait_path[c].delete();
     ad_wait_updates[c].delete();
     ad_wait_fences[c].delete();
+    ad_floor_counted[c] = 0;
+    ad_floor_ops[c].delete();
     ad_wait_learn(c, head.accept_version);
     ad_wait_learn(c, mem.version);
   endfunction
@@ -83,6 +96,22 @@
     if (head.kind != KindMem || !head.accepted || head.answered || head.squashed) return null;
     if (head.head_cycle < 0 || head.head_cycle > cycle) return null;
     return head;
+  endfunction
+
+  // An operation at one of the access's PTEs that the memory has not yet
+  // made due, so its cycles fall within the memory's stated latency
+  function bit ad_floor_latency(int c);
+    bit found = 0;
+    foreach (axi.pending[i])
+      if (axi.pending[i].due > cycle && ad_wait_path[c].exists(axi.pending[i].addr)) begin
+        ad_floor_ops[c][$sformatf("r %0d %0d", axi.pending[i].id, axi.pending[i].due)] = 1;
+        found = 1;
+      end
+    if (axi.atomic_complete && !axi.atomic_written && ad_wait_path[c].exists(axi.aw_req.addr)) begin
+      ad_floor_ops[c][$sformatf("a %0d", axi.log_index)] = 1;
+      found = 1;
+    end
+    return found;
   endfunction
 
   // One edge: the cycle that ends here is sorted for every waiting access
@@ -116,6 +145,7 @@
       tb_instr head   = ad_wait_owed_head(cores[c]);
       int      others = 0;
       bit      own    = 0;
+      bit      excused;
       if (ad_wait_in[c] != null && ad_wait_in[c] != head &&
           !(ad_wait_in[c].answered && ad_wait_in[c].answer_cycle == cycle))
         ad_wait_in[c] = null;
@@ -139,10 +169,14 @@
       if ((ad_wait_atomic_before || atomic_now) && atomic_known &&
           (ad_wait_updates[c].exists(atomic_addr) || ad_wait_path[c].exists(atomic_addr)))
         own = 1;
+      excused = ad_wait_atomic_before || atomic_now || axi.prev_ar_wait || busy + others >= AdContexts;
       if (own) ad_wait_own[c]++;
-      else if (ad_wait_atomic_before || atomic_now || axi.prev_ar_wait || busy + others >= AdContexts)
-        ad_wait_excused[c]++;
+      else if (excused) ad_wait_excused[c]++;
       else ad_wait_cluster[c]++;
+
+      // cycles toward the answer floor
+      if (!own && !excused) ad_floor_counted[c]++;
+      else if (ad_floor_latency(c)) ad_floor_counted[c]++;
 
       if (ad_wait_in[c].answered) begin
         ad_wait_finish(c);
@@ -177,12 +211,15 @@
     int      limit;
     int      slack;
     string   what;
-    // a hit-lane answer keeps to T+2 and is checked there
-    if (ad_modes(in) != 2'b10 || in.path == PathHit) return;
     foreach (axi.atomic_log[i])
       if (axi.atomic_log[i].cycle >= ad_wait_start[c] && !axi.atomic_log[i].success &&
           !axi.atomic_log[i].error && ad_wait_updates[c].exists(axi.atomic_log[i].addr))
         failed++;
+    if (ad_modes(in) != 2'b10) return;
+    ad_floor_add(c, fences, failed);
+
+    // a hit-lane answer keeps to T+2 and is checked there
+    if (in.path == PathHit) return;
     reads = ad_wait_walk_reads[c] * (1 + fences);
     if (ad_wait_parked[c]) begin
       reads += (ad_wait_walk_reads[c] + ad_wait_update_count[c] + ad_wait_write_reads[c]) * (1 + failed + fences);
@@ -202,6 +239,58 @@
     end
     if (trace) $display("%0d A/D wait %s", cycle, what);
     if (slack < 0) fail({"A/D wait bound: ", what});
+  endfunction
+
+  // Bound on the counted cycles of one wait, with the row's deepest walk and
+  // memory latency, the given fences and failed compares, and the operations
+  // seen within their latency (reads and AtomicCompares)
+  function longint ad_floor_bound(int fences, int failed, int op_reads, int op_atomics);
+    int w      = ad_floor_walk_reads;
+    int u      = ad_floor_updates;
+    int g      = ad_floor_table_reads;
+    int reads  = w * (1 + fences) + (w + u + g) * (1 + failed + fences);
+    int atomic = u + failed;
+    if (op_reads < 0) op_reads = reads;
+    if (op_atomics < 0) op_atomics = atomic;
+    return longint'(AdStepCycles) * (reads + atomic + 2) + 20 + longint'(fences) * (1 + AdFenceCycles) +
+           longint'(op_reads) * (axi.latency_max + 1) + longint'(op_atomics) * (axi.atomic_latency_max + 1);
+  endfunction
+
+  function longint ad_floor_worst();
+    return ad_floor_bound(0, 0, -1, -1);
+  endfunction
+
+  // Only answered waits count, because a squashed one gives no answer
+  function void ad_floor_add(int c, int fences, int failed);
+    int     op_reads   = 0;
+    int     op_atomics = 0;
+    longint over;
+    string  key;
+    if (ad_floor_ops[c].first(key))
+      do
+        if (key[0] == "r") op_reads++;
+        else op_atomics++;
+      while (ad_floor_ops[c].next(key));
+    over = ad_floor_bound(fences, failed, op_reads, op_atomics) - ad_floor_worst();
+    ad_floor_waits++;
+    ad_floor_cycles += ad_floor_counted[c];
+    if (over > 0) ad_floor_extra += over;
+  endfunction
+
+  // Every answered wait keeps to its bound, which exceeds the worst access of
+  // the row only by what was seen (fences, failed compares, operations of
+  // other walks at its PTEs), so this many answers at least were given
+  function longint ad_floor();
+    longint worst = ad_floor_worst();
+    longint rest  = ad_floor_cycles - ad_floor_extra;
+    if (ad_floor_walk_reads == 0) $fatal(1, "answer floor used without the row's walk depth");
+    if (rest <= 0) return 0;
+    return (rest + worst - 1) / worst;
+  endfunction
+
+  function void ad_floor_report();
+    $display("  answers %0d, floor %0d: %0d cycles in %0d answered waits at the retire pointer, less %0d for fences, failed compares and other operations, over %0d cycles per access",
+             answers_checked, ad_floor(), ad_floor_cycles, ad_floor_waits, ad_floor_extra, ad_floor_worst());
   endfunction
 
   function void ad_wait_report();

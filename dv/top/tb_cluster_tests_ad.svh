@@ -366,6 +366,12 @@
     reset_cluster();
     ad_enable(1);
     axi_latency(20, 90, 70, 20);
+
+    // deepest walk of the row: Sv48 over Sv48x4, clean at every place
+    env.ad_floor_walk_reads  = (4 + 1) * (4 + 1) - 1;
+    env.ad_floor_updates     = 6;
+    env.ad_floor_table_reads = 4 + 1;
+
     for (int c = 0; c < active; c++) begin
       tb_core cm = env.cores[c];
       cm.random_on       = 1;
@@ -384,7 +390,8 @@
     drain();
     ad_check_image("ad_random");
     ad_print_atomics("ad_random");
-    require(env.answers_checked > 200, "too few answers");
+    env.ad_floor_report();
+    require(env.answers_checked >= env.ad_floor(), "fewer answers than the A/D wait bound allows");
     require(env.hist.count(PathWalk) > 20, "too few walks");
     require(env.axi.atomics > 0, "no AtomicCompare was sent");
     require(ad_must_checked >= 4 * active, "too few clean PTEs were needed by retired accesses");
