@@ -9,7 +9,17 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-No test is known to fail.
+- ``top_fence_stream_l2_1``: the RTL drops a slice answer for every scope
+  that overtakes it, not only for one that touches the request (interface
+  specification, Fences, L2 answers under fences). Under a stream of remote
+  fences for pages that no core maps, 1,949 slice hits were dropped while
+  their requests waited, some pages four times in a row, with no touching
+  fence in flight. Every L2 answer still met its bound, the closest 6 cycles
+  under it.
+- ``top_fence_stream_l2_2``: the same rule, with 1,903 slice hits dropped
+  and two L2 answers past the bound at n = 0 and c = 0 (T+114 and T+112
+  against T+108). The second is also past the sweep bound that this RTL was
+  built for.
 
 Missed targets
 --------------
@@ -105,14 +115,19 @@ Weaknesses
   group within 12 cycles of its last scope, which is not proved for the
   whole tree. The fence property at the core arrays runs without an epoch
   wrap; the miss handler, slice and walk scheduler tasks wrap.
-- ``top_sweep_bound`` checks every L2 answer against the sweep bound of the
-  interface specification (Fences, Bounds) with the lookup's own n, and it
-  passes on this RTL. On an intermediate RTL of the timing work, one lookup
-  (seed 63, n = 6) got a slice hit in time that a fence overtook, was
-  presented again, and was answered 30 cycles past the bound. The stated
+- Every L2 answer of every top-level row is checked against the sweep
+  bound with its own n, and ``top_sweep_bound`` passes on this RTL. The
   bound does not allow for a slice answer that a fence drops during a
-  sweep, so it holds on this RTL by the schedule of these runs, not by a
-  rule. The worst case of the specification (T+668) was never exceeded.
+  sweep, so it holds by the schedule of these runs, not by a rule. On an
+  intermediate RTL of the timing work, one lookup (seed 63, n = 6) was
+  answered 30 cycles past it. On this RTL, a bench change that shifted the
+  random stream of ``top_sweep_bound`` gave three answers past it, the worst
+  52 cycles (n = 0, T+160, its first slice hit dropped), and
+  ``top_fence_stream_l2_2`` has one 4 cycles past it. The worst case of the
+  specification (T+668) was never exceeded. The bench holds the rows to
+  this bound until the RTL drops slice answers only for touching scopes,
+  and then checks them against the bound with fences included by setting
+  the default of ``tb_l2_bound::rule`` to ``L2RuleTouching``.
 - Four fences from four cores in the same cycle are acknowledged in 22
   cycles at the core (``top_shootdown_bound``), two short of the 24-cycle
   bound.

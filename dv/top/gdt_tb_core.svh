@@ -259,6 +259,7 @@ class tb_core;
         present.accept_version = env.mem.version;
         present.csr            = vif.csr;
         if (keep_log && present.kind == KindMem) mem_log.push_back(present);
+        if (present.kind inside {KindMem, KindFence}) env.l2_bound.note_request(id, present);
         accepted_count++;
         if (env.trace)
           $display("%0d core %0d accept ROB %0d %s va %h priv %s", cycle, id, present.rob,

@@ -25,6 +25,7 @@ class tb_env;
   int            merged_late;  // walk answers that joined a miss entry after its last read
   tb_instr       recent_walks [NumCores][$];
   bit            trace;
+  tb_l2_bound    l2_bound;
 
   // Slice answers into each core's miss handler, from the probe on the
   // crossbar's core side. A refill answer in the cycle after a slice hit for
@@ -60,6 +61,14 @@ class tb_env;
     axi.env = this;
     hist = new();
     guest_hist = new();
+    // A new object draws its seed from this thread, so the thread's state is
+    // put back to keep the random stream of every test as it was
+    begin
+      process self  = process::self();
+      string  state = self.get_randstate();
+      l2_bound = new(this);
+      self.set_randstate(state);
+    end
     trace = $test$plusargs("TRACE");
   endfunction
 
@@ -73,6 +82,7 @@ class tb_env;
   endfunction
 
   function void note_reset();
+    l2_bound.note_reset();
     reset_cycle   = cycle;
     reset_version = mem.version;
     if (ad_hardware) ad_change_cycles.push_back(cycle);
@@ -565,6 +575,7 @@ class tb_env;
       fail($sformatf("core %0d: ROB %0d %s va %h answered from L2 after %0d cycles, not 8 + 2k",
                      core.id, in.rob, in.req.access.name(), in.req.va, latency));
     end
+    l2_bound.note_answer(core.id, in);
     if ((latency - 8) / 2 > l2_k_max) l2_k_max = (latency - 8) / 2;
     if (l2_k_limit >= 0 && (latency - 8) / 2 > l2_k_limit)
       fail($sformatf("core %0d: ROB %0d %s va %h answered from L2 after %0d cycles, k %0d over %0d",
@@ -597,6 +608,7 @@ class tb_env;
       seen.cycle = cycle;
       seen.hit   = rsp.hit;
       if (keep_slice_answers) slice_answers[core].push_back(seen);
+      l2_bound.note_slice_answer(core, seen);
       if (rsp.hit) begin
         slice_hits[core][cycle] = rsp;
         probe_hits++;
@@ -622,6 +634,7 @@ class tb_env;
 
   function void probe_sweep(int slice, bit rst_active, bit busy);
     if (!rst_active && busy && !sweep_busy_q[slice]) sweep_starts[slice].push_back(cycle);
+    if (sweep_busy_q[slice] && !(!rst_active && busy)) l2_bound.note_sweep_end(slice);
     sweep_busy_q[slice] = !rst_active && busy;
   endfunction
 
@@ -653,6 +666,7 @@ class tb_env;
   function void sample(bit rst_active);
     axi.sample(rst_active);
     foreach (cores[c]) cores[c].sample(rst_active);
+    l2_bound.step();
   endfunction
 
   function void drive(bit rst_active);
@@ -782,6 +796,7 @@ class tb_env;
              axi.reads, axi.reads_spec, axi.max_outstanding, answers_checked);
     $display("  walk answers at a latency of 8 + 2k: %0d; walk answers merged after the last read: %0d",
              walk_or_l2, merged_late);
+    l2_bound.report(hist.count(PathL2));
     if (probe_on)
       $display("  slice answer probe: %0d slice hits, %0d answered as L2 hits in the next cycle (%0d of them also explained by a walk read), %0d not answered",
                probe_hits, probe_l2, probe_l2_walked, probe_unused);

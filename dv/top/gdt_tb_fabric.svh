@@ -176,6 +176,18 @@ class tb_fabric;
   int unsigned     unrouted;
   int unsigned     flits;
 
+  // A stream of remote fences into one port, one every stream_gap cycles
+  // from the peers in turn, with the scopes taken in turn
+  int              stream_gap;
+  int              stream_port;
+  scope_t          stream_scopes [$];
+  longint          stream_next;
+  int unsigned     stream_sent;
+  int unsigned     stream_full;   // no free tag at the peer, so the fence went later
+
+  // the last header each port took from each source
+  fabric_flit_t    taken_header [NumClusters][NumClusters];
+
   function void add_port(int cluster, tb_env env);
     present[cluster] = 1;
     is_port[cluster] = 1;
@@ -297,6 +309,7 @@ class tb_fabric;
           mon_pending[receiver][sender][flit.tag]--;
           request_latency[int'(cycle - mon_request_cycle[receiver][sender][flit.tag])]++;
         end
+        if (envs[sender] != null) envs[sender].l2_bound.note_remote_acked(receiver, flit.tag);
       end
       default: fail($sformatf("fabric: cluster %0d sent a flit of unknown kind: %s", sender, what));
     endcase
@@ -324,6 +337,11 @@ class tb_fabric;
     end
     if (flit.kind == FabAnswer) mon_synced[port][source] = 1;
     if (flit.kind == FabAck) acks_in[port]++;
+    // the bound of L2 answers counts remote requests from the address flit
+    // to the acknowledgment
+    if (flit.kind == FabHeader) taken_header[port][source] = flit;
+    if (flit.kind == FabAddress && envs[port] != null)
+      envs[port].l2_bound.note_remote_taken(source, flit.tag, fabric_scope(taken_header[port][source], flit));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -560,8 +578,24 @@ class tb_fabric;
     return 0;
   endfunction
 
+  function void stream_step();
+    int peers [$];
+    int peer;
+    if (stream_gap == 0 || cycle < stream_next || stream_scopes.size() == 0) return;
+    foreach (present[p]) if (is_peer[p]) peers.push_back(p);
+    if (peers.size() == 0) return;
+    peer = peers[(stream_sent + stream_full) % peers.size()];
+    if (!peer_fence(peer, stream_port, stream_scopes[stream_sent % stream_scopes.size()])) begin
+      stream_full++;
+      return;
+    end
+    stream_sent++;
+    stream_next = cycle + stream_gap;
+  endfunction
+
   // Once per cycle: peers take what reached them and send what is due
   function void step();
+    stream_step();
     foreach (present[p]) begin
       if (!is_peer[p]) continue;
       foreach (present[d]) begin

@@ -67,11 +67,13 @@ package gdt_tb_pkg;
   endfunction
 
   typedef class tb_env;
+  typedef class tb_l2_bound;
 
   `include "gdt_tb_model.svh"
   `include "gdt_tb_axi.svh"
   `include "gdt_tb_core.svh"
   `include "gdt_tb_env.svh"
   `include "gdt_tb_fabric.svh"
+  `include "gdt_tb_l2bound.svh"
 
 endpackage

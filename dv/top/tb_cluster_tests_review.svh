@@ -253,97 +253,10 @@
     drain();
   endtask
 
-  int sweep_checked;
-  int sweep_over_seven;
-  int sweep_at_start;
-  int sweep_by_n [int];
-
-  // Slice answers of a core by the VPN of their lookups
-  typedef longint answer_cycles_t [$];
-
-  // The cycle in which a request's lookup ended: its slice hit for an L2
-  // answer, else its first slice miss (or, squashed, its first unused slice
-  // answer) after acceptance. -1 when no lookup of its own is seen.
-  function automatic longint lookup_end(tb_instr q, ref answer_cycles_t misses [vpn_t],
-                                        ref answer_cycles_t unused [vpn_t]);
-    vpn_t   v    = q.req.va[49:12];
-    longint last = q.answered ? q.answer_cycle : (q.squashed ? q.squash_cycle + 200 : cycle);
-    if (q.answered && q.path == PathL2) return q.answer_cycle - 1;
-    if (!q.squashed && misses.exists(v))
-      foreach (misses[v][i]) if (misses[v][i] >= q.accept_cycle + 7 && misses[v][i] < last) return misses[v][i];
-    if (unused.exists(v))
-      foreach (unused[v][i]) if (unused[v][i] >= q.accept_cycle + 7 && unused[v][i] < last) return unused[v][i];
-    return -1;
-  endfunction
-
-  // n of each L2 answer of a core: the older lookups of that core, to any
-  // slice, still waiting when its own lookup began, two cycles after
-  // acceptance. A request squashed by then may still have looked up, so it
-  // counts too, which only loosens the bound.
-  task automatic sweep_check_core(int core, longint from);
-    tb_core           cm = env.cores[core];
-    answer_cycles_t   misses [vpn_t];
-    answer_cycles_t   unused [vpn_t];
-    bit               consumed [longint];
-    longint           ends [$];
-    foreach (cm.mem_log[i])
-      if (cm.mem_log[i].answered && cm.mem_log[i].path == PathL2) consumed[cm.mem_log[i].answer_cycle - 1] = 1;
-    foreach (env.slice_answers[core][i]) begin
-      slice_answer_t a = env.slice_answers[core][i];
-      if (!a.hit) misses[a.vpn].push_back(a.cycle);
-      else if (!consumed.exists(a.cycle)) unused[a.vpn].push_back(a.cycle);
-    end
-    foreach (cm.mem_log[i]) ends.push_back(lookup_end(cm.mem_log[i], misses, unused));
-
-    foreach (cm.mem_log[r]) begin
-      tb_instr rq = cm.mem_log[r];
-      vpn_t    rv = rq.req.va[49:12];
-      int      slice;
-      int      n = 0;
-      int      same_slice = 0;
-      longint  bound;
-      if (rq.accept_cycle < from || !rq.answered || rq.path != PathL2) continue;
-      if (!env.vpn_slice[core].exists(rv)) begin
-        fail($sformatf("sweep bound: core %0d ROB %0d answered from L2 with no lookup seen", core, rq.rob));
-        continue;
-      end
-      slice = env.vpn_slice[core][rv];
-      for (int q = r - 1; q >= 0 && cm.mem_log[q].accept_cycle + 700 > rq.accept_cycle; q--) begin
-        tb_instr older = cm.mem_log[q];
-        vpn_t    qv    = older.req.va[49:12];
-        if (older.accept_cycle >= rq.accept_cycle) continue;
-        if (!older.missed && !(older.squashed && older.squash_cycle <= older.accept_cycle + 2)) continue;
-        if (!env.vpn_slice[core].exists(qv) || ends[q] < rq.accept_cycle + 2) continue;
-        n++;
-        if (env.vpn_slice[core][qv] == slice) same_slice++;
-      end
-      if (n > 7) begin
-        sweep_over_seven++;
-        n = 7;
-      end
-      sweep_by_n[n] = sweep_by_n.exists(n) ? sweep_by_n[n] + 1 : 1;
-      sweep_checked++;
-      foreach (env.sweep_starts[slice][i])
-        if (env.sweep_starts[slice][i] >= rq.accept_cycle + 2 && env.sweep_starts[slice][i] < rq.answer_cycle) begin
-          sweep_at_start++;
-          break;
-        end
-      bound = rq.accept_cycle + 8 + 20 * (1 + 4 * (n + 1));
-      if (rq.answer_cycle > bound) begin
-        string seen = "";
-        foreach (env.slice_answers[core][i])
-          if (env.slice_answers[core][i].vpn == rv && env.slice_answers[core][i].cycle >= rq.accept_cycle &&
-              env.slice_answers[core][i].cycle < rq.answer_cycle && seen.len() < 200)
-            seen = {seen, $sformatf(" %0d%s", env.slice_answers[core][i].cycle,
-                                    env.slice_answers[core][i].hit ? "" : " (miss)")};
-        fail($sformatf("sweep bound: core %0d ROB %0d va %h (slice %0d, %0d older lookups of the core waiting, %0d of them for that slice) accepted at %0d answered from L2 at %0d, bound %0d; slice answers for its page at:%s",
-                       core, rq.rob, rq.req.va, slice, n, same_slice, rq.accept_cycle, rq.answer_cycle, bound, seen));
-      end
-    end
-  endtask
-
-  task automatic sweep_check(longint from);
-    for (int c = 1; c < Cores; c++) sweep_check_core(c, from);
+  // Every L2 answer so far is checked against its own n by the bench's
+  // bound check, and the lookup of its page must have been seen
+  task automatic sweep_check();
+    for (int c = 1; c < Cores; c++) env.l2_bound.check_core(c, cycle);
     for (int c = 1; c < Cores; c++) env.cores[c].mem_log.delete();
     for (int c = 1; c < Cores; c++) env.slice_answers[c].delete();
   endtask
@@ -352,8 +265,7 @@
   // and core 0's fence are issued at every offset between -12 and 6 cycles
   // of each other, on pages that only the slices still hold
   task automatic sweep_waiting_lookups();
-    int     earlier = sweep_at_start;
-    longint from = cycle;
+    int     earlier = env.l2_bound.at_sweep_start;
     sweep_warm();
     drain(20000, 100);
     for (int offset = -12; offset <= 6; offset++) begin
@@ -374,10 +286,10 @@
       wait_done(fence);
       drain(20000, 100);
     end
-    sweep_check(from);
+    sweep_check();
     $display("sweep bound: %0d directed lookups were waiting when a sweep of their slice started",
-             sweep_at_start - earlier);
-    require(sweep_at_start > earlier, "no directed lookup was waiting when a sweep started");
+             env.l2_bound.at_sweep_start - earlier);
+    require(env.l2_bound.at_sweep_start > earlier, "no directed lookup was waiting when a sweep started");
   endtask
 
   task automatic test_sweep_bound();
@@ -402,6 +314,7 @@
       cm.keep_log    = 1;
     end
     env.keep_slice_answers = 1;
+    env.l2_bound.need_lookup = 1;
     reset_cluster();
     axi_latency(30, 50);
     // The largest bound of the interface (n = 7) holds for every L2 answer
@@ -414,9 +327,7 @@
       int     in_flight = phase < 3 ? 1 : 24;
       int     l2_before;
       int     fences = 0;
-      longint from;
       for (int c = 1; c < Cores; c++) env.cores[c].max_in_flight = in_flight;
-      from = cycle;
       sweep_warm();
       for (int c = 1; c < Cores; c++) env.cores[c].random_on = 1;
       l2_before    = env.hist.count(PathL2);
@@ -429,22 +340,18 @@
         tick(gaps[g]);
       end
       drain();
-      sweep_check(from);
+      sweep_check();
       $display("sweep bound: %0d in flight per core, fences %0d cycles apart (%0d fences), %0d L2 answers, largest k %0d",
                in_flight, gaps[g], fences, env.hist.count(PathL2) - l2_before, env.l2_k_max);
       if (env.l2_k_max > k_max) k_max = env.l2_k_max;
     end
     drain();
-    begin
-      string line = "";
-      foreach (sweep_by_n[n]) line = {line, $sformatf(" n=%0d:%0d", n, sweep_by_n[n])};
-      $display("sweep bound: %0d L2 answers checked against their own n:%s; %0d waiting when their slice began a sweep; %0d counted more than 7 older lookups (taken as 7)",
-               sweep_checked, line, sweep_at_start, sweep_over_seven);
-    end
+    env.l2_bound.check_all();
     $display("sweep bound: largest k %0d over %0d L2 answers", k_max, env.hist.count(PathL2));
     require(env.hist.count(PathL2) > 200, "too few L2 answers during the sweeps");
-    require(sweep_checked == env.hist.count(PathL2), $sformatf("%0d L2 answers but %0d checked against their own n",
-                                                              env.hist.count(PathL2), sweep_checked));
+    require(env.l2_bound.checked == env.hist.count(PathL2),
+            $sformatf("%0d L2 answers but %0d checked against their own n", env.hist.count(PathL2),
+                      env.l2_bound.checked));
   endtask
 
   // ---------------------------------------------------------------------------
