@@ -115,8 +115,9 @@ Weaknesses
   group within 12 cycles of its last scope, which is not proved for the
   whole tree. The fence property at the core arrays runs without an epoch
   wrap; the miss handler, slice and walk scheduler tasks wrap.
-- Every L2 answer of every top-level row is checked against the sweep
-  bound with its own n, and ``top_sweep_bound`` passes on this RTL. The
+- Every L2 answer of every top-level row, except one that follows a slice
+  miss of its page (next item), is checked against the sweep bound with its
+  own n, and ``top_sweep_bound`` passes on this RTL. The
   bound does not allow for a slice answer that a fence drops during a
   sweep, so it holds by the schedule of these runs, not by a rule. On an
   intermediate RTL of the timing work, one lookup (seed 63, n = 6) was
@@ -128,6 +129,14 @@ Weaknesses
   this bound until the RTL drops slice answers only for touching scopes,
   and then checks them against the bound with fences included by setting
   the default of ``tb_l2_bound::rule`` to ``L2RuleTouching``.
+- A request whose lookup missed waits for a walk, and when a fence drops
+  the walk's result the lookup is presented again and can hit in L2. The
+  answer then counts as an L2 hit, but its wait includes the walk. In
+  ``top_epoch_wrap`` two such answers came at T+258 (n = 1, one touching
+  fence), past the sweep bound (T+188), and in ``top_fabric_waiting`` one
+  came at T+550. All were within the bound with fences included. The bench
+  holds such answers only to that bound, whose derivation does not cover a
+  walk in the wait, so a slow walk could exceed it.
 - Four fences from four cores in the same cycle are acknowledged in 22
   cycles at the core (``top_shootdown_bound``), two short of the 24-cycle
   bound.

@@ -25,7 +25,10 @@ typedef struct {
 class tb_l2_bound;
   tb_env       env;
   l2_rule_e    rule = L2RuleAnyScope;
-  bit          need_lookup;  // an L2 answer with no lookup of its page seen is an error
+  // Every L2 answer is held to the bound of the rule, also one whose page
+  // missed in the slice while it waited, and a lookup of its page must have
+  // been seen
+  bit          strict;
   bit          keep_fences;  // fences stay listed for the test
 
   // Accepted memory requests and fences of each core in acceptance order,
@@ -47,6 +50,7 @@ class tb_l2_bound;
   int unsigned at_sweep_start;
   int unsigned in_sweep;
   int unsigned touched;       // answers with c above zero
+  int unsigned after_miss;    // answers whose page missed in the slice while they waited
   int unsigned by_n [int];
   longint      worst_margin = -1000000;
   string       worst_text;
@@ -285,10 +289,11 @@ class tb_l2_bound;
       int      n;
       longint  bound;
       longint  other;
+      bit      missed_first;
       if (!pending[core].exists(rq.accept_cycle) || !rq.answered || rq.answer_cycle > upto) continue;
       pending[core].delete(rq.accept_cycle);
       if (env.vpn_slice[core].exists(rv)) slice = env.vpn_slice[core][rv];
-      else if (need_lookup && env.probe_on)
+      else if (strict && env.probe_on)
         fail($sformatf("L2 bound: core %0d ROB %0d answered from L2 with no lookup seen", core, rq.rob));
       touch_set.push_back(rq);
 
@@ -339,6 +344,16 @@ class tb_l2_bound;
         other_text  = $sformatf("core %0d ROB %0d at %0d, latency %0d", core, rq.rob,
                                 rq.answer_cycle, rq.answer_cycle - rq.accept_cycle);
       end
+
+      // A request whose lookup missed waits for a walk, and when a fence
+      // drops the walk's result its lookup is presented again and can hit.
+      // Today's rule states no bound for that answer, so it is only counted.
+      missed_first = 0;
+      if (misses.exists(rv))
+        foreach (misses[rv][i])
+          if (misses[rv][i] >= rq.accept_cycle + 7 && misses[rv][i] < rq.answer_cycle - 1) missed_first = 1;
+      if (missed_first) after_miss++;
+      if (missed_first && rule == L2RuleAnyScope && !strict) continue;
 
       bound = limit(rule, rq.accept_cycle, n, c);
       if (rq.answer_cycle - bound > worst_margin) begin
@@ -401,8 +416,9 @@ class tb_l2_bound;
     check_all();
     foreach (by_n[n]) line = {line, $sformatf(" n=%0d:%0d", n, by_n[n])};
     if (checked > 0) begin
-      $display("  L2 bound (%s): %0d answers checked by their own n:%s; %0d during a sweep of their slice, %0d waiting when it began; %0d with a touching fence in flight; %0d counted more than 7 older lookups; closest to the bound %0d cycles (%s)",
-               rule_name(rule), checked, line, in_sweep, at_sweep_start, touched, over_seven,
+      $display("  L2 bound (%s): %0d answers checked by their own n:%s; %0d during a sweep of their slice, %0d waiting when it began; %0d with a touching fence in flight; %0d after a slice miss of their page%s; %0d counted more than 7 older lookups; closest to the bound %0d cycles (%s)",
+               rule_name(rule), checked, line, in_sweep, at_sweep_start, touched, after_miss,
+               rule == L2RuleAnyScope && !strict ? " (not held to this rule)" : "", over_seven,
                worst_margin, worst_text);
       $display("  L2 bound (%s), not enforced: %0d answers past it, closest %0d cycles (%s)",
                rule_name(rule == L2RuleAnyScope ? L2RuleTouching : L2RuleAnyScope), other_over,

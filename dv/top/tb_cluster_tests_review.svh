@@ -314,7 +314,7 @@
       cm.keep_log    = 1;
     end
     env.keep_slice_answers = 1;
-    env.l2_bound.need_lookup = 1;
+    env.l2_bound.strict = 1;
     reset_cluster();
     axi_latency(30, 50);
     // The largest bound of the interface (n = 7) holds for every L2 answer
