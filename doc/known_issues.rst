@@ -1,6 +1,5 @@
 Known issues
-============
-
+=====
 This is the one list of what does not work yet: failing tests, missed
 targets, features not built, and weaknesses found by probes, reviews or
 reasoning. Each entry gives its reason. The test runner reads the failing
@@ -9,7 +8,17 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-No test fails at present.
+- ``top_fence_stream_l2_1``: the RTL drops a slice answer for every scope
+  that overtakes it, not only for one that touches the request (interface
+  specification, Fences, L2 answers under fences). Under a stream of remote
+  fences for pages that no core maps, 1,949 slice hits were dropped while
+  their requests waited, some pages four times in a row, with no touching
+  fence in flight. Every L2 answer still met its bound, the closest 6 cycles
+  under it.
+- ``top_fence_stream_l2_2``: the same rule, with 1,903 slice hits dropped
+  and two L2 answers past the bound at n = 0 and c = 0 (T+114 and T+112
+  against T+108). The second is also past the sweep bound that this RTL was
+  built for.
 
 Missed targets
 --------------
@@ -128,6 +137,29 @@ Weaknesses
 - The key match of a scope in the slice answer's arrival cycle now feeds
   the retry pick of the next cycle, and the walk result's match feeds it
   too. Synthesis has not been run on this change.
+=======
+- Every L2 answer of every top-level row, except one that follows a slice
+  miss of its page (next item), is checked against the sweep bound with its
+  own n, and ``top_sweep_bound`` passes on this RTL. The
+  bound does not allow for a slice answer that a fence drops during a
+  sweep, so it holds by the schedule of these runs, not by a rule. On an
+  intermediate RTL of the timing work, one lookup (seed 63, n = 6) was
+  answered 30 cycles past it. On this RTL, a bench change that shifted the
+  random stream of ``top_sweep_bound`` gave three answers past it, the worst
+  52 cycles (n = 0, T+160, its first slice hit dropped), and
+  ``top_fence_stream_l2_2`` has one 4 cycles past it. The worst case of the
+  specification (T+668) was never exceeded. The bench holds the rows to
+  this bound until the RTL drops slice answers only for touching scopes,
+  and then checks them against the bound with fences included by setting
+  the default of ``tb_l2_bound::rule`` to ``L2RuleTouching``.
+- A request whose lookup missed waits for a walk, and when a fence drops
+  the walk's result the lookup is presented again and can hit in L2. The
+  answer then counts as an L2 hit, but its wait includes the walk. In
+  ``top_epoch_wrap`` two such answers came at T+258 (n = 1, one touching
+  fence), past the sweep bound (T+188), and in ``top_fabric_waiting`` one
+  came at T+550. All were within the bound with fences included. The bench
+  holds such answers only to that bound, whose derivation does not cover a
+  walk in the wait, so a slow walk could exceed it.
 - Four fences from four cores in the same cycle are acknowledged in 22
   cycles at the core (``top_shootdown_bound``), two short of the 24-cycle
   bound.
