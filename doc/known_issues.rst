@@ -137,7 +137,6 @@ Weaknesses
 - The key match of a scope in the slice answer's arrival cycle now feeds
   the retry pick of the next cycle, and the walk result's match feeds it
   too. Synthesis has not been run on this change.
-=======
 - Every L2 answer of every top-level row, except one that follows a slice
   miss of its page (next item), is checked against the sweep bound with its
   own n, and ``top_sweep_bound`` passes on this RTL. The
