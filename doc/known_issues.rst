@@ -41,16 +41,20 @@ Missed targets
 Layout
 ------
 
-- Layout is done unit by unit (README, Measured results), and every unit
-  meets the layout targets at both corners. The slice crossbar, the APB
-  registers and the cluster as a whole are not laid out, and port delays
-  stand in for the neighbouring units. The figures come from runs of each
-  unit's steps, not from one ``make pnr`` call.
+- Layout is done unit by unit (README, Measured results). The five units hold
+  every cell of the cluster, but the cluster is never laid out as a whole, so
+  port delays stand in for the neighbouring units and the wires between units
+  are not measured.
+- The slice crossbar holds no flops, so it is timed port to port against a
+  virtual clock within the cluster's port budgets. Its 3,144 ports set its die
+  (4% utilization), so its area says nothing about its real footprint between
+  the cores and the slices.
 - The equivalence check of the routed netlists runs with the rule on pulses
   at clears turned off, because the reference holds the reset synchronizer
   as one two-bit register. The clear pins of every routed netlist were
   checked apart: each is reached only through buffers and inverters from
-  the synchronizer's last flop, a tie cell or ``rst_ni``.
+  the synchronizer's last flop, a tie cell or ``rst_ni``. The crossbar has
+  no flops.
 
 Checks not in CI yet
 --------------------
