@@ -9,6 +9,7 @@ hit    bmc cut full
 answer bmc cut narrow
 bound  bmc cut prompt
 squash bmc narrow cutl1 cutfence
+epoch  bmc narrow cutl1 cutfence
 cover  narrow
 
 [options]
@@ -20,6 +21,8 @@ bound: mode bmc
 bound: depth 26
 squash: mode bmc
 squash: depth 14
+epoch: mode bmc
+epoch: depth 16
 cover: mode cover
 cover: depth 16
 timeout 1200
@@ -35,10 +38,11 @@ prompt: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_order_matrix.sv gdt_hit
 prep -top gdt_core_tlb_fv
 memory_map
 opt -fast
-hit: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer* c:*f_ack_kind* c:*f_pending*
-answer: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_hit_at_two* c:*f_pending*
-squash: chformal -assert -remove c:*f_answer* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending*
-bound: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind*
+hit: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer* c:*f_ack_kind* c:*f_pending* c:*f_stale_walk*
+answer: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_hit_at_two* c:*f_pending* c:*f_stale_walk*
+squash: chformal -assert -remove c:*f_answer* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending* c:*f_stale_walk*
+epoch: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending*
+bound: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind* c:*f_stale_walk*
 cut: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o w:u_dut.u_shadow.hit_o w:u_dut.u_shadow.hit_perm_ok_o w:u_dut.u_shadow.hit_entry_o w:u_dut.u_shadow.prm_valid_o w:u_dut.u_shadow.prm_o w:u_dut.u_shadow.itlb_ins_valid_o w:u_dut.u_shadow.dtlb_ins_valid_o w:u_dut.u_shadow.itlb_ins_entry_o w:u_dut.u_shadow.dtlb_ins_entry_o
 cut: opt_clean
 cutl1: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o

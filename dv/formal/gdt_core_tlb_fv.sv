@@ -613,7 +613,31 @@ module gdt_core_tlb_fv
       promote_unretired == '0);
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Epoch of walk inserts
+  // ---------------------------------------------------------------------------
+  // The miss handler drops a walk result older than the core's epoch, and the
+  // shadow buffer checks the insert again in the cycle it arrives. A walk
+  // insert that waits in the miss handler's spare register behind an L2-hit
+  // insert arrives a cycle late, after a scope of a new group may have moved
+  // the epoch, so only the shadow buffer's check can drop it.
+  logic walk_insert;
+  logic walk_insert_stale;
+
+  assign walk_insert       = u_dut.shadow_ins_valid && u_dut.shadow_ins.from_walk;
+  assign walk_insert_stale = walk_insert && epoch_stale(u_dut.shadow_ins.epoch, u_dut.epoch_q);
+
+  f_stale_walk_refused : assert property (@(posedge clk_i)
+    !rst_ni || !walk_insert_stale || !u_dut.u_shadow.ins_ok);
+
+`ifndef FORMAL
+  a_stale_walk_refused : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_insert_stale |-> !u_dut.u_shadow.ins_ok);
+`endif
+
   // Reachability
+  c_walk_insert : cover property (@(posedge clk_i) rst_ni && walk_insert);
+  c_walk_insert_stale : cover property (@(posedge clk_i) rst_ni && walk_insert_stale);
   c_hit_answer : cover property (@(posedge clk_i) rst_ni && track_hit_answer);
   c_refill_answer : cover property (@(posedge clk_i)
     rst_ni && track_refill_answer && !refill.fence_ack);
@@ -636,7 +660,8 @@ endmodule
 module tb_core_tlb_fv
   import gdt_pkg::*;
 #(
-  parameter bit Prompt = 1'b0
+  parameter bit Prompt      = 1'b0,
+  parameter bit StaleInsert = 1'b0  // replays the stale walk insert, round after round
 );
 
   localparam int unsigned SimCycles = 20000;
@@ -727,6 +752,7 @@ module tb_core_tlb_fv
   int unsigned squashes_live;
   int unsigned promotions;
   int unsigned longest;
+  int unsigned stale_inserts;
 
   // Stimulus for the next cycle, drawn on the falling edge
   always @(negedge clk) begin
@@ -806,6 +832,139 @@ module tb_core_tlb_fv
     inv_flit.last        = !u_harness.ack_valid || ack_ready;
     inv_flit.scope.kind  = chance(50) ? ScopeAll : ScopeAddr;
     inv_flit.scope.vpn   = vpn_t'($urandom_range(Pages - 1));
+
+    if (StaleInsert) stale_round_stimulus();
+  end
+
+  // Stale walk insert, as in the proof's counterexample
+  // Load A misses the slice and waits for its walk, load B hits the slice,
+  // B is the older one because the last miss entry is kept for the oldest,
+  // and A's walk result comes in the cycle of B's slice answer, so the miss
+  // handler parks A's insert in its spare register. A scope of a new group
+  // that does not cover A is applied in the next cycle, and A's insert then
+  // reaches the shadow buffer with the old epoch. Both loads then retire,
+  // B's entry is promoted, and a global scope ends the round, so that the
+  // next round misses again.
+  typedef enum int unsigned {
+    StaleLoadA,
+    StaleGap,
+    StaleLoadB,
+    StaleWait,
+    StaleAnswered,
+    StaleClean
+  } stale_stage_e;
+
+  stale_stage_e stale_stage;
+  int unsigned  stale_rounds;
+  int unsigned  stale_gap;
+  int unsigned  stale_slice_answers;
+  logic [2:0]   stale_page_a;
+  logic [2:0]   stale_page_b;
+  rob_idx_t     stale_retire_base;
+
+  function automatic tlb_entry_t stale_entry(logic [2:0] page);
+    tlb_entry_t entry;
+    entry      = random_entry();
+    entry.vpn  = vpn_t'(page);
+    entry.perm = '{r: 1'b1, w: 1'b1, x: 1'b0, u: 1'b0, a: 1'b1, d: 1'b1};
+    return entry;
+  endfunction
+
+  task automatic stale_round_stimulus();
+    squash_valid   = 1'b0;
+    slc_req_ready  = 1'b1;
+    walk_req_ready = 1'b1;
+    prm_ready      = 1'b1;
+    ack_ready      = 1'b1;
+    fence_done     = 1'b0;
+    inv_valid      = 1'b0;
+    inv_flit.last  = 1'b1;
+    req_valid      = 1'b0;
+    req            = '0;
+    req.priv       = PrivS;
+    req.access     = AccLoad;
+    walk_rsp_valid = 1'b0;
+    walk_rsp       = '0;
+    walk_rsp.epoch = u_harness.epoch_q;
+    walk_rsp.entry = stale_entry(stale_page_a);
+    slc_rsp.hit    = (stale_slice_answers == 1);
+    slc_rsp.entry  = stale_entry(stale_page_b);
+
+    // Nothing retires until both loads are answered
+    retire_ptr = stale_retire_base;
+    case (stale_stage)
+      StaleLoadA: begin
+        req_valid = 1'b1;
+        req.rob   = rob_idx_t'(retire_ptr + 1);
+        req.va    = XLEN'({stale_page_a, 12'h040});
+      end
+      StaleLoadB: begin
+        req_valid = 1'b1;
+        req.rob   = retire_ptr;
+        req.va    = XLEN'({stale_page_b, 12'h080});
+      end
+      StaleAnswered: retire_ptr = rob_idx_t'(stale_retire_base + 2);
+      StaleClean: begin
+        inv_valid            = 1'b1;
+        inv_flit.scope.kind  = ScopeAll;
+        retire_ptr           = rob_idx_t'(stale_retire_base + 2);
+      end
+      default: ;
+    endcase
+
+    // A's walk beside B's slice hit, and the scope behind it
+    for (int e = 0; e < 2; e++) begin
+      if (u_harness.walk_asked_q[e] && !walk_rsp_valid &&
+          ((u_harness.slc_rsp_valid && slc_rsp.hit) || stale_slice_answers >= 2)) begin
+        walk_rsp_valid         = 1'b1;
+        walk_rsp.targets[0][e] = 1'b1;
+      end
+    end
+    if (u_harness.u_dut.u_miss.u_insert.spare_valid_q) begin
+      inv_valid           = 1'b1;
+      inv_flit.scope.kind = ScopeAddr;
+      inv_flit.scope.vpn  = vpn_t'(3'(stale_page_a + 3));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!u_harness.rst_ni) begin
+      stale_stage         <= StaleLoadA;
+      stale_rounds        <= 0;
+      stale_gap           <= 0;
+      stale_slice_answers <= 0;
+      stale_retire_base   <= '0;
+      stale_page_a        <= 3'd1;
+      stale_page_b        <= 3'd2;
+    end else begin
+      if (u_harness.slc_rsp_valid) stale_slice_answers <= stale_slice_answers + 1;
+      case (stale_stage)
+        StaleLoadA: if (u_harness.accept) stale_stage <= StaleGap;
+        StaleGap: begin
+          stale_gap <= stale_gap + 1;
+          if (stale_gap == 2) begin
+            stale_stage <= StaleLoadB;
+            stale_gap   <= 0;
+          end
+        end
+        StaleLoadB: if (u_harness.accept) stale_stage <= StaleWait;
+        StaleWait: if (u_harness.outstanding_q == '0) stale_stage <= StaleAnswered;
+        StaleAnswered: begin
+          stale_gap <= stale_gap + 1;
+          if (stale_gap == 5) stale_stage <= StaleClean;
+        end
+        StaleClean: begin
+          stale_stage         <= StaleLoadA;
+          stale_rounds        <= stale_rounds + 1;
+          stale_gap           <= 0;
+          stale_slice_answers <= 0;
+          stale_retire_base   <= rob_idx_t'(stale_retire_base + 2);
+          stale_page_a        <= 3'(stale_page_a + 1);
+          stale_page_b        <= 3'(stale_page_a + 2);
+        end
+        default: ;
+      endcase
+    end
   end
 
   always @(posedge clk) begin
@@ -817,6 +976,7 @@ module tb_core_tlb_fv
       end
       if (u_harness.track_live_q && u_harness.squash_covers_track) squashes_live <= squashes_live + 1;
       if (u_harness.u_dut.u_shadow.prm_load) promotions <= promotions + 1;
+      if (u_harness.walk_insert_stale) stale_inserts <= stale_inserts + 1;
     end
   end
 
@@ -826,6 +986,7 @@ module tb_core_tlb_fv
     squashes_live = 0;
     promotions    = 0;
     longest       = 0;
+    stale_inserts = 0;
     track_rob     = rob_idx_t'($urandom_range(15));
     retire_ptr    = '0;
     ctrl          = '0;
@@ -848,10 +1009,15 @@ module tb_core_tlb_fv
     inv_flit      = '0;
     ack_ready     = 1'b0;
     wait (cycle == SimCycles);
-    $display("tracked index %0d: %0d answers, the slowest after %0d cycles, %0d squashes of a live request, %0d slice records",
-             track_rob, answers, longest, squashes_live, promotions);
-    if (answers == 0) $error("the tracked index was never answered");
-    if (!Prompt && squashes_live == 0) $error("the tracked index was never squashed while live");
+    $display("tracked index %0d: %0d answers, the slowest after %0d cycles, %0d squashes of a live request, %0d slice records, %0d stale walk inserts",
+             track_rob, answers, longest, squashes_live, promotions, stale_inserts);
+    if (StaleInsert) begin
+      $display("%0d rounds of a walk result beside a slice hit", stale_rounds);
+      if (stale_inserts < stale_rounds / 2) $error("too few walk inserts reached the shadow buffer stale");
+    end else begin
+      if (answers == 0) $error("the tracked index was never answered");
+      if (!Prompt && squashes_live == 0) $error("the tracked index was never squashed while live");
+    end
     if (promotions == 0) $error("nothing was promoted");
     $display("TEST PASSED");
     $finish;
