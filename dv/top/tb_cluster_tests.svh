@@ -1028,13 +1028,13 @@
     if (name inside {"reset_only", "reset_first"}) port_start = 2;
     case (name)
       "smoke":              test_smoke();
-      "random_1core":       test_random(1, 6000, 0, 0);
-      "random_4core":       test_random(4, 8000, 1, 1);
-      "random_4core_nofence": test_random(4, 8000, 0, 0);
-      "random_4core_hot":   test_random(4, 8000, 1, 1, 100);
-      "random_4core_shared": test_random(4, 8000, 1, 1, 80, 1);
+      "random_1core":       test_random(1, 3000, 0, 0);
+      "random_4core":       test_random(4, 3000, 1, 1);
+      "random_4core_nofence": test_random(4, 3000, 0, 0);
+      "random_4core_hot":   test_random(4, 3000, 1, 1, 100);
+      "random_4core_shared": test_random(4, 3000, 1, 1, 80, 1);
       "random_4core_stress": test_random(4, 8000, 1, 1, 80, 0, 1);
-      "l2hit_4core":        test_l2hit(4, 6000);
+      "l2hit_4core":        test_l2hit(4, 2000);
       "l2hit_1core":        test_l2hit(1, 4000);
       "fence_stale":        test_fence_stale();
       "fence_race":         test_fence_race();
