@@ -25,7 +25,12 @@ epoch: mode bmc
 epoch: depth 16
 cover: mode cover
 cover: depth 16
-timeout 1200
+hit: timeout 300
+answer: timeout 300
+bound: timeout 540
+squash: timeout 300
+epoch: timeout 300
+cover: timeout 600
 
 [engines]
 bmc: abc bmc3

@@ -11,7 +11,8 @@ bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 20
-timeout 900
+bmc: timeout 300
+cover: timeout 300
 
 [engines]
 bmc: abc bmc3

@@ -9,7 +9,8 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 40
-timeout 900
+prove: timeout 300
+cover: timeout 300
 
 [engines]
 prove: abc pdr

@@ -15,7 +15,10 @@ wrapcover: mode cover
 wrapcover: depth 20
 cover: mode cover
 cover: depth 20
-timeout 900
+bmc: timeout 300
+wrap: timeout 300
+wrapcover: timeout 300
+cover: timeout 300
 
 [engines]
 bmc: abc bmc3

@@ -21,7 +21,12 @@ stickycover: depth 20
 wrapcover: depth 20
 cover: mode cover
 cover: depth 20
-timeout 1200
+bmc: timeout 600
+sticky: timeout 300
+stickycover: timeout 300
+wrap: timeout 300
+wrapcover: timeout 300
+cover: timeout 300
 
 [engines]
 bmc: abc bmc3

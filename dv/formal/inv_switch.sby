@@ -31,7 +31,7 @@ cover
 ~cover: mode prove
 cover: mode cover
 cover: depth 30
-timeout 600
+timeout 300
 
 [engines]
 ~cover: abc pdr

@@ -12,7 +12,9 @@ release: mode prove
 release: depth 4
 cover: mode cover
 cover: depth 20
-timeout 1200
+prove: timeout 300
+release: timeout 1200
+cover: timeout 300
 
 [engines]
 prove: smtbmc yices

@@ -11,7 +11,9 @@ bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 16
-timeout 900
+prove: timeout 900
+bmc: timeout 780
+cover: timeout 300
 
 [engines]
 prove: abc pdr

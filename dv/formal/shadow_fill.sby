@@ -9,7 +9,8 @@ bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 16
-timeout 900
+bmc: timeout 300
+cover: timeout 300
 
 [engines]
 bmc: abc bmc3

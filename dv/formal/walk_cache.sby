@@ -8,7 +8,8 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 600
+prove: timeout 300
+cover: timeout 300
 
 [engines]
 prove: abc pdr
