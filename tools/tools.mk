@@ -1,5 +1,5 @@
 # Tool commands of the flow. Everything that names a particular tool stays here.
-SIM_CMD      ?= poppy sim
+SIM_CMD      ?= poppy sim --threads 1 --build-threads 1
 ELAB_CMD     ?= gatesyn lint --top gdt_cluster --rules chip --no-latches \
                 --ours syn/macros.sv --blackbox fakeram7_64x256
 LINT_VERILATOR ?= verilator --lint-only -Wall
