@@ -13,6 +13,8 @@ jobs="${COV_JOBS:-$(nproc)}"
 export VERILATOR="${COV_VERILATOR:-verilator}"
 export VERILATOR_COVERAGE="${COV_MERGE:-verilator_coverage}"
 export TEST_TIMEOUT="${COV_TIMEOUT:-1200}"
+export UNIT_OPT="${COV_UNIT_OPT:--O1}"
+lists="${COV_LISTS:-dv}"
 rm -rf "$out"
 mkdir -p "$out/obj" "$out/run" "$out/dat" "$out/time"
 export OUT="$(realpath "$out")"
@@ -47,7 +49,7 @@ while read -r name flist top seed args; do
   key="$top.$(basename "$flist" .f)$(echo "$params" | tr -c 'A-Za-z0-9\n' '_')"
   echo "$key $flist $top$params" >>"$out/builds.txt"
   echo "$name $key $seed$plus" >>"$out/tests.txt"
-done < <(cat $(find dv -name tests.list | sort))
+done < <(cat $(find $lists -name tests.list | sort))
 [ -s "$out/tests.txt" ] || { echo "coverage: FAILED, no test matches '$filter'"; exit 1; }
 
 # Every model builds from one copy of the sources, so that edits made to the
@@ -87,17 +89,17 @@ convert_one() {
 
 # The compiler jobs come from the job slots of the make that runs the flow
 compile_one() {
-  local key=$1 top=$2
+  local key=$1 top=$2 opt=$3
   cp "$OUT"/obj/runtime/*.o "$OUT/obj/$key/" 2>/dev/null
-  timed "compile.$key" make -C "$OUT/obj/$key" -f "V$top.mk" OPT_FAST=-O0 OPT_SLOW=-O0 \
+  timed "compile.$key" make -C "$OUT/obj/$key" -f "V$top.mk" OPT_FAST="$opt" OPT_SLOW="$opt" \
     >>"$OUT/obj/$key.log" 2>&1
 }
 
 # A model whose conversion or compilation fails leaves no sim, and its tests
 # fail
 build_one() {
-  local key=$1 top=$2
-  if [ "$(cat "$OUT/obj/$key.converted")" = 0 ] && compile_one "$key" "$top"; then
+  local key=$1 top=$2 opt=$3
+  if [ "$(cat "$OUT/obj/$key.converted")" = 0 ] && compile_one "$key" "$top" "$opt"; then
     echo "built  $key" >"$OUT/obj/$key.status"
   else
     rm -f "$OUT/obj/$key/sim"
@@ -163,8 +165,10 @@ goals=$(awk 'NR == FNR { order[$1] = NR; next } { print order[$2], $1 }' \
   while read -r key flist top params; do
     echo "obj/$key.converted:"
     echo "	@convert_one $key $flist $top $params; echo \$\$? >\$@"
+    opt=$UNIT_OPT
+    case "$flist" in dv/top/*) opt=-O0 ;; esac
     echo "obj/$key.done: obj/$key.converted obj/runtime.done"
-    echo "	+@build_one $key $top; touch \$@"
+    echo "	+@build_one $key $top $opt; touch \$@"
   done <"$out/builds.txt"
   while read -r name key seed plus; do
     echo "run/$name.result: obj/$key.done"

@@ -474,6 +474,8 @@ module tb_fence_arrays_fv;
 
   int unsigned cycle;
   int unsigned marked_before;
+  int unsigned meetings;
+  int unsigned meet;
 
   // E arrives after a few hundred cycles, so marked entries have time to
   // spread through the arrays first
@@ -507,8 +509,57 @@ module tb_fence_arrays_fv;
     prm_ready        = chance(70);
   end
 
+  // With +MEET=1, E waits for a lookup that hits a marked entry, with
+  // +MEET=2 for a marked slice record, which is then held back across the
+  // apply, and with +MEET=3 for a marked entry at the head of an L1
+  // promotion. Lookups go to marked shadow entries while E waits.
+  always @(negedge clk) begin
+    #1;
+    if (meet != 0 && u_harness.rst_ni && !u_harness.applied_q &&
+        u_harness.flit_epoch == fence_epoch) begin
+      if (meet == 1 && u_harness.shadow_marked != '0 && chance(70)) begin
+        tlb_entry_t entry;
+        bit         picked;
+        picked = 0;
+        for (int i = 0; i < $bits(u_harness.shadow_marked); i++) begin
+          if (u_harness.shadow_marked[i] && (!picked || chance(50))) begin
+            entry  = u_harness.u_shadow.entry_q[i];
+            picked = 1;
+          end
+        end
+        lookup_valid = 1'b1;
+        lookup_page  = entry.vpn[2:0];
+        lookup_ctx   = {entry.virt, entry.asid[0]};
+        #1;
+      end
+      if (meet == 1) begin
+        inv_valid = u_harness.hit_marked;
+      end else if (meet == 3) begin
+        inv_valid = ((u_harness.u_shadow.itlb_head | u_harness.u_shadow.dtlb_head) &
+                     u_harness.shadow_marked) != '0;
+      end else begin
+        inv_valid = u_harness.prm_valid && u_harness.marked(u_harness.prm.entry);
+        if (inv_valid) prm_ready = 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (meet == 1 && u_harness.rst_ni && !u_harness.applied_q && u_harness.hit_marked &&
+        u_harness.inv_valid_i && u_harness.flit_epoch == fence_epoch) begin
+      meetings <= meetings + 1;
+    end
+    if (meet == 2 && u_harness.rst_ni && u_harness.applied_q && u_harness.prm_valid &&
+        u_harness.marked(u_harness.prm.entry)) begin
+      meetings <= meetings + 1;
+    end
+    if (meet == 3 && u_harness.rst_ni && !u_harness.applied_q && u_harness.inv_valid_i &&
+        u_harness.flit_epoch == fence_epoch &&
+        ((u_harness.u_shadow.itlb_head | u_harness.u_shadow.dtlb_head) &
+         u_harness.shadow_marked) != '0) begin
+      meetings <= meetings + 1;
+    end
     if (u_harness.rst_ni && !u_harness.applied_q &&
         (u_harness.shadow_marked != '0 || u_harness.itlb_marked != '0 ||
          u_harness.dtlb_marked != '0)) begin
@@ -519,15 +570,18 @@ module tb_fence_arrays_fv;
   initial begin
     cycle         = 0;
     marked_before = 0;
+    meetings      = 0;
     fence_kind    = scope_kind_e'($urandom_range(int'(ScopeAddrAsid)));
     fence_page    = 3'($urandom);
     fence_tags    = 3'($urandom);
     fence_epoch   = epoch_t'($urandom_range(40, 20));
+    if (!$value$plusargs("MEET=%d", meet)) meet = 0;
     wait (cycle == SimCycles);
     $display("fence epoch %0d kind %0d: %0d cycles with marked entries before it, leaf at %0d",
              fence_epoch, fence_kind, marked_before, u_harness.epoch_q);
     if (marked_before == 0) $error("no marked entry was ever held");
     if (!u_harness.applied_q) $error("the fence was never applied");
+    if (meet != 0 && meetings == 0) $error("the fence met no marked hit or record");
     $display("TEST PASSED");
     $finish;
   end

@@ -272,6 +272,12 @@ module tb_fence_slice_fv;
   int unsigned cycle;
   int unsigned marked_before;
   int unsigned hits_after;
+  int unsigned marked_after;
+  int unsigned meet;
+  logic [NumCores-1:0]      marked_filled;
+  logic [NumCores-1:0][2:0] marked_page;
+  logic [NumCores-1:0][1:0] marked_ctx;
+  logic                     marked_answer;
 
   // The last scope of a group waits for the previous acknowledgment
   always @(negedge clk) begin
@@ -302,6 +308,36 @@ module tb_fence_slice_fv;
     ack_ready = chance(60);
   end
 
+  // With +MEET, each core looks up the last marked fill it recorded while
+  // E waits, and E goes down right after a marked hit, so the lookups
+  // behind it in the pipeline answer once S is applied
+  always @(negedge clk) begin
+    #1;
+    if (meet != 0 && u_harness.rst_ni && !u_harness.applied_q &&
+        u_harness.flit_epoch == fence_epoch) begin
+      for (int c = 0; c < NumCores; c++) begin
+        if (marked_filled[c]) begin
+          lk_valid[c] = 1'b1;
+          lk_page[c]  = marked_page[c];
+          lk_ctx[c]   = marked_ctx[c];
+        end
+      end
+      inv_valid = marked_answer;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (u_harness.prm_valid[c] && u_harness.prm_ready[c] &&
+          u_harness.prm[c].kind == PromoFill && u_harness.marked(u_harness.prm[c].entry)) begin
+        marked_filled[c] <= 1'b1;
+        marked_page[c]   <= u_harness.prm[c].entry.vpn[2:0];
+        marked_ctx[c]    <= {u_harness.prm[c].entry.virt, u_harness.prm[c].entry.asid[0]};
+      end
+    end
+    marked_answer <= u_harness.answer_marked;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (u_harness.rst_ni && !u_harness.applied_q && u_harness.answer_marked) begin
@@ -310,13 +346,20 @@ module tb_fence_slice_fv;
     if (u_harness.rst_ni && u_harness.applied_q && u_harness.rsp_valid && u_harness.rsp.hit) begin
       hits_after <= hits_after + 1;
     end
+    if (u_harness.rst_ni && u_harness.applied_q && u_harness.answer_marked) begin
+      marked_after <= marked_after + 1;
+    end
   end
 
   initial begin
     cycle         = 0;
     marked_before = 0;
     hits_after    = 0;
+    marked_after  = 0;
+    marked_filled = '0;
+    marked_answer = 1'b0;
     prm_valid     = '0;
+    if (!$value$plusargs("MEET=%d", meet)) meet = 0;
     fence_kind    = scope_kind_e'($urandom_range(int'(ScopeAddrAsid)));
     fence_page    = 3'($urandom);
     fence_tags    = 3'($urandom);
@@ -326,6 +369,7 @@ module tb_fence_slice_fv;
              fence_epoch, marked_before, hits_after);
     if (!u_harness.applied_q) $error("the fence was never applied");
     if (hits_after == 0) $error("no hit was answered after the fence");
+    if (meet != 0 && marked_after == 0) $error("no marked hit was answered after the fence");
     $display("TEST PASSED");
     $finish;
   end

@@ -739,6 +739,7 @@ module tb_fence_walk_fv
   int unsigned marked_after;
   int unsigned marked_before;
   int unsigned restarts;
+  int unsigned meet;
 
   // Requests and fills keep their values while they wait, and a miss asks
   // again only once its walk has answered
@@ -754,6 +755,10 @@ module tb_fence_walk_fv
         req_needs_d[k] = chance(30);
         req_gmxr[k]    = chance(20);
         req_root[k]    = 2'($urandom);
+        if (meet != 0 && chance(50)) begin
+          req_page[k] = fence_page;
+          req_ctx[k]  = fence_tags;
+        end
       end
       if (!(u_harness.rst_ni && u_harness.fill_wait_q[k])) begin
         fill_valid[k]        = chance(15) && u_harness.rst_ni;
@@ -810,18 +815,38 @@ module tb_fence_walk_fv
 
   // S goes down when it meets two finished results or a walk's GPA record,
   // and only now and then otherwise, so that the rare cases are reached
+  // With +MEET, S waits for two finished results of which one at least is
+  // covered, so that one of them leaves after the apply. Half the requests
+  // then ask for the page and context of S.
   always @(negedge clk) begin
     int unsigned finished;
+    int unsigned covered;
     #1;
     finished = 0;
+    covered  = 0;
     for (int c = 0; c < Contexts; c++) begin
       if (u_harness.u_dut.u_contexts.ctrl_q[c].state == 3'd3 &&
           !u_harness.u_dut.u_contexts.ctrl_q[c].drop) begin
+        tlb_entry_t entry;
         finished++;
+        entry       = '0;
+        entry.level = u_harness.u_dut.u_contexts.data_q[c].result.level;
+        entry.vpn   = u_harness.u_dut.u_contexts.data_q[c].key.vpn & level_mask(entry.level);
+        entry.virt  = u_harness.u_dut.u_contexts.data_q[c].key.ctx.virt;
+        entry.asid  = u_harness.u_dut.u_contexts.data_q[c].key.ctx.asid;
+        entry.vmid  = u_harness.u_dut.u_contexts.data_q[c].key.ctx.vmid;
+        entry.g     = u_harness.u_dut.u_contexts.data_q[c].result.g;
+        entry.ppn   = u_harness.u_dut.u_contexts.data_q[c].result.ppn;
+        if (!u_harness.u_dut.u_contexts.data_q[c].result.fault &&
+            u_harness.entry_covered(entry)) begin
+          covered++;
+        end
       end
     end
-    if (u_harness.flit_epoch == fence_epoch && inv_valid && finished < 2 &&
-        u_harness.u_dut.u_fence.record_hit == '0) begin
+    if (meet != 0 && u_harness.flit_epoch == fence_epoch) begin
+      inv_valid = finished >= 2 && covered >= 1;
+    end else if (u_harness.flit_epoch == fence_epoch && inv_valid && finished < 2 &&
+                 u_harness.u_dut.u_fence.record_hit == '0) begin
       inv_valid = chance(2);
     end
   end
@@ -833,6 +858,7 @@ module tb_fence_walk_fv
     marked_before = 0;
     restarts      = 0;
     req_valid     = '0;
+    if (!$value$plusargs("MEET=%d", meet)) meet = 0;
     fill_valid    = '0;
     fence_kind    = (FenceKind < 0) ? scope_kind_e'($urandom_range(int'(ScopeGpa))) :
                                       scope_kind_e'(FenceKind);
@@ -846,6 +872,7 @@ module tb_fence_walk_fv
     if (results_after == 0) $error("no walk answered after the fence");
     if (restarts == 0) $error("no scope hit a walk");
     if (marked_before == 0) $error("no marked result was sent");
+    if (meet != 0 && marked_after == 0) $error("no covered result left after the fence");
     $display("TEST PASSED");
     $finish;
   end

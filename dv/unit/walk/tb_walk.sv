@@ -3131,6 +3131,51 @@ module tb_walk;
     if (walks_done != 10) $error("%0d walks checked, expected 10", walks_done);
   endtask
 
+  // A random draw can leave a guest without a walk that ends in an implicit
+  // guest-page fault, because the same draw builds the tables. Such a guest
+  // gets directed walks whose last VS-stage table page loses its G-stage
+  // leaf. A walk that first stops for an A/D update or a commit walk is
+  // retried on another page.
+  task automatic top_up_implicit();
+    kill_rate = 0;
+    for (int space = FirstGuest; space < NumSpaces; space++) begin
+      int tries;
+      if (!two_stage(space) || spaces[space].mode == SatpBare) continue;
+      for (tries = 0; tries < 16; tries++) begin
+        int            implicit_faults;
+        mapping_t      m;
+        longint        table_gpa;
+        longint        g_table;
+        logic   [63:0] saved;
+        implicit_faults = 0;
+        for (int l = 0; l < 4; l++) implicit_faults += seen[space][OutGuestImplicit][l];
+        if (implicit_faults != 0) break;
+
+        // walk caches of the guest emptied first, since the leaf changes
+        for (int k = 0; k < NumCores; k++) while (fill_queue[k].size() != 0) @(negedge clk);
+        flits.push_back('{kind: FlitScope, leaf: '0, last: 1, epoch: next_epoch + 1,
+                        scope: '{kind: ScopeVmid, virt: 1, vpn: '0, asid: '0,
+                                 vmid: spaces[space].vmid}});
+        next_epoch++;
+        groups++;
+        drain(2000);
+
+        m         = pick_fresh(space);
+        table_gpa = vs_pte_gpa(space, m.base, 0);
+        g_table   = g_leaf_own(space, table_gpa >> 12);
+        saved     = mem[g_table];
+        mem[g_table][0] = 1'b0;
+        @(negedge clk);
+        present(0, 0, space, m.base, 0, 8'd1, 0);
+        wait_result(0, 0, 5000);
+        drain(2000);
+        mem[g_table] = saved;
+        $display("space %0d vpn %h: directed walk with the G-stage leaf of table page %h cleared",
+                 space, m.base, table_gpa >> 12);
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -3206,7 +3251,10 @@ module tb_walk;
         if (fence_rate != 0 && walks_checked_after_fence == 0)
           $error("no walk checked after a fence");
         if (bad_beat_rate != 0 && bad_beats == 0) $error("no stray beat was sent");
-        if ($test$plusargs("COVER")) check_cover();
+        if ($test$plusargs("COVER")) begin
+          top_up_implicit();
+          check_cover();
+        end
         if (fills_on) begin
           $display("walk caches: %0d fills promoted, %0d VS, %0d G and %0d GPA hits, %0d VS, %0d G and %0d GPA entries valid at the end",
                    fills_sent, vs_hits, g_hits, gpa_hits, $countones(u_sched.u_wc_vs.valid_q),
