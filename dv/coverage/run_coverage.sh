@@ -14,6 +14,7 @@ export VERILATOR="${COV_VERILATOR:-verilator}"
 export VERILATOR_COVERAGE="${COV_MERGE:-verilator_coverage}"
 export TEST_TIMEOUT="${COV_TIMEOUT:-1200}"
 export UNIT_OPT="${COV_UNIT_OPT:--O1}"
+export BUILD_TIMEOUT="${COV_BUILD_TIMEOUT:-5400}"
 lists="${COV_LISTS:-dv}"
 rm -rf "$out"
 mkdir -p "$out/obj" "$out/run" "$out/dat" "$out/time"
@@ -63,23 +64,30 @@ sort -u "$out/builds.txt" | awk '{print ($2 ~ /^dv\/top\//) ? 0 : 1, $0}' | sort
   cut -d' ' -f2- >"$out/builds.sorted" && mv "$out/builds.sorted" "$out/builds.txt"
 
 # One model per file list, top and parameter set. The compiler targets the
-# generic x86-64, never the build host. Generated code is compiled without
-# optimization because a testbench process becomes one function that takes
-# the optimizer many minutes, and modules stay apart because the flattened
-# cluster is half as large again. Each step leaves its wall and CPU seconds
-# in time/.
+# generic x86-64, never the build host. The testbench module is compiled
+# without optimization because each of its processes becomes one function
+# that takes the optimizer many minutes. The RTL of a unit model is
+# optimized (UNIT_OPT), which pays for itself over the unit's rows, while the
+# cluster models stay at -O0 throughout. Modules stay apart because the
+# flattened cluster is half as large again. Each step leaves its wall and
+# CPU seconds in time/.
 timed() {
   local label=$1; shift
   local TIMEFORMAT='%R %U %S'
   { time "$@" 2>&3; } 3>&2 2>"$OUT/time/$label"
 }
 
+# The gate optimizer of the converter ran for more than half an hour on the
+# state snapshot model and never finished, so that model goes without it.
+# A conversion that outlasts BUILD_TIMEOUT fails.
 verilate() {
   local dir=$1 flist=$2 top=$3; shift 3
-  (cd "$SRC" && "$VERILATOR" --cc --exe --main --timing --coverage-line --coverage-user --assert \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique --x-initial unique \
-    -fno-inline dv/coverage/coverage.vlt -f "$flist" --top-module "$top" "$@" -Mdir "$dir" -o sim \
-    -CFLAGS "-march=x86-64 -mtune=generic")
+  local extra=()
+  case "$flist" in dv/top/tb_state.f) extra=(-fno-gate) ;; esac
+  (cd "$SRC" && timeout "$BUILD_TIMEOUT" "$VERILATOR" --cc --exe --main --timing --coverage-line \
+    --coverage-user --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique \
+    --x-initial unique -fno-inline "${extra[@]}" dv/coverage/coverage.vlt -f "$flist" \
+    --top-module "$top" "$@" -Mdir "$dir" -o sim -CFLAGS "-march=x86-64 -mtune=generic")
 }
 
 convert_one() {
@@ -87,12 +95,20 @@ convert_one() {
   timed "convert.$key" verilate "$OUT/obj/$key" "$@" >"$OUT/obj/$key.log" 2>&1
 }
 
-# The compiler jobs come from the job slots of the make that runs the flow
+# The compiler jobs come from the job slots of the make that runs the flow.
+# The precompiled header only serves files built at its own level, so the
+# testbench files include the plain header when the levels differ.
 compile_one() {
-  local key=$1 top=$2 opt=$3
+  local key=$1 top=$2 opt=$3 bench="V${2}_${2}%.o"
+  local split=()
+  if [ "$opt" != -O0 ]; then
+    split=(--eval "$bench: override OPT_FAST = -O0" --eval "$bench: override OPT_SLOW = -O0"
+      --eval "$bench: override VK_PCH_I_FAST = -include V${top}__pch.h"
+      --eval "$bench: override VK_PCH_I_SLOW = -include V${top}__pch.h")
+  fi
   cp "$OUT"/obj/runtime/*.o "$OUT/obj/$key/" 2>/dev/null
   timed "compile.$key" make -C "$OUT/obj/$key" -f "V$top.mk" OPT_FAST="$opt" OPT_SLOW="$opt" \
-    >>"$OUT/obj/$key.log" 2>&1
+    "${split[@]}" >>"$OUT/obj/$key.log" 2>&1
 }
 
 # A model whose conversion or compilation fails leaves no sim, and its tests
