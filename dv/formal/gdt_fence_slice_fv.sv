@@ -308,18 +308,23 @@ module tb_fence_slice_fv;
     ack_ready = chance(60);
   end
 
-  // With +MEET, each core looks up the last marked fill it recorded while
-  // E waits, and E goes down right after a marked hit, so the lookups
-  // behind it in the pipeline answer once S is applied
+  // With +MEET, a core that has recorded a marked fill while E waits stops
+  // filling, so the few ways keep the entry, and looks it up. E goes down
+  // right after a marked hit, so the lookups behind it in the pipeline
+  // answer once S is applied. A core whose entry brings no hit within 64
+  // cycles fills again.
+  int unsigned meet_wait [NumCores];
+
   always @(negedge clk) begin
     #1;
     if (meet != 0 && u_harness.rst_ni && !u_harness.applied_q &&
         u_harness.flit_epoch == fence_epoch) begin
       for (int c = 0; c < NumCores; c++) begin
         if (marked_filled[c]) begin
-          lk_valid[c] = 1'b1;
-          lk_page[c]  = marked_page[c];
-          lk_ctx[c]   = marked_ctx[c];
+          prm_valid[c] = 1'b0;
+          lk_valid[c]  = 1'b1;
+          lk_page[c]   = marked_page[c];
+          lk_ctx[c]    = marked_ctx[c];
         end
       end
       inv_valid = marked_answer;
@@ -333,6 +338,10 @@ module tb_fence_slice_fv;
         marked_filled[c] <= 1'b1;
         marked_page[c]   <= u_harness.prm[c].entry.vpn[2:0];
         marked_ctx[c]    <= {u_harness.prm[c].entry.virt, u_harness.prm[c].entry.asid[0]};
+        meet_wait[c]     <= 0;
+      end else if (marked_filled[c] && u_harness.flit_epoch == fence_epoch) begin
+        meet_wait[c] <= meet_wait[c] + 1;
+        if (meet_wait[c] >= 64) marked_filled[c] <= 1'b0;
       end
     end
     marked_answer <= u_harness.answer_marked;
@@ -346,9 +355,12 @@ module tb_fence_slice_fv;
     if (u_harness.rst_ni && u_harness.applied_q && u_harness.rsp_valid && u_harness.rsp.hit) begin
       hits_after <= hits_after + 1;
     end
-    if (u_harness.rst_ni && u_harness.applied_q && u_harness.answer_marked) begin
-      marked_after <= marked_after + 1;
-    end
+  end
+
+  // counted mid-cycle, where the values match what the cover samples at the
+  // next edge
+  always @(negedge clk) begin
+    if (u_harness.rst_ni && u_harness.applied_q && u_harness.answer_marked) marked_after++;
   end
 
   initial begin
@@ -358,6 +370,7 @@ module tb_fence_slice_fv;
     marked_after  = 0;
     marked_filled = '0;
     marked_answer = 1'b0;
+    meet_wait     = '{default: 0};
     prm_valid     = '0;
     if (!$value$plusargs("MEET=%d", meet)) meet = 0;
     fence_kind    = scope_kind_e'($urandom_range(int'(ScopeAddrAsid)));
