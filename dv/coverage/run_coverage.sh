@@ -77,17 +77,13 @@ timed() {
   { time "$@" 2>&3; } 3>&2 2>"$OUT/time/$label"
 }
 
-# The gate optimizer of the converter ran for more than half an hour on the
-# state snapshot model and never finished, so that model goes without it.
-# A conversion that outlasts BUILD_TIMEOUT fails.
+# A conversion that outlasts BUILD_TIMEOUT fails
 verilate() {
   local dir=$1 flist=$2 top=$3; shift 3
-  local extra=()
-  case "$flist" in dv/top/tb_state.f) extra=(-fno-gate) ;; esac
   (cd "$SRC" && timeout "$BUILD_TIMEOUT" "$VERILATOR" --cc --exe --main --timing --coverage-line \
     --coverage-user --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique \
-    --x-initial unique -fno-inline "${extra[@]}" dv/coverage/coverage.vlt -f "$flist" \
-    --top-module "$top" "$@" -Mdir "$dir" -o sim -CFLAGS "-march=x86-64 -mtune=generic")
+    --x-initial unique -fno-inline dv/coverage/coverage.vlt -f "$flist" --top-module "$top" "$@" \
+    -Mdir "$dir" -o sim -CFLAGS "-march=x86-64 -mtune=generic")
 }
 
 convert_one() {

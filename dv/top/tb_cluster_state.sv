@@ -113,10 +113,16 @@ module tb_cluster_state;
     wc_gpa_repl[snap_run] = {>>{tb_cluster.u_dut.u_walk_scheduler.u_wc_gpa.repl_q}};
   end
 
+  // The coverage build copies a function into every call site and unrolls its
+  // short loops there, which made the state model's test process hundreds of
+  // megabytes of C++. The loops of these functions are kept rolled.
   function automatic int walk_cache_entries(int run);
     int count = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < VsEntries; i++) count += wc_vs_valid[run][i] === 1'b1;
+    /*verilator unroll_disable*/
     for (int i = 0; i < GEntries; i++) count += wc_g_valid[run][i] === 1'b1;
+    /*verilator unroll_disable*/
     for (int i = 0; i < GpaEntries; i++) count += wc_gpa_valid[run][i] === 1'b1;
     return count;
   endfunction
@@ -125,14 +131,17 @@ module tb_cluster_state;
     if (wc_vs_repl[0] !== wc_vs_repl[1]) diffs = report("VS walk cache replacement state", diffs);
     if (wc_g_repl[0] !== wc_g_repl[1]) diffs = report("G walk cache replacement state", diffs);
     if (wc_gpa_repl[0] !== wc_gpa_repl[1]) diffs = report("GPA cache replacement state", diffs);
+    /*verilator unroll_disable*/
     for (int i = 0; i < VsEntries; i++)
       if (wc_vs_valid[0][i] !== wc_vs_valid[1][i] ||
           (wc_vs_valid[0][i] && wc_vs_entry[0][i] !== wc_vs_entry[1][i]))
         diffs = report($sformatf("VS walk cache entry %0d", i), diffs);
+    /*verilator unroll_disable*/
     for (int i = 0; i < GEntries; i++)
       if (wc_g_valid[0][i] !== wc_g_valid[1][i] ||
           (wc_g_valid[0][i] && wc_g_entry[0][i] !== wc_g_entry[1][i]))
         diffs = report($sformatf("G walk cache entry %0d", i), diffs);
+    /*verilator unroll_disable*/
     for (int i = 0; i < GpaEntries; i++)
       if (wc_gpa_valid[0][i] !== wc_gpa_valid[1][i] ||
           (wc_gpa_valid[0][i] && wc_gpa_entry[0][i] !== wc_gpa_entry[1][i]))
@@ -142,6 +151,7 @@ module tb_cluster_state;
 
   function automatic int shadow_count(int run, int core);
     int count = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < Shadow; i++) count += shadow_valid[run][core][i] === 1'b1;
     return count;
   endfunction
@@ -163,17 +173,23 @@ module tb_cluster_state;
   endfunction
 
   function automatic void print_counts(int run);
+    /*verilator unroll_disable*/
     for (int c = 0; c < Cores; c++) begin
       int itlb = 0;
       int dtlb = 0;
       int shadow = 0;
+      /*verilator unroll_disable*/
       for (int i = 0; i < Itlb; i++) itlb += itlb_valid[run][c][i] === 1'b1;
+      /*verilator unroll_disable*/
       for (int i = 0; i < Dtlb; i++) dtlb += dtlb_valid[run][c][i] === 1'b1;
+      /*verilator unroll_disable*/
       for (int i = 0; i < Shadow; i++) shadow += shadow_valid[run][c][i] === 1'b1;
       $display("  core %0d: ITLB %0d valid, DTLB %0d valid, shadow %0d valid", c, itlb, dtlb, shadow);
     end
+    /*verilator unroll_disable*/
     for (int s = 0; s < Slices; s++) begin
       int n = 0;
+      /*verilator unroll_disable*/
       for (int set = 0; set < Sets; set++)
         for (int w = 0; w < Ways; w++) n += slice_valid[run][s][set][w] === 1'b1;
       $display("  slice %0d: %0d valid", s, n);
@@ -185,14 +201,19 @@ module tb_cluster_state;
   // compared some
   function automatic int guest_entries(int run);
     int count = 0;
+    /*verilator unroll_disable*/
     for (int c = 0; c < Cores; c++) begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < Itlb; i++)
         count += itlb_valid[run][c][i] === 1'b1 && itlb_entry[run][c][i].virt === 1'b1;
+      /*verilator unroll_disable*/
       for (int i = 0; i < Dtlb; i++)
         count += dtlb_valid[run][c][i] === 1'b1 && dtlb_entry[run][c][i].virt === 1'b1;
+      /*verilator unroll_disable*/
       for (int i = 0; i < Shadow; i++)
         count += shadow_valid[run][c][i] === 1'b1 && shadow_entry[run][c][i].virt === 1'b1;
     end
+    /*verilator unroll_disable*/
     for (int s = 0; s < Slices; s++)
       for (int set = 0; set < Sets; set++)
         for (int w = 0; w < Ways; w++) begin
@@ -205,6 +226,7 @@ module tb_cluster_state;
   // Walk-cache fills held by a shadow entry; records not valid carry nothing
   function automatic bit fills_equal(wc_fills_t a, wc_fills_t b);
     if (a.valid !== b.valid) return 0;
+    /*verilator unroll_disable*/
     for (int k = 0; k < WalkFills; k++)
       if (a.valid[k] === 1'b1 && a.entry[k] !== b.entry[k]) return 0;
     return 1;
@@ -212,10 +234,12 @@ module tb_cluster_state;
 
   // Every valid shadow entry of one run has an equal one in the other
   function automatic int compare_shadow_sets(int c, int diffs);
+    /*verilator unroll_disable*/
     for (int run = 0; run < 2; run++)
       for (int i = 0; i < Shadow; i++) begin
         bit found = 0;
         if (shadow_valid[run][c][i] !== 1'b1) continue;
+        /*verilator unroll_disable*/
         for (int j = 0; j < Shadow; j++)
           if (shadow_valid[1 - run][c][j] === 1'b1 &&
               shadow_entry[1 - run][c][j] === shadow_entry[run][c][i] &&
@@ -234,11 +258,13 @@ module tb_cluster_state;
     int diffs = 0;
     int valid_entries = 0;
     expect_differences = expect_diff;
+    /*verilator unroll_disable*/
     for (int c = 0; c < Cores; c++) begin
       if (itlb_ptr[0][c] !== itlb_ptr[1][c])
         diffs = report($sformatf("core %0d ITLB pointer %0d / %0d", c, itlb_ptr[0][c], itlb_ptr[1][c]), diffs);
       if (dtlb_ptr[0][c] !== dtlb_ptr[1][c])
         diffs = report($sformatf("core %0d DTLB pointer %0d / %0d", c, dtlb_ptr[0][c], dtlb_ptr[1][c]), diffs);
+      /*verilator unroll_disable*/
       for (int i = 0; i < Itlb; i++) begin
         if (itlb_valid[0][c][i] !== itlb_valid[1][c][i])
           diffs = report($sformatf("core %0d ITLB valid %0d", c, i), diffs);
@@ -247,6 +273,7 @@ module tb_cluster_state;
                                    itlb_entry[0][c][i].vpn, itlb_entry[1][c][i].vpn), diffs);
         valid_entries += itlb_valid[1][c][i] === 1'b1;
       end
+      /*verilator unroll_disable*/
       for (int i = 0; i < Dtlb; i++) begin
         if (dtlb_valid[0][c][i] !== dtlb_valid[1][c][i])
           diffs = report($sformatf("core %0d DTLB valid %0d", c, i), diffs);
@@ -257,6 +284,7 @@ module tb_cluster_state;
       end
       if (any_slot) diffs = compare_shadow_sets(c, diffs);
       else
+        /*verilator unroll_disable*/
         for (int i = 0; i < Shadow; i++) begin
           if (shadow_valid[0][c][i] !== shadow_valid[1][c][i])
             diffs = report($sformatf("core %0d shadow valid %0d", c, i), diffs);
@@ -265,11 +293,14 @@ module tb_cluster_state;
             diffs = report($sformatf("core %0d shadow entry %0d", c, i), diffs);
         end
     end
+    /*verilator unroll_disable*/
     for (int s = 0; s < Slices; s++) begin
+      /*verilator unroll_disable*/
       for (int set = 0; set < Sets; set++) begin
         if (slice_plru[0][s][set] !== slice_plru[1][s][set])
           diffs = report($sformatf("slice %0d set %0d PLRU %b / %b", s, set, slice_plru[0][s][set],
                                    slice_plru[1][s][set]), diffs);
+        /*verilator unroll_disable*/
         for (int w = 0; w < Ways; w++) begin
           if (slice_valid[0][s][set][w] !== slice_valid[1][s][set][w])
             diffs = report($sformatf("slice %0d set %0d way %0d valid", s, set, w), diffs);
@@ -279,6 +310,7 @@ module tb_cluster_state;
         end
       end
     end
+    /*verilator unroll_disable*/
     for (int i = 0; i < Contexts; i++)
       if (ctx_valid[0][i] !== ctx_valid[1][i])
         diffs = report($sformatf("walk context %0d valid", i), diffs);
