@@ -9,7 +9,11 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-No test is known to fail.
+- ``formal_core_tlb_7``: fails under Verilator only, in the coverage runs.
+  The stream Verilator draws from seed 7 answers the tracked ROB index once
+  in 20,000 cycles and never squashes it while it is live, so the row's
+  check of its own reach fails and its cover points ``c_squash_live`` and
+  ``c_promotion_after_squash`` count nothing. It passes in the simulator.
 
 Missed targets
 --------------
@@ -29,8 +33,11 @@ Missed targets
   attempt, an allocation hold that ignores the abandon, broke
   ``walk_abandon_1`` and was taken back too. Both units have had their two
   attempts.
-- Coverage: ``make coverage`` has not passed. No complete run was made on
-  the RTL of this release (see Checks not in CI yet).
+- Coverage: ``make coverage`` has not passed, because no complete run was
+  made on the RTL of this release (see Checks not in CI yet). ``make
+  coverage-ci`` reached 97.1% of lines and 99.2% of branches of the files
+  its rows instantiate, but failed on ``formal_core_tlb_7`` and on four
+  cover points that its rows did not hit (dv/coverage/README.rst, Results).
 - CI run time and content: CI runs lint, elab, mutants and test, not
   coverage and formal, which the requirements add once every unit runs at
   the top level. From the measured CPU times, a CI run with coverage and
@@ -58,28 +65,22 @@ Checks not in CI yet
 - ``make coverage``, ``make formal``, ``make pnr``, ``make model``,
   ``make xcheck`` and ``make synth`` run from make but not in CI, because
   of their run time.
-- ``make coverage`` was not run as a whole on this RTL. Its flow is now one
-  makefile with shared job slots, ``gdt_pkg`` functions return once (their
-  counters were lost before), and ``gdt_fence_slot`` reaches 105 of 105
-  lines and 28 of 28 branches over eleven top-level rows and the core TLB
-  fence rows. The ``tb.f`` cluster model builds under Verilator, and 24 of
-  26 of its top-level rows passed there on the sources before the slice
-  split. ``top_sweep_bound`` failed there (see Weaknesses) and
-  ``top_random_4core_shared`` answered a load from L2 after 11 cycles, which
-  is not 8 + 2k. That row passes in the simulator, where its random stream
-  differs, and it has not been run again under Verilator on the final
-  sources. The ``tb_state.f`` model's conversion had not finished after 15
-  CPU minutes (4.6 for ``tb.f``), and ``tb_two.f`` converts but was not
-  compiled, so their rows are unverified under Verilator. Of the five rows
-  that failed only under Verilator, four now direct the cases their random
-  draw missed and pass there; ``walk_ad_warm_3`` still fails, because its
-  draw also builds the page tables and guest space 4 then holds no walk
-  that ends in an implicit guest-page fault. The last whole-tree figures
-  (99.0% of lines, 97.5% of branches of what ran) predate this release.
-  Four cover points of the formal harnesses are reached only by the proofs'
-  cover tasks, not in simulation: ``c_marked_hit_before`` and
-  ``c_marked_record_after`` (core arrays), ``c_marked_hit_after`` (slice)
-  and ``c_marked_result`` (walk scheduler).
+- ``make coverage`` was not run as a whole on this RTL. ``make coverage-ci``
+  (unit and formal harness rows) ran once, and its figures are in
+  dv/coverage/README.rst. The three cluster models were not built on these
+  sources, so no top-level row ran under Verilator. The ``tb_state.f``
+  model's conversion, which had never finished, now takes 45 CPU seconds
+  (see dv/coverage/README.rst, How the run is built), and its compilation
+  was started but had not finished when this was written. ``tb_two.f`` was
+  not converted. ``top_random_4core_shared``, which once answered an L2
+  hit after 11 cycles under Verilator, has not been run there again.
+  ``walk_ad_warm_3`` now tops up a guest without an implicit guest-page
+  fault with directed walks after its random phase, and passes in both
+  simulators. The proofs' cover points ``c_marked_hit_before``,
+  ``c_marked_record_after``, ``c_marked_hit_after`` and ``c_marked_result``
+  are now hit in simulation by five harness rows that hold the fence back
+  until the case is lined up (``formal_fence_arrays_hit_21``, ``_record_22``,
+  ``_head_25``, ``formal_fence_slice_meet_28``, ``formal_fence_walk_meet_24``).
 - ``make formal`` (53 tasks) passed on this RTL with four jobs in 31
   minutes on a machine shared with other heavy jobs. The tasks add up to 99
   minutes of run time.

@@ -77,13 +77,18 @@ timed() {
   { time "$@" 2>&3; } 3>&2 2>"$OUT/time/$label"
 }
 
-# A conversion that outlasts BUILD_TIMEOUT fails
+# The gate optimizer of the converter stalls on the state snapshot model (it
+# was still running after seven CPU minutes, where the whole conversion
+# takes one without it), so that model goes without it. A conversion that
+# outlasts BUILD_TIMEOUT fails.
 verilate() {
   local dir=$1 flist=$2 top=$3; shift 3
+  local extra=()
+  case "$flist" in dv/top/tb_state.f) extra=(-fno-gate) ;; esac
   (cd "$SRC" && timeout "$BUILD_TIMEOUT" "$VERILATOR" --cc --exe --main --timing --coverage-line \
     --coverage-user --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique \
-    --x-initial unique -fno-inline dv/coverage/coverage.vlt -f "$flist" --top-module "$top" "$@" \
-    -Mdir "$dir" -o sim -CFLAGS "-march=x86-64 -mtune=generic")
+    --x-initial unique -fno-inline "${extra[@]}" dv/coverage/coverage.vlt -f "$flist" \
+    --top-module "$top" "$@" -Mdir "$dir" -o sim -CFLAGS "-march=x86-64 -mtune=generic")
 }
 
 convert_one() {
