@@ -79,8 +79,8 @@ timed() {
 
 # The gate optimizer of the converter stalls on the state snapshot model (it
 # was still running after seven CPU minutes, where the whole conversion
-# takes one without it), so that model goes without it. A conversion that
-# outlasts BUILD_TIMEOUT fails.
+# takes 45 seconds without it), so that model goes without it. A conversion
+# that outlasts BUILD_TIMEOUT fails.
 verilate() {
   local dir=$1 flist=$2 top=$3; shift 3
   local extra=()
