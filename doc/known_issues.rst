@@ -35,9 +35,9 @@ Missed targets
   attempts.
 - Coverage: ``make coverage`` has not passed, because no complete run was
   made on the RTL of this release (see Checks not in CI yet). ``make
-  coverage-ci`` reached 97.1% of lines and 99.2% of branches of the files
-  its rows instantiate, but failed on ``formal_core_tlb_7`` and on four
-  cover points that its rows did not hit (dv/coverage/README.rst, Results).
+  coverage-ci``, over the unit and formal harness rows, passed with 97.1% of
+  lines, 99.2% of branches and all 39 cover points, but it leaves out the
+  two files that only the cluster models instantiate.
 - CI run time and content: CI runs lint, elab, mutants and test, not
   coverage and formal, which the requirements add once every unit runs at
   the top level. From the measured CPU times, a CI run with coverage and
@@ -66,7 +66,7 @@ Checks not in CI yet
   ``make xcheck`` and ``make synth`` run from make but not in CI, because
   of their run time.
 - ``make coverage`` was not run as a whole on this RTL. ``make coverage-ci``
-  (unit and formal harness rows) ran once, and its figures are in
+  (unit and formal harness rows) passed, and its figures are in
   dv/coverage/README.rst. The three cluster models were not built on these
   sources, so no top-level row ran under Verilator. The ``tb_state.f``
   model's conversion, which had never finished, now takes 45 CPU seconds
