@@ -93,8 +93,9 @@ module tb_cluster_state;
       ctx_valid[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.ctx_valid_q[i];
   end
 
-  // Walk caches. The replacement state is streamed into a wide vector, so
-  // its layout does not matter to the comparison.
+  // Walk caches. The replacement pointers are widened into one vector type.
+  // Streaming them there instead left-justified them, for which Verilator
+  // emits a call its runtime does not have.
   always @(snap_event) begin
     for (int i = 0; i < VsEntries; i++) begin
       wc_vs_valid[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.u_wc_vs.valid_q[i];
@@ -108,9 +109,9 @@ module tb_cluster_state;
       wc_gpa_valid[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.u_wc_gpa.valid_q[i];
       wc_gpa_entry[snap_run][i] = tb_cluster.u_dut.u_walk_scheduler.u_wc_gpa.entry_q[i];
     end
-    wc_vs_repl[snap_run]  = {>>{tb_cluster.u_dut.u_walk_scheduler.u_wc_vs.repl_q}};
-    wc_g_repl[snap_run]   = {>>{tb_cluster.u_dut.u_walk_scheduler.u_wc_g.repl_q}};
-    wc_gpa_repl[snap_run] = {>>{tb_cluster.u_dut.u_walk_scheduler.u_wc_gpa.repl_q}};
+    wc_vs_repl[snap_run]  = ReplBits'(tb_cluster.u_dut.u_walk_scheduler.u_wc_vs.repl_q);
+    wc_g_repl[snap_run]   = ReplBits'(tb_cluster.u_dut.u_walk_scheduler.u_wc_g.repl_q);
+    wc_gpa_repl[snap_run] = ReplBits'(tb_cluster.u_dut.u_walk_scheduler.u_wc_gpa.repl_q);
   end
 
   // The coverage build copies a function into every call site and unrolls its
