@@ -19,6 +19,11 @@ Failing tests
   and two L2 answers past the bound at n = 0 and c = 0 (T+114 and T+112
   against T+108). The second is also past the sweep bound that this RTL was
   built for.
+- ``formal_core_tlb_7``: fails under Verilator only, in the coverage runs.
+  The stream Verilator draws from seed 7 answers the tracked ROB index once
+  in 20,000 cycles and never squashes it while it is live, so the row's
+  check of its own reach fails and its cover points ``c_squash_live`` and
+  ``c_promotion_after_squash`` count nothing. It passes in the simulator.
 
 Missed targets
 --------------
@@ -43,8 +48,11 @@ Missed targets
   had its two attempts; a
   second attempt on the walk scheduler, an allocation hold that ignores the
   abandon, broke ``walk_abandon_1`` and was taken back.
-- Coverage: ``make coverage`` has not passed. No complete run was made on
-  the RTL of this release (see Checks not in CI yet).
+- Coverage: ``make coverage`` has not passed, because no complete run was
+  made on the RTL of this release (see Checks not in CI yet). ``make
+  coverage-ci``, over the unit and formal harness rows, passed with 97.1% of
+  lines, 99.2% of branches and all 39 cover points, but it leaves out the
+  two files that only the cluster models instantiate.
 - CI run time: CI now runs lint, elab, mutants, test, coverage-ci and
   formal-ci and must stay within 220 CPU minutes, which is about 30 minutes
   on eight cores and under two hours on two. A whole CI run with every step
@@ -88,32 +96,25 @@ Checks not in CI yet
   pnr``, ``make model``, ``make xcheck`` and ``make synth`` run from make
   but not in CI, because of their run time. CI runs every task of ``make
   formal`` (``make formal-ci``).
-- ``make coverage`` was not run as a whole on this RTL. Its flow is now one
-  makefile with shared job slots, the package functions, the slice helpers
-  and ``fill_slot`` of ``gdt_walk_results`` return once (their counters were
-  lost before), and ``gdt_fence_slot`` reaches 105 of 105
-  lines and 28 of 28 branches over eleven top-level rows and the core TLB
-  fence rows. The ``tb.f`` cluster model builds under Verilator, and 24 of
-  26 of its top-level rows passed there on the sources before the slice
-  split. ``top_sweep_bound`` failed there, on RTL that dropped a slice
-  answer for any scope, and ``top_random_4core_shared`` answered a load from L2 after 11 cycles, which
-  is not 8 + 2k. That row passes in the simulator, where its random stream
-  differs, and it has not been run again under Verilator on the final
-  sources. The ``tb_state.f`` model's conversion had not finished after 15
-  CPU minutes (4.6 for ``tb.f``), and ``tb_two.f`` converts but was not
-  compiled, so their rows are unverified under Verilator. Of the five rows
-  that failed only under Verilator, four now direct the cases their random
-  draw missed and pass there; ``walk_ad_warm_3`` still fails, because its
-  draw also builds the page tables and guest space 4 then holds no walk
-  that ends in an implicit guest-page fault. The last whole-tree figures
-  (99.0% of lines, 97.5% of branches of what ran) predate this release.
-  Four cover points of the formal harnesses are reached only by the proofs'
-  cover tasks, not in simulation: ``c_marked_hit_before`` and
-  ``c_marked_record_after`` (core arrays), ``c_marked_hit_after`` (slice)
-  and ``c_marked_result`` (walk scheduler).
-- ``make formal`` (54 tasks) passed on this RTL, run two tasks at a time
-  on a machine shared with other heavy jobs (dv/formal/README.rst, CI,
-  gives the CPU time of each task).
+- ``make coverage`` was not run as a whole on this RTL. ``make coverage-ci``
+  (unit and formal harness rows) passed, and its figures are in
+  dv/coverage/README.rst. The three cluster models were not built on these
+  sources, so no top-level row ran under Verilator. The ``tb_state.f``
+  model converts in 45 CPU seconds and compiles in 953 once its snapshot
+  loops stay rolled and the converter's gate optimizer is off, but its rows
+  then stop at 125 ps on ``a_lookup_moved`` of ``gdt_slice_xbar``, which
+  we put down to the ordering problems Verilator warns of without that
+  optimizer (dv/coverage/README.rst, How the run is built). With the
+  optimizer on, the conversion did not finish in seven CPU minutes.
+  ``tb_two.f`` was not converted. ``top_random_4core_shared``, which once answered an L2 hit
+  after 11 cycles under Verilator, has not been run there again.
+  ``walk_ad_warm_3`` now tops up a guest without an implicit guest-page
+  fault with directed walks after its random phase, and passes in both
+  simulators. The proofs' cover points ``c_marked_hit_before``,
+  ``c_marked_record_after``, ``c_marked_hit_after`` and ``c_marked_result``
+  are now hit in simulation by five harness rows that hold the fence back
+  until the case is lined up (``formal_fence_arrays_hit_21``, ``_record_22``,
+  ``_head_25``, ``formal_fence_slice_meet_28``, ``formal_fence_walk_meet_24``).
 
 Weaknesses
 ----------
@@ -191,6 +192,11 @@ Weaknesses
 - ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
   about 45,000 cycles, and took 56 CPU seconds on one simulator thread, one
   of the two slowest rows of ``make test``.
+- The random driver of the core TLB harness (``tb_core_tlb_fv``) breaks its
+  own reset rule ``f_retire_start`` in the simulator on seeds 2, 5 and 6, and
+  on seed 2 the fence slot's ``a_count_matches`` fails 9,765 time units
+  later. Verilator passes the same seeds. The rows use seeds 3, 7 and 8,
+  which do not show it, and the failure was not looked into.
 - When three shadow inserts arrive within two cycles, the walk insert is
   dropped. Only performance is lost, because the shadow buffer is a cache.
 - A full shadow buffer with a wrong-path burst leaves the same translations

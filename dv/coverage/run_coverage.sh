@@ -13,6 +13,9 @@ jobs="${COV_JOBS:-$(nproc)}"
 export VERILATOR="${COV_VERILATOR:-verilator}"
 export VERILATOR_COVERAGE="${COV_MERGE:-verilator_coverage}"
 export TEST_TIMEOUT="${COV_TIMEOUT:-1200}"
+export UNIT_OPT="${COV_UNIT_OPT:--O1}"
+export BUILD_TIMEOUT="${COV_BUILD_TIMEOUT:-5400}"
+lists="${COV_LISTS:-dv}"
 rm -rf "$out"
 mkdir -p "$out/obj" "$out/run" "$out/dat" "$out/time"
 export OUT="$(realpath "$out")"
@@ -47,7 +50,7 @@ while read -r name flist top seed args; do
   key="$top.$(basename "$flist" .f)$(echo "$params" | tr -c 'A-Za-z0-9\n' '_')"
   echo "$key $flist $top$params" >>"$out/builds.txt"
   echo "$name $key $seed$plus" >>"$out/tests.txt"
-done < <(cat $(find dv -name tests.list | sort))
+done < <(cat $(find $lists -name tests.list | sort))
 [ -s "$out/tests.txt" ] || { echo "coverage: FAILED, no test matches '$filter'"; exit 1; }
 
 # Every model builds from one copy of the sources, so that edits made to the
@@ -61,23 +64,31 @@ sort -u "$out/builds.txt" | awk '{print ($2 ~ /^dv\/top\//) ? 0 : 1, $0}' | sort
   cut -d' ' -f2- >"$out/builds.sorted" && mv "$out/builds.sorted" "$out/builds.txt"
 
 # One model per file list, top and parameter set. The compiler targets the
-# generic x86-64, never the build host. Generated code is compiled without
-# optimization because a testbench process becomes one function that takes
-# the optimizer many minutes, and modules stay apart because the flattened
-# cluster is half as large again. Each step leaves its wall and CPU seconds
-# in time/.
+# generic x86-64, never the build host. The testbench module is compiled
+# without optimization because each of its processes becomes one function
+# that takes the optimizer many minutes. The RTL of a unit model is
+# optimized (UNIT_OPT), which pays for itself over the unit's rows, while the
+# cluster models stay at -O0 throughout. Modules stay apart because the
+# flattened cluster is half as large again. Each step leaves its wall and
+# CPU seconds in time/.
 timed() {
   local label=$1; shift
   local TIMEFORMAT='%R %U %S'
   { time "$@" 2>&3; } 3>&2 2>"$OUT/time/$label"
 }
 
+# The gate optimizer of the converter stalls on the state snapshot model (it
+# was still running after seven CPU minutes, where the whole conversion
+# takes 45 seconds without it), so that model goes without it. A conversion
+# that outlasts BUILD_TIMEOUT fails.
 verilate() {
   local dir=$1 flist=$2 top=$3; shift 3
-  (cd "$SRC" && "$VERILATOR" --cc --exe --main --timing --coverage-line --coverage-user --assert \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique --x-initial unique \
-    -fno-inline dv/coverage/coverage.vlt -f "$flist" --top-module "$top" "$@" -Mdir "$dir" -o sim \
-    -CFLAGS "-march=x86-64 -mtune=generic")
+  local extra=()
+  case "$flist" in dv/top/tb_state.f) extra=(-fno-gate) ;; esac
+  (cd "$SRC" && timeout "$BUILD_TIMEOUT" "$VERILATOR" --cc --exe --main --timing --coverage-line \
+    --coverage-user --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique \
+    --x-initial unique -fno-inline "${extra[@]}" dv/coverage/coverage.vlt -f "$flist" \
+    --top-module "$top" "$@" -Mdir "$dir" -o sim -CFLAGS "-march=x86-64 -mtune=generic")
 }
 
 convert_one() {
@@ -85,19 +96,27 @@ convert_one() {
   timed "convert.$key" verilate "$OUT/obj/$key" "$@" >"$OUT/obj/$key.log" 2>&1
 }
 
-# The compiler jobs come from the job slots of the make that runs the flow
+# The compiler jobs come from the job slots of the make that runs the flow.
+# The precompiled header only serves files built at its own level, so the
+# testbench files include the plain header when the levels differ.
 compile_one() {
-  local key=$1 top=$2
+  local key=$1 top=$2 opt=$3 bench="V${2}_${2}%.o"
+  local split=()
+  if [ "$opt" != -O0 ]; then
+    split=(--eval "$bench: override OPT_FAST = -O0" --eval "$bench: override OPT_SLOW = -O0"
+      --eval "$bench: override VK_PCH_I_FAST = -include V${top}__pch.h"
+      --eval "$bench: override VK_PCH_I_SLOW = -include V${top}__pch.h")
+  fi
   cp "$OUT"/obj/runtime/*.o "$OUT/obj/$key/" 2>/dev/null
-  timed "compile.$key" make -C "$OUT/obj/$key" -f "V$top.mk" OPT_FAST=-O0 OPT_SLOW=-O0 \
-    >>"$OUT/obj/$key.log" 2>&1
+  timed "compile.$key" make -C "$OUT/obj/$key" -f "V$top.mk" OPT_FAST="$opt" OPT_SLOW="$opt" \
+    "${split[@]}" >>"$OUT/obj/$key.log" 2>&1
 }
 
 # A model whose conversion or compilation fails leaves no sim, and its tests
 # fail
 build_one() {
-  local key=$1 top=$2
-  if [ "$(cat "$OUT/obj/$key.converted")" = 0 ] && compile_one "$key" "$top"; then
+  local key=$1 top=$2 opt=$3
+  if [ "$(cat "$OUT/obj/$key.converted")" = 0 ] && compile_one "$key" "$top" "$opt"; then
     echo "built  $key" >"$OUT/obj/$key.status"
   else
     rm -f "$OUT/obj/$key/sim"
@@ -163,8 +182,10 @@ goals=$(awk 'NR == FNR { order[$1] = NR; next } { print order[$2], $1 }' \
   while read -r key flist top params; do
     echo "obj/$key.converted:"
     echo "	@convert_one $key $flist $top $params; echo \$\$? >\$@"
+    opt=$UNIT_OPT
+    case "$flist" in dv/top/*) opt=-O0 ;; esac
     echo "obj/$key.done: obj/$key.converted obj/runtime.done"
-    echo "	+@build_one $key $top; touch \$@"
+    echo "	+@build_one $key $top $opt; touch \$@"
   done <"$out/builds.txt"
   while read -r name key seed plus; do
     echo "run/$name.result: obj/$key.done"

@@ -273,6 +273,12 @@ module tb_fence_slice_fv;
   int unsigned cycle;
   int unsigned marked_before;
   int unsigned hits_after;
+  int unsigned marked_after;
+  int unsigned meet;
+  logic [NumCores-1:0]      marked_filled;
+  logic [NumCores-1:0][2:0] marked_page;
+  logic [NumCores-1:0][1:0] marked_ctx;
+  logic                     marked_answer;
 
   // The last scope of a group waits for the previous acknowledgment
   always @(negedge clk) begin
@@ -303,6 +309,45 @@ module tb_fence_slice_fv;
     ack_ready = chance(60);
   end
 
+  // With +MEET, a core that has recorded a marked fill while E waits stops
+  // filling, so the few ways keep the entry, and looks it up. E goes down
+  // right after a marked hit, so the lookups behind it in the pipeline
+  // answer once S is applied. A core whose entry brings no hit within 64
+  // cycles fills again.
+  int unsigned meet_wait [NumCores];
+
+  always @(negedge clk) begin
+    #1;
+    if (meet != 0 && u_harness.rst_ni && !u_harness.applied_q &&
+        u_harness.flit_epoch == fence_epoch) begin
+      for (int c = 0; c < NumCores; c++) begin
+        if (marked_filled[c]) begin
+          prm_valid[c] = 1'b0;
+          lk_valid[c]  = 1'b1;
+          lk_page[c]   = marked_page[c];
+          lk_ctx[c]    = marked_ctx[c];
+        end
+      end
+      inv_valid = marked_answer;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (u_harness.prm_valid[c] && u_harness.prm_ready[c] &&
+          u_harness.prm[c].kind == PromoFill && u_harness.marked(u_harness.prm[c].entry)) begin
+        marked_filled[c] <= 1'b1;
+        marked_page[c]   <= u_harness.prm[c].entry.vpn[2:0];
+        marked_ctx[c]    <= {u_harness.prm[c].entry.virt, u_harness.prm[c].entry.asid[0]};
+        meet_wait[c]     <= 0;
+      end else if (marked_filled[c] && u_harness.flit_epoch == fence_epoch) begin
+        meet_wait[c] <= meet_wait[c] + 1;
+        if (meet_wait[c] >= 64) marked_filled[c] <= 1'b0;
+      end
+    end
+    marked_answer <= u_harness.answer_marked;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (u_harness.rst_ni && !u_harness.applied_q && u_harness.answer_marked) begin
@@ -313,11 +358,22 @@ module tb_fence_slice_fv;
     end
   end
 
+  // counted mid-cycle, where the values match what the cover samples at the
+  // next edge
+  always @(negedge clk) begin
+    if (u_harness.rst_ni && u_harness.applied_q && u_harness.answer_marked) marked_after++;
+  end
+
   initial begin
     cycle         = 0;
     marked_before = 0;
     hits_after    = 0;
+    marked_after  = 0;
+    marked_filled = '0;
+    marked_answer = 1'b0;
+    meet_wait     = '{default: 0};
     prm_valid     = '0;
+    if (!$value$plusargs("MEET=%d", meet)) meet = 0;
     fence_kind    = scope_kind_e'($urandom_range(int'(ScopeAddrAsid)));
     fence_page    = 3'($urandom);
     fence_tags    = 3'($urandom);
@@ -327,6 +383,7 @@ module tb_fence_slice_fv;
              fence_epoch, marked_before, hits_after);
     if (!u_harness.applied_q) $error("the fence was never applied");
     if (hits_after == 0) $error("no hit was answered after the fence");
+    if (meet != 0 && marked_after == 0) $error("no marked hit was answered after the fence");
     $display("TEST PASSED");
     $finish;
   end
