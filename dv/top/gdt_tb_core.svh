@@ -3,6 +3,7 @@
 class tb_instr;
   instr_kind_e kind;
   rob_idx_t    rob;
+  longint      order;           // program order, across ROB index reuse
   core_req_t   req;
   csr_t        csr;
   bit          wrong_path;
@@ -44,6 +45,7 @@ class tb_core;
   longint      squashed_at [int];
   rob_idx_t    retire_ptr;
   rob_idx_t    next_rob;
+  longint      allocated;
   csr_t        csr;
   bit          squash_drive;
   rob_idx_t    squash_drive_idx;
@@ -160,6 +162,7 @@ class tb_core;
     if (rob_q.size() >= RobSize - 1) $fatal(1, "core %0d: ROB overflow", id);
     in.kind       = kind;
     in.rob        = next_rob;
+    in.order      = allocated++;
     in.wrong_path = on_wrong_path();
     in.req        = '0;
     in.req.rob    = next_rob;

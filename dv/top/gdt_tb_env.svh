@@ -602,12 +602,14 @@ class tb_env;
     if (req_valid) begin
       lookup_vpn[core][int'(req.miss)] = req.vpn;
       vpn_slice[core][req.vpn]         = int'(req.slice);
+      l2_bound.note_lookup(core, int'(req.miss), req.vpn);
     end
     if (rsp_valid) begin
       slice_answer_t seen;
       seen.vpn   = lookup_vpn[core].exists(int'(rsp.miss)) ? lookup_vpn[core][int'(rsp.miss)] : '0;
       seen.cycle = cycle;
       seen.hit   = rsp.hit;
+      seen.entry = int'(rsp.miss);
       if (keep_slice_answers) slice_answers[core].push_back(seen);
       l2_bound.note_slice_answer(core, seen);
       if (rsp.hit) begin
@@ -625,6 +627,7 @@ class tb_env;
 
   function void probe_walk_request(int core, bit rst_active, bit valid, bit ready, walk_req_t req);
     walk_seen_t seen;
+    if (!rst_active && valid && ready) l2_bound.note_walk_request(core, req.vpn);
     if (rst_active || !keep_walk_requests || !valid) return;
     seen.vpn    = req.vpn;
     seen.commit = req.commit;

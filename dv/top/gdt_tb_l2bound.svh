@@ -1,17 +1,23 @@
 // Latency bound of every L2 answer, from the ports and the slice probe
 
-// Which rule of the interface specification an L2 answer is held to. With
-// L2RuleAnyScope every scope may drop a slice answer, and the sweep bound
-// with the n of the slice probe is the only limit. With L2RuleTouching only
-// a scope that touches the request or an older one of its core may, and
-// each such fence in flight during the wait raises the bound (Fences, L2
-// answers under fences).
+// Which rule an L2 answer is held to. L2RuleTouching is the one of the
+// interface specification (Fences, L2 answers under fences). L2RuleAnyScope
+// is the sweep bound with the n of the slice probe, from the RTL before
+// slice answers were dropped only for touching scopes, and stays selectable
+// for comparison.
 typedef enum int {
   L2RuleAnyScope,
   L2RuleTouching
 } l2_rule_e;
 
 typedef longint l2_cycles_t [$];
+
+// A lookup presented by a miss entry, or a walk request taken (entry -1)
+typedef struct {
+  vpn_t   vpn;
+  int     entry;
+  longint cycle;
+} l2_event_t;
 
 // A fence as the bound needs it: its scope and the cycles it is in flight
 typedef struct {
@@ -24,7 +30,7 @@ typedef struct {
 
 class tb_l2_bound;
   tb_env       env;
-  l2_rule_e    rule = L2RuleAnyScope;
+  l2_rule_e    rule = L2RuleTouching;
   // Every L2 answer is held to the bound of the rule, also one whose page
   // missed in the slice while it waited, and a lookup of its page must have
   // been seen
@@ -34,12 +40,15 @@ class tb_l2_bound;
   // Accepted memory requests and fences of each core in acceptance order,
   // the L2 answers not yet checked (by acceptance cycle), the cycles of
   // every L2 answer, the slice answers the probe saw and the remote
-  // requests taken by the fabric port
+  // requests taken by the fabric port. The probe adds the lookups each core
+  // presented and the walk requests the scheduler took.
   tb_instr       requests [NumCores][$];
   tb_instr       fences [NumCores][$];
   bit            pending [NumCores][longint];
   bit            answer_at [NumCores][longint];
   slice_answer_t seen [NumCores][$];
+  l2_event_t     presented [NumCores][$];
+  l2_event_t     walks [NumCores][$];
   l2_fence_t     remote [$];
   longint        resets [$];
   longint        sweep_ends [NumSlices][$];
@@ -51,6 +60,7 @@ class tb_l2_bound;
   int unsigned in_sweep;
   int unsigned touched;       // answers with c above zero
   int unsigned after_miss;    // answers whose page missed in the slice while they waited
+  int unsigned after_walk;    // answers held from a presentation after a walk
   int unsigned by_n [int];
   longint      worst_margin = -1000000;
   string       worst_text;
@@ -61,7 +71,7 @@ class tb_l2_bound;
   function new(tb_env env);
     string name;
     this.env = env;
-    if ($value$plusargs("L2_RULE=%s", name)) rule = name == "touching" ? L2RuleTouching : L2RuleAnyScope;
+    if ($value$plusargs("L2_RULE=%s", name)) rule = name == "any" ? L2RuleAnyScope : L2RuleTouching;
   endfunction
 
   // The bound itself, the one place the bench computes it. n is at most 7.
@@ -90,6 +100,16 @@ class tb_l2_bound;
 
   function void note_slice_answer(int core, slice_answer_t answer);
     seen[core].push_back(answer);
+  endfunction
+
+  function void note_lookup(int core, int entry, vpn_t vpn);
+    l2_event_t e = '{vpn: vpn, entry: entry, cycle: cycle};
+    presented[core].push_back(e);
+  endfunction
+
+  function void note_walk_request(int core, vpn_t vpn);
+    l2_event_t e = '{vpn: vpn, entry: -1, cycle: cycle};
+    walks[core].push_back(e);
   endfunction
 
   // A reset drops every request in flight, remote ones included
@@ -193,8 +213,8 @@ class tb_l2_bound;
   endfunction
 
   // c of an answer: fences in flight at some cycle from T to the answer
-  // that touch it or an older request of its core with no answer by T
-  function int count_touching(int core, int r, ref tb_instr touch_set [$]);
+  // that touch it or one of the older requests counted in n
+  function int count_touching(int core, int r, longint from, ref tb_instr touch_set [$]);
     tb_instr rq = requests[core][r];
     int      c  = 0;
     foreach (env.cores[k])
@@ -202,13 +222,13 @@ class tb_l2_bound;
         tb_instr f    = fences[k][i];
         longint  stop = local_end(k, i);
         bit      hit  = 0;
-        if (f.accept_cycle > rq.answer_cycle || (stop >= 0 && stop < rq.accept_cycle)) continue;
+        if (f.accept_cycle > rq.answer_cycle || (stop >= 0 && stop < from)) continue;
         foreach (touch_set[q]) if (touches(local_scope(f), touch_set[q])) hit = 1;
         c += hit;
       end
     foreach (remote[i]) begin
       bit hit = 0;
-      if (remote[i].from > rq.answer_cycle || (remote[i].to >= 0 && remote[i].to < rq.accept_cycle)) continue;
+      if (remote[i].from > rq.answer_cycle || (remote[i].to >= 0 && remote[i].to < from)) continue;
       foreach (touch_set[q]) if (touches(remote[i].scope, touch_set[q])) hit = 1;
       c += hit;
     end
@@ -249,6 +269,41 @@ class tb_l2_bound;
     return !q.answered || q.answer_cycle > at;
   endfunction
 
+  // T of an answer. When its miss entry went back to its lookup after a
+  // walk, T is two cycles before the first presentation that followed the
+  // last such return. A slice miss that a touching scope dropped is
+  // presented again without a walk, so a return counts only when the
+  // scheduler took a walk request for the page in between.
+  function longint start_of(int core, tb_instr rq);
+    vpn_t   rv    = rq.req.va[49:12];
+    longint start = rq.accept_cycle;
+    int     entry = -1;
+    if (!env.probe_on) return start;
+    foreach (seen[core][i])
+      if (seen[core][i].hit && seen[core][i].vpn == rv && seen[core][i].cycle == rq.answer_cycle - 1)
+        entry = seen[core][i].entry;
+    if (entry < 0) return start;
+
+    foreach (seen[core][i]) begin
+      slice_answer_t miss   = seen[core][i];
+      longint        again  = -1;
+      bit            walked = 0;
+      if (miss.hit || miss.entry != entry || miss.vpn != rv || miss.cycle >= rq.answer_cycle - 1) continue;
+      foreach (presented[core][j])
+        if (presented[core][j].entry == entry && presented[core][j].vpn == rv &&
+            presented[core][j].cycle > miss.cycle) begin
+          again = presented[core][j].cycle;
+          break;
+        end
+      if (again < 0 || again > rq.answer_cycle - 6) continue;
+      foreach (walks[core][j])
+        if (walks[core][j].vpn == rv && walks[core][j].cycle >= miss.cycle && walks[core][j].cycle < again)
+          walked = 1;
+      if (walked && again - 2 > start) start = again - 2;
+    end
+    return start;
+  endfunction
+
   function bit swept(int slice, longint from, longint to);
     if (slice < 0) return 0;
     foreach (env.sweep_starts[slice][i]) begin
@@ -284,9 +339,11 @@ class tb_l2_bound;
       int      slice = -1;
       int      n_probe = 0;
       int      n_port = 0;
+      int      younger_ahead = 0;  // younger in program order, accepted earlier, open at T
       int      same_slice = 0;
       int      c;
       int      n;
+      longint  start;
       longint  bound;
       longint  other;
       bit      missed_first;
@@ -296,15 +353,29 @@ class tb_l2_bound;
       else if (strict && env.probe_on)
         fail($sformatf("L2 bound: core %0d ROB %0d answered from L2 with no lookup seen", core, rq.rob));
       touch_set.push_back(rq);
+      start = start_of(core, rq);
+      if (start > rq.accept_cycle) after_walk++;
+
+      // The ports cannot tell an L2 wait from a walk wait, so n counts
+      // every older request that missed the hit lane and was open in some
+      // cycle from T to the answer, whenever it was accepted
+      foreach (requests[core][q]) begin
+        tb_instr older = requests[core][q];
+        if (older.accept_cycle >= rq.answer_cycle || !open_at(older, start)) continue;
+        if (!older.missed && !(older.squashed && older.squash_cycle <= older.accept_cycle + 2)) continue;
+        if (older.order > rq.order) begin
+          if (older.accept_cycle < rq.accept_cycle) younger_ahead++;
+          continue;
+        end
+        if (older == rq) continue;
+        touch_set.push_back(older);
+        n_port++;
+      end
 
       for (int q = r - 1; q >= 0 && requests[core][q].accept_cycle + 700 > rq.accept_cycle; q--) begin
         tb_instr older = requests[core][q];
         vpn_t    qv    = older.req.va[49:12];
         if (older.accept_cycle >= rq.accept_cycle) continue;
-        if (open_at(older, rq.accept_cycle)) begin
-          touch_set.push_back(older);
-          if (older.missed || older.squashed && older.squash_cycle <= older.accept_cycle + 2) n_port++;
-        end
         if (!older.missed && !(older.squashed && older.squash_cycle <= older.accept_cycle + 2)) continue;
         if (env.probe_on) begin
           if (!env.vpn_slice[core].exists(qv)) continue;
@@ -322,7 +393,7 @@ class tb_l2_bound;
       end
       if (n_port > 7) n_port = 7;
       n = rule == L2RuleAnyScope ? n_probe : n_port;
-      c = count_touching(core, r, touch_set);
+      c = count_touching(core, r, start, touch_set);
       by_n[n] = by_n.exists(n) ? by_n[n] + 1 : 1;
       checked++;
       if (c > 0) touched++;
@@ -336,7 +407,7 @@ class tb_l2_bound;
       end
 
       // the other rule's bound is only reported
-      other = rule == L2RuleAnyScope ? limit(L2RuleTouching, rq.accept_cycle, n_port, c) :
+      other = rule == L2RuleAnyScope ? limit(L2RuleTouching, start, n_port, c) :
                                        limit(L2RuleAnyScope, rq.accept_cycle, n_probe, 0);
       if (rq.answer_cycle > other) other_over++;
       if (rq.answer_cycle - other > other_worst) begin
@@ -345,9 +416,8 @@ class tb_l2_bound;
                                 rq.answer_cycle, rq.answer_cycle - rq.accept_cycle);
       end
 
-      // A request whose lookup missed waits for a walk, and when a fence
-      // drops the walk's result its lookup is presented again and can hit.
-      // Today's rule states no bound for that answer, so it is only counted.
+      // The sweep bound states nothing for an answer whose page missed in
+      // the slice while it waited, so that rule only counts it
       missed_first = 0;
       if (misses.exists(rv))
         foreach (misses[rv][i])
@@ -355,11 +425,12 @@ class tb_l2_bound;
       if (missed_first) after_miss++;
       if (missed_first && rule == L2RuleAnyScope && !strict) continue;
 
-      bound = limit(rule, rq.accept_cycle, n, c);
+      if (rule == L2RuleAnyScope) start = rq.accept_cycle;
+      bound = limit(rule, start, n, c);
       if (rq.answer_cycle - bound > worst_margin) begin
         worst_margin = rq.answer_cycle - bound;
-        worst_text   = $sformatf("core %0d ROB %0d at %0d, n %0d, c %0d, latency %0d", core, rq.rob,
-                                 rq.answer_cycle, n, c, rq.answer_cycle - rq.accept_cycle);
+        worst_text   = $sformatf("core %0d ROB %0d at %0d, T %0d, n %0d, c %0d, latency %0d", core, rq.rob,
+                                 rq.answer_cycle, start, n, c, rq.answer_cycle - rq.accept_cycle);
       end
       if (rq.answer_cycle > bound) begin
         string text = "";
@@ -367,9 +438,9 @@ class tb_l2_bound;
           if (seen[core][i].vpn == rv && seen[core][i].cycle >= rq.accept_cycle &&
               seen[core][i].cycle < rq.answer_cycle && text.len() < 200)
             text = {text, $sformatf(" %0d%s", seen[core][i].cycle, seen[core][i].hit ? "" : " (miss)")};
-        fail($sformatf("L2 bound (%s): core %0d ROB %0d va %h (slice %0d, n %0d, %0d older lookups for that slice, c %0d) accepted at %0d answered from L2 at %0d, bound %0d; slice answers for its page at:%s",
-                       rule_name(rule), core, rq.rob, rq.req.va, slice, n, same_slice, c,
-                       rq.accept_cycle, rq.answer_cycle, bound, text));
+        fail($sformatf("L2 bound (%s): core %0d ROB %0d va %h (slice %0d, n %0d, %0d older lookups for that slice, %0d younger requests accepted earlier and open at T, c %0d) accepted at %0d, T %0d, answered from L2 at %0d, bound %0d; slice answers for its page at:%s",
+                       rule_name(rule), core, rq.rob, rq.req.va, slice, n, same_slice, younger_ahead, c,
+                       rq.accept_cycle, start, rq.answer_cycle, bound, text));
       end
     end
     prune(core);
@@ -388,6 +459,8 @@ class tb_l2_bound;
     while (requests[core].size() > 0 && requests[core][0].accept_cycle < keep)
       void'(requests[core].pop_front());
     while (seen[core].size() > 0 && seen[core][0].cycle < keep) void'(seen[core].pop_front());
+    while (presented[core].size() > 0 && presented[core][0].cycle < keep) void'(presented[core].pop_front());
+    while (walks[core].size() > 0 && walks[core][0].cycle < keep) void'(walks[core].pop_front());
     foreach (answer_at[core][a]) if (a < keep) answer_at[core].delete(a);
     // a SINVAL form stays until the fence that ends it is gone too
     while (!keep_fences && fences[core].size() > 0) begin
@@ -416,10 +489,10 @@ class tb_l2_bound;
     check_all();
     foreach (by_n[n]) line = {line, $sformatf(" n=%0d:%0d", n, by_n[n])};
     if (checked > 0) begin
-      $display("  L2 bound (%s): %0d answers checked by their own n:%s; %0d during a sweep of their slice, %0d waiting when it began; %0d with a touching fence in flight; %0d after a slice miss of their page%s; %0d counted more than 7 older lookups; closest to the bound %0d cycles (%s)",
+      $display("  L2 bound (%s): %0d answers checked by their own n:%s; %0d during a sweep of their slice, %0d waiting when it began; %0d with a touching fence in flight; %0d after a slice miss of their page%s; %0d timed from a lookup after a walk; %0d counted more than 7 older lookups; closest to the bound %0d cycles (%s)",
                rule_name(rule), checked, line, in_sweep, at_sweep_start, touched, after_miss,
-               rule == L2RuleAnyScope && !strict ? " (not held to this rule)" : "", over_seven,
-               worst_margin, worst_text);
+               rule == L2RuleAnyScope && !strict ? " (not held to this rule)" : "", after_walk,
+               over_seven, worst_margin, worst_text);
       $display("  L2 bound (%s), not enforced: %0d answers past it, closest %0d cycles (%s)",
                rule_name(rule == L2RuleAnyScope ? L2RuleTouching : L2RuleAnyScope), other_over,
                other_worst, other_text);

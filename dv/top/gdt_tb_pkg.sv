@@ -43,6 +43,7 @@ package gdt_tb_pkg;
     vpn_t   vpn;
     longint cycle;
     bit     hit;
+    int     entry;  // miss entry of the lookup
   } slice_answer_t;
 
   // A walk request presented to the scheduler in one cycle, taken or held
