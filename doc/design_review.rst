@@ -553,7 +553,9 @@ with it, against the requirements and both specifications.
        its lookup after a walk, as if the request had been accepted two
        cycles before that presentation. The interface says that the total
        latency of such a request is that of a walk answer.
-     - no directed test yet (doc/known_issues.rst)
+     - the L2 bound check of the cluster bench in every row, which times
+       such an answer from its first lookup after the walk. No directed
+       test yet (doc/known_issues.rst)
    * - RP-4
      - n and c count only older requests accepted before T, but a core may
        present an older request later. Core 0 accepts load R (ROB 20) at T
@@ -568,7 +570,10 @@ with it, against the requirements and both specifications.
        at any time before the answer, up to 7, and c the fences that touch
        any of them. The worst case (T+668 at c = 0) is unchanged. The old
        text had the same gap.
-     - no directed test yet (doc/known_issues.rst)
+     - the L2 bound check of the cluster bench in every row, whose n counts
+       older requests accepted after T. ``top_sweep_bound`` fails it,
+       because younger lookups accepted earlier go first. No directed test
+       yet (doc/known_issues.rst)
    * - RP-5
      - A walk result is still dropped whenever it is stale, and only the
        arrival cycle is judged by cover. A result that leaves the walker in

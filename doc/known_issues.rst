@@ -1,5 +1,5 @@
 Known issues
-=====
+============
 This is the one list of what does not work yet: failing tests, missed
 targets, features not built, and weaknesses found by probes, reviews or
 reasoning. Each entry gives its reason. The test runner reads the failing
@@ -8,17 +8,19 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-- ``top_fence_stream_l2_1``: the RTL drops a slice answer for every scope
-  that overtakes it, not only for one that touches the request (interface
-  specification, Fences, L2 answers under fences). Under a stream of remote
-  fences for pages that no core maps, 1,949 slice hits were dropped while
-  their requests waited, some pages four times in a row, with no touching
-  fence in flight. Every L2 answer still met its bound, the closest 6 cycles
-  under it.
-- ``top_fence_stream_l2_2``: the same rule, with 1,903 slice hits dropped
-  and two L2 answers past the bound at n = 0 and c = 0 (T+114 and T+112
-  against T+108). The second is also past the sweep bound that this RTL was
-  built for.
+- ``top_sweep_bound``: two L2 answers come after the bound of the interface
+  specification (Fences, L2 answers under fences). Younger loads of the core
+  that were accepted earlier get their lookups ahead of the oldest one,
+  which the bound does not allow, because n counts only older requests in
+  program order. Core 2's load ROB 33 (VA 0x2200_0065_9958, slice 3) is
+  accepted at cycle 23175 at the retire pointer, so n = 0 and c = 0 and the
+  bound is T+108 (23283). Six younger loads of the core that were accepted
+  from 23113 to 23173 wait for lookups at sweeping slices and are all
+  answered first, and ROB 33 is answered at T+118. Core 3's load ROB 99 (VA
+  0x2300_00ac_3628, slice 1, n = 1, c = 0) is accepted at 23654 and answered
+  at T+202 against T+188, after five younger loads accepted before it, one
+  of them on the same page (ROB 118, answered at 23813). Both meet the sweep
+  bound that counts the earlier accepted lookups.
 
 Missed targets
 --------------
@@ -127,9 +129,11 @@ Weaknesses
   whole tree. The fence property at the core arrays runs without an epoch
   wrap; the miss handler, slice and walk scheduler tasks wrap.
 - The L2 bound of the interface specification (Fences, L2 answers under
-  fences) has no directed test for a request that goes back to its lookup
-  after a walk, or for an older request accepted after T. Both cases were
-  fixed in the specification only.
+  fences) is checked on every L2 answer of the random and directed rows,
+  with T taken after a walk and n counting older requests accepted after T,
+  but no directed test builds either case. The random rows reached the
+  first a few times per run (the reports count the answers timed from a
+  lookup after a walk).
 - A request to a 512 GiB page always waits for a walk, because such a
   translation is never cached. The ``fence_arrays`` proof has no 512 GiB
   leaf, and a guest page whose combined size is 512 GiB has no directed
@@ -137,28 +141,25 @@ Weaknesses
 - The key match of a scope in the slice answer's arrival cycle now feeds
   the retry pick of the next cycle, and the walk result's match feeds it
   too. Synthesis has not been run on this change.
-- Every L2 answer of every top-level row, except one that follows a slice
-  miss of its page (next item), is checked against the sweep bound with its
-  own n, and ``top_sweep_bound`` passes on this RTL. The
-  bound does not allow for a slice answer that a fence drops during a
-  sweep, so it holds by the schedule of these runs, not by a rule. On an
-  intermediate RTL of the timing work, one lookup (seed 63, n = 6) was
-  answered 30 cycles past it. On this RTL, a bench change that shifted the
-  random stream of ``top_sweep_bound`` gave three answers past it, the worst
-  52 cycles (n = 0, T+160, its first slice hit dropped), and
-  ``top_fence_stream_l2_2`` has one 4 cycles past it. The worst case of the
-  specification (T+668) was never exceeded. The bench holds the rows to
-  this bound until the RTL drops slice answers only for touching scopes,
-  and then checks them against the bound with fences included by setting
-  the default of ``tb_l2_bound::rule`` to ``L2RuleTouching``.
-- A request whose lookup missed waits for a walk, and when a fence drops
-  the walk's result the lookup is presented again and can hit in L2. The
-  answer then counts as an L2 hit, but its wait includes the walk. In
-  ``top_epoch_wrap`` two such answers came at T+258 (n = 1, one touching
-  fence), past the sweep bound (T+188), and in ``top_fabric_waiting`` one
-  came at T+550. All were within the bound with fences included. The bench
-  holds such answers only to that bound, whose derivation does not cover a
-  walk in the wait, so a slow walk could exceed it.
+- Every L2 answer of every top-level row is held to the bound of the
+  interface specification with its fences (``L2RuleTouching``, the
+  default of the bench), including an answer that follows a slice miss of
+  its page. The bound holds by rule, and not only by the schedule of the
+  runs, only where the rows pass under it. Every row passes except
+  ``top_sweep_bound`` (Failing tests), so the order in which a core presents
+  its waiting lookups is the open point. The earlier sweep bound without
+  fences can still be enforced with ``+L2_RULE=any``.
+- A request whose lookup missed and whose walk result a fence dropped is
+  presented again and can hit in L2. The bench now times such an answer
+  from two cycles before the first lookup after the last walk, as the
+  specification says, and finds that lookup through the probe (a slice
+  miss of the entry, a walk request for the page taken by the scheduler,
+  then a lookup of the entry). A dropped slice miss of one entry while
+  another entry of the core walks the same page would move T too late. The
+  two-cluster bench has no probe, and it takes such an answer for a walk
+  answer. Because the ports cannot tell an L2 wait from a walk wait, n also
+  counts older requests that wait for a walk, which can only raise the
+  bound.
 - Four fences from four cores in the same cycle are acknowledged in 22
   cycles at the core (``top_shootdown_bound``), two short of the 24-cycle
   bound.
