@@ -274,21 +274,34 @@ class tb_l2_bound;
   // last such return. A slice miss that a touching scope dropped is
   // presented again without a walk, so a return counts only when the
   // scheduler took a walk request for the page in between.
+  //
+  // A slice miss before the acceptance belongs to the request's entry only
+  // when the request merged into it, which needs an earlier request of the
+  // page still open. Otherwise it is an earlier use of the entry, whose
+  // walk would move T up to the request's own first lookup.
   function longint start_of(int core, tb_instr rq);
-    vpn_t   rv    = rq.req.va[49:12];
-    longint start = rq.accept_cycle;
-    int     entry = -1;
+    vpn_t   rv     = rq.req.va[49:12];
+    longint start  = rq.accept_cycle;
+    int     entry  = -1;
+    bit     merged = 0;
     if (!env.probe_on) return start;
     foreach (seen[core][i])
       if (seen[core][i].hit && seen[core][i].vpn == rv && seen[core][i].cycle == rq.answer_cycle - 1)
         entry = seen[core][i].entry;
     if (entry < 0) return start;
+    foreach (requests[core][i]) begin
+      tb_instr first = requests[core][i];
+      if (first == rq || first.accept_cycle >= rq.accept_cycle || first.req.va[49:12] != rv) continue;
+      if (open_at(first, rq.accept_cycle) || first.squashed && first.squash_cycle >= rq.accept_cycle - 2)
+        merged = 1;
+    end
 
     foreach (seen[core][i]) begin
       slice_answer_t miss   = seen[core][i];
       longint        again  = -1;
       bit            walked = 0;
       if (miss.hit || miss.entry != entry || miss.vpn != rv || miss.cycle >= rq.answer_cycle - 1) continue;
+      if (miss.cycle < rq.accept_cycle + 2 && !merged) continue;
       foreach (presented[core][j])
         if (presented[core][j].entry == entry && presented[core][j].vpn == rv &&
             presented[core][j].cycle > miss.cycle) begin
