@@ -203,6 +203,7 @@
     csr_t       csr;
     expect_e    expected;
     bit         at_port;
+    bit         huge;  // a 512 GiB page
     string      what;
     tb_instr    in;
   endclass
@@ -247,6 +248,7 @@
     gc.priv     = priv;
     gc.expected = expected;
     gc.what     = what;
+    gc.huge     = vs_level == 3 && (g_bare || g_level == 3);
     base        = (g_bare ? guest_pa_t'(data_hpa(vs_level)) : gc.space.fresh_gpa()) &
                   ~page_mask(vs_level);
     gc.gpa      = base | (gc.va[55:0] & page_mask(vs_level));
@@ -800,6 +802,8 @@
     int unsigned reads;
     int          latency;
     bit          walked;
+    // A 512 GiB guest page is never cached, so every access to it walks
+    if (gc.huge) route = RouteWalk;
     drain(20000, 30);
     cm.csr = gc.csr;
     reads  = env.axi.reads;
