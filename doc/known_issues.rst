@@ -21,6 +21,11 @@ Failing tests
   at T+202 against T+188, after five younger loads accepted before it, one
   of them on the same page (ROB 118, answered at 23813). Both meet the sweep
   bound that counts the earlier accepted lookups.
+- ``top_dual_reset``: the receive assertion ``a_rx_refuse_address`` of
+  cluster 0's fabric port fires at cycle 5097, eight cycles after peer
+  cluster 2 is reset with two flits in the fabric. The row fails the same
+  way on the tree before the L2 bound change, and the cause is not known
+  yet.
 
 Missed targets
 --------------
@@ -136,8 +141,10 @@ Weaknesses
   lookup after a walk).
 - A request to a 512 GiB page always waits for a walk, because such a
   translation is never cached. The ``fence_arrays`` proof has no 512 GiB
-  leaf, and a guest page whose combined size is 512 GiB has no directed
-  test at the top level.
+  leaf. ``top_nested_fault_hits`` had kept expecting L1 and L2 hits for a
+  guest page with both leaves at level 3, and failed on the RTL that never
+  caches it. It now expects a walk for every access to that page, and no
+  fence is tested against such a guest page at the top level.
 - The key match of a scope in the slice answer's arrival cycle now feeds
   the retry pick of the next cycle, and the walk result's match feeds it
   too. Synthesis has not been run on this change.
@@ -145,16 +152,21 @@ Weaknesses
   interface specification with its fences (``L2RuleTouching``, the
   default of the bench), including an answer that follows a slice miss of
   its page. The bound holds by rule, and not only by the schedule of the
-  runs, only where the rows pass under it. Every row passes except
-  ``top_sweep_bound`` (Failing tests), so the order in which a core presents
-  its waiting lookups is the open point. The earlier sweep bound without
+  runs, only where the rows pass under it. Every row with L2 answers passes
+  except ``top_sweep_bound`` (Failing tests), so the order in which a core
+  presents its waiting lookups is the open point. The earlier sweep bound without
   fences can still be enforced with ``+L2_RULE=any``.
 - A request whose lookup missed and whose walk result a fence dropped is
   presented again and can hit in L2. The bench now times such an answer
   from two cycles before the first lookup after the last walk, as the
   specification says, and finds that lookup through the probe (a slice
   miss of the entry, a walk request for the page taken by the scheduler,
-  then a lookup of the entry). A dropped slice miss of one entry while
+  then a lookup of the entry). A slice miss from before the acceptance
+  counts only while an earlier request of the page is open, because the
+  request can only have merged into an entry that had gone to walk. A
+  request that merged at the last moment into a walk whose other
+  requesters were then all squashed is timed from its acceptance, which
+  can only lower the bound. A dropped slice miss of one entry while
   another entry of the core walks the same page would move T too late. The
   two-cluster bench has no probe, and it takes such an answer for a walk
   answer. Because the ports cannot tell an L2 wait from a walk wait, n also
