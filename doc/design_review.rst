@@ -566,14 +566,20 @@ with it, against the requirements and both specifications.
        arrival window, waits four windows for O and four for itself, and is
        answered at T+188.
      - minor
-     - n counts the older requests of the core that wait for an L2 answer
-       at any time before the answer, up to 7, and c the fences that touch
-       any of them. The worst case (T+668 at c = 0) is unchanged. The old
-       text had the same gap.
-     - the L2 bound check of the cluster bench in every row, whose n counts
-       older requests accepted after T. ``top_sweep_bound`` fails it,
-       because younger lookups accepted earlier go first. No directed test
-       yet (doc/known_issues.rst)
+     - The case cannot happen in the design, because the miss handler
+       presents lookups in acceptance order (an entry's age is its
+       allocation), so O waits behind R. The word "older" in the text was
+       the fault. With n read as program order, ``top_sweep_bound`` showed
+       the other side of it: younger loads accepted earlier went first and
+       one answer came at T+118 against T+108. The interface specification
+       now says that lookups present in acceptance order, and n counts the
+       requests of the core accepted before the request, in any program
+       order, that wait for an L2 answer in some cycle from T to the
+       answer, up to 7. The worst case (T+668 at c = 0) is unchanged.
+     - the L2 bound check of the cluster bench in every row, with n counted
+       that way; ``top_sweep_bound`` holds both answers of that run within
+       it. No directed test of the acceptance order yet
+       (doc/known_issues.rst)
    * - RP-5
      - A walk result is still dropped whenever it is stale, and only the
        arrival cycle is judged by cover. A result that leaves the walker in

@@ -591,8 +591,9 @@ so a sweeping slice admits one lookup per twenty-cycle window, shared fairly
 among the cores. A lookup to a sweeping slice loses the window it arrives
 in, then waits for at most four windows (one per core) for each lookup of
 its own core that is ahead of it, and for itself. A core presents its
-waiting lookups oldest first, so an older lookup refused by any sweeping
-slice holds the younger ones back, whichever slice they go to.
+waiting lookups in the order it accepted them, whatever their program
+order, so an earlier lookup refused by any sweeping slice holds the later
+ones back, whichever slice they go to.
 
 L2 answers under fences
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -614,9 +615,9 @@ lookup presented again, as under Answers. A scope applied in cycle A or
 earlier, or in A+6 or later, never does this. The cycle a core applies a
 scope is not seen at the ports, so a model can only count every touching
 fence in flight during the lookup as a possible drop, and the bound below
-does so. A touching scope can also send an older request of the same core
+does so. A touching scope can also send an earlier request of the same core
 back to its L2 lookup once. A scope that touches neither the request nor any
-older request of its core does neither, and it delays the request only
+earlier request of its core does neither, and it delays the request only
 through the probe or the sweep it starts in a slice, which k counts.
 
 Every answer that comes from an L2 hit is sent by
@@ -636,12 +637,12 @@ whether or not a slice sweeps during the wait. The symbols are:
        a scope covered), two cycles before the first presentation after the
        last such return
    * - n
-     - older requests of the same core that wait for an L2 answer in some
-       cycle from T to the answer, whenever they were accepted, counted up
-       to 7
+     - requests of the same core accepted before the request, in any
+       program order, that wait for an L2 answer in some cycle from T to
+       the answer, counted up to 7
    * - c
      - fences, local or remote, whose scope touches the request or one of
-       the older requests counted in n, and which are in flight in some
+       the requests counted in n, and which are in flight in some
        cycle from T to the answer
    * - W
      - the longest wait of one presentation at a sweeping slice
@@ -654,11 +655,11 @@ until its acknowledgment leaves the fabric port, or to the end of the wait
 if a reset notice cancels the acknowledgment.
 
 W is the window the lookup arrives in, four windows (one per core) for each
-older lookup of its core that is ahead of it, and four for itself. A
+earlier lookup of its core that is ahead of it, and four for itself. A
 presentation that a touching scope overtakes is presented again from the
 cycle in which its answer was due, as if the request had been accepted two
 cycles before, so each such scope adds at most W and the six cycles of the
-lost pipeline. Older requests that one scope sends back to their lookups
+lost pipeline. Earlier requests that one scope sends back to their lookups
 present once more each ahead of this one, which costs at most four windows
 each, less than W together.
 
@@ -671,7 +672,7 @@ the bound counted from two cycles before that repeated lookup.
 With c = 0 the bound is T + 8 + W, so k is at most 10 + 40 * (n + 1): T+108
 and k = 50 when the request is its core's only waiting lookup, T+668 and
 k = 330 at worst. One touching fence raises the first to T+214. A stream of
-fences that touch neither the request nor an older request of its core
+fences that touch neither the request nor an earlier request of its core
 leaves the bound at c = 0, however often the fences come.
 
 AXI5 master

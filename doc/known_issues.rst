@@ -8,19 +8,6 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-- ``top_sweep_bound``: two L2 answers come after the bound of the interface
-  specification (Fences, L2 answers under fences). Younger loads of the core
-  that were accepted earlier get their lookups ahead of the oldest one,
-  which the bound does not allow, because n counts only older requests in
-  program order. Core 2's load ROB 33 (VA 0x2200_0065_9958, slice 3) is
-  accepted at cycle 23175 at the retire pointer, so n = 0 and c = 0 and the
-  bound is T+108 (23283). Six younger loads of the core that were accepted
-  from 23113 to 23173 wait for lookups at sweeping slices and are all
-  answered first, and ROB 33 is answered at T+118. Core 3's load ROB 99 (VA
-  0x2300_00ac_3628, slice 1, n = 1, c = 0) is accepted at 23654 and answered
-  at T+202 against T+188, after five younger loads accepted before it, one
-  of them on the same page (ROB 118, answered at 23813). Both meet the sweep
-  bound that counts the earlier accepted lookups.
 - ``top_dual_reset``: the receive assertion ``a_rx_refuse_address`` of
   cluster 0's fabric port fires at cycle 5097, eight cycles after peer
   cluster 2 is reset with two flits in the fabric. The row fails the same
@@ -146,8 +133,9 @@ Weaknesses
   wrap; the miss handler, slice and walk scheduler tasks wrap.
 - The L2 bound of the interface specification (Fences, L2 answers under
   fences) is checked on every L2 answer of the random and directed rows,
-  with T taken after a walk and n counting older requests accepted after T,
-  but no directed test builds either case. The random rows reached the
+  with T taken after a walk and n counting every earlier accepted request
+  that waits, but no directed test builds either case, nor a younger load
+  accepted ahead of an older one. The random rows reached the
   first a few times per run (the reports count the answers timed from a
   lookup after a walk).
 - A request to a 512 GiB page always waits for a walk, because such a
@@ -162,11 +150,12 @@ Weaknesses
 - Every L2 answer of every top-level row is held to the bound of the
   interface specification with its fences (``L2RuleTouching``, the
   default of the bench), including an answer that follows a slice miss of
-  its page. The bound holds by rule, and not only by the schedule of the
-  runs, only where the rows pass under it. Every row with L2 answers passes
-  except ``top_sweep_bound`` (Failing tests), so the order in which a core
-  presents its waiting lookups is the open point. The earlier sweep bound without
-  fences can still be enforced with ``+L2_RULE=any``.
+  its page, and every row with L2 answers that was run passes under it.
+  With n read as older requests in program order, ``top_sweep_bound`` had
+  two answers past it, because a core presents its lookups in acceptance
+  order. The specification now says so, and n counts the earlier accepted
+  requests. The earlier sweep bound without fences can still be enforced
+  with ``+L2_RULE=any``.
 - A request whose lookup missed and whose walk result a fence dropped is
   presented again and can hit in L2. The bench now times such an answer
   from two cycles before the first lookup after the last walk, as the
@@ -181,7 +170,7 @@ Weaknesses
   another entry of the core walks the same page would move T too late. The
   two-cluster bench has no probe, and it takes such an answer for a walk
   answer. Because the ports cannot tell an L2 wait from a walk wait, n also
-  counts older requests that wait for a walk, which can only raise the
+  counts earlier requests that wait for a walk, which can only raise the
   bound.
 - Four fences from four cores in the same cycle are acknowledged in 22
   cycles at the core (``top_shootdown_bound``), two short of the 24-cycle

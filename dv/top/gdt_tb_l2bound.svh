@@ -369,18 +369,16 @@ class tb_l2_bound;
       start = start_of(core, rq);
       if (start > rq.accept_cycle) after_walk++;
 
-      // The ports cannot tell an L2 wait from a walk wait, so n counts
-      // every older request that missed the hit lane and was open in some
-      // cycle from T to the answer, whenever it was accepted
+      // A core presents its lookups in acceptance order, and the ports
+      // cannot tell an L2 wait from a walk wait, so n counts every request
+      // accepted earlier that missed the hit lane and was open in some cycle
+      // from T to the answer, whatever its program order
       foreach (requests[core][q]) begin
         tb_instr older = requests[core][q];
-        if (older.accept_cycle >= rq.answer_cycle || !open_at(older, start)) continue;
-        if (!older.missed && !(older.squashed && older.squash_cycle <= older.accept_cycle + 2)) continue;
-        if (older.order > rq.order) begin
-          if (older.accept_cycle < rq.accept_cycle) younger_ahead++;
-          continue;
-        end
         if (older == rq) continue;
+        if (older.accept_cycle >= rq.accept_cycle || !open_at(older, start)) continue;
+        if (!older.missed && !(older.squashed && older.squash_cycle <= older.accept_cycle + 2)) continue;
+        if (older.order > rq.order) younger_ahead++;
         touch_set.push_back(older);
         n_port++;
       end
