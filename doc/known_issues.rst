@@ -21,11 +21,6 @@ Failing tests
   at T+202 against T+188, after five younger loads accepted before it, one
   of them on the same page (ROB 118, answered at 23813). Both meet the sweep
   bound that counts the earlier accepted lookups.
-- ``top_dual_reset``: the receive assertion ``a_rx_refuse_address`` of
-  cluster 0's fabric port fires at cycle 5097, eight cycles after peer
-  cluster 2 is reset with two flits in the fabric. The row fails the same
-  way on the tree before the L2 bound change, and the cause is not known
-  yet.
 - ``formal_core_tlb_7``: fails under Verilator only, in the coverage runs.
   The stream Verilator draws from seed 7 answers the tracked ROB index once
   in 20,000 cycles and never squashes it while it is live, so the row's

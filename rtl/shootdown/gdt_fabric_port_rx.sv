@@ -221,9 +221,12 @@ module gdt_fabric_port_rx
   assign err_malformed_o = malformed_q;
 
 `ifndef SYNTHESIS
+  // The sampled reset is in the antecedent as well. The disable condition
+  // reads the reset after the synchronizer has released it, while ready is
+  // sampled from the cycle before, when it was still held low by reset.
   a_rx_refuse_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rx_valid_i && !rx_ready_o |-> rx_pin_flit.kind == FabAddress);
+    rst_ni && rx_valid_i && !rx_ready_o |-> rx_pin_flit.kind == FabAddress);
   a_one_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
     {rx_header, rx_address, rx_ack, rx_notice, rx_answer, rx_malformed}
