@@ -609,7 +609,7 @@ module tb_two_clusters;
       "dual_broadcast":   test_dual_broadcast();
       "dual_random":      test_dual_random(4000, 0);
       "dual_random_peer": test_dual_random(4000, 0);
-      "dual_reset":       test_dual_random(4000, 1);
+      "dual_reset":       test_dual_random(6000, 1);
       "dual_ad_race":     test_dual_ad_race();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
