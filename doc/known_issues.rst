@@ -130,9 +130,9 @@ Weaknesses
   fences) is checked on every L2 answer of the random and directed rows,
   with T taken after a walk and n counting every earlier accepted request
   that waits, but no directed test builds either case, nor a younger load
-  accepted ahead of an older one. The random rows reached the
-  first a few times per run (the reports count the answers timed from a
-  lookup after a walk).
+  accepted ahead of an older one. Over all rows only four answers were
+  timed from a lookup after a walk, in ``top_random_4core_hot``,
+  ``top_random_4core_shared`` and ``top_squash_nested_random``.
 - A request to a 512 GiB page always waits for a walk, because such a
   translation is never cached. The ``fence_arrays`` proof has no 512 GiB
   leaf. ``top_nested_fault_hits`` had kept expecting L1 and L2 hits for a
