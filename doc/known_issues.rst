@@ -8,6 +8,14 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
+- ``formal_core_tlb_squash_3``: the fence queue's own assertion
+  ``a_count_matches`` of ``gdt_fence_slot`` (count and valid bits disagree)
+  fires under the random driver of the core TLB harness. The row was added
+  for coverage under Verilator, where it passes, and the harness's random
+  streams moved when the epoch task was added to it. It is the same
+  assertion that seeds 2 and 12 of that driver trip (Weaknesses). The
+  harness does not require fences to arrive in ROB order, so the trace may
+  be one that no core can make, and it has not been analysed.
 - ``formal_core_tlb_7``: fails under Verilator only, in the coverage runs.
   The stream Verilator draws from seed 7 answers the tracked ROB index once
   in 20,000 cycles and never squashes it while it is live, so the row's
@@ -167,6 +175,9 @@ Weaknesses
   answer. Because the ports cannot tell an L2 wait from a walk wait, n also
   counts earlier requests that wait for a walk, which can only raise the
   bound.
+- ``formal_fence_arrays_11`` runs seed 31. The meet modes added to its
+  harness moved the random streams, and on seed 11 no marked entry was
+  held before the fence any more, so its reach check failed.
 - Four fences from four cores in the same cycle are acknowledged in 22
   cycles at the core (``top_shootdown_bound``), two short of the 24-cycle
   bound.

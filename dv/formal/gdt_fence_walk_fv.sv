@@ -640,6 +640,7 @@ endmodule
 // Random driver for the walk scheduler harness in the simulator
 module tb_fence_walk_fv
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 #(
   parameter int          FenceKind = -1,  // scope kind of S, random when negative
   parameter int unsigned Contexts  = FormalCfg.WalkContexts
