@@ -50,18 +50,6 @@ Missed targets
   coverage-ci``, over the unit and formal harness rows, passed with 97.1% of
   lines, 99.2% of branches and all 39 cover points, but it leaves out the
   two files that only the cluster models instantiate.
-- CI run time: CI now runs lint, elab, mutants, test, coverage-ci and
-  formal-ci and must stay within 220 CPU minutes, which is about 30 minutes
-  on eight cores and under two hours on two. A whole CI run with every step
-  has not been timed yet (README, Building and testing). Most of the saving
-  came from running the simulator on one thread per row, which about halved
-  the CPU time of the rows. ``make test`` then took 35 CPU minutes for its
-  309 rows, 31 of them in the 96 top-level rows. Trimming the random phases
-  of the slowest random rows saved only about 3 CPU minutes, because most
-  slow rows are directed sweeps whose cycle counts are their cases, or
-  random rows whose reach checks pass with little margin
-  (``top_fence_random_1``, ``top_ad_random_4core_1``). The CPU time of one
-  row varied by up to 40% from run to run on the shared machine.
 
 Layout
 ------
