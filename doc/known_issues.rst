@@ -47,9 +47,10 @@ Missed targets
   abandon, broke ``walk_abandon_1`` and was taken back.
 - Coverage: ``make coverage`` has not passed, because no complete run was
   made on the RTL of this release (see Checks not in CI yet). ``make
-  coverage-ci``, over the unit and formal harness rows, passed with 97.1% of
-  lines, 99.2% of branches and all 39 cover points, but it leaves out the
-  two files that only the cluster models instantiate.
+  coverage-ci``, over the unit and formal harness rows, passed with 97.3% of
+  lines, 99.5% of branches and all 44 cover points, but it leaves out the
+  files that only the cluster models instantiate (the cluster top, the walk
+  and shootdown units and the reset synchronizer).
 
 Layout
 ------
