@@ -1,7 +1,9 @@
 Registers
 =========
 
-The register block sits on the APB4 port and runs on the cluster clock. Every register is 32 bits wide and word aligned, and address bits 1 and 0 are ignored. A transfer completes in its first access cycle (no wait states). The block decodes the address in the setup phase and returns the value the register had in that cycle. PSTRB selects the byte lanes a write changes, and PPROT is not checked. An access to an address that is not in the map below completes with PSLVERR, reads as zero and changes nothing. A write to a read-only register is ignored without an error. While ``rst_ni`` is low, PREADY is low and no transfer completes.
+The register block sits on the APB4 port and runs on the cluster clock. Every register is 32 bits wide and word aligned, and address bits 1 and 0 are ignored. A transfer completes in its first access cycle, without wait states. The block decodes the address in the setup phase and returns the value the register had in that cycle, and a write takes effect at the end of the access phase. PSTRB selects the byte lanes a write changes, and PPROT is not checked. An access to an address that is not in the map below completes with PSLVERR, reads as zero and changes nothing. A write to a read-only register is ignored without an error.
+
+PREADY is low while reset is asserted and for two cycles after ``rst_ni`` rises (the reset synchronizer), and no transfer completes then. The read data and PSLVERR are registered only in a setup phase, so a transfer whose setup phase falls in those cycles completes once PREADY rises, but a read then returns zero and an unmapped address gives no PSLVERR. Software should start its first access at least two cycles after ``rst_ni`` rises.
 
 The C header ``include/gdt_regs.h`` gives the same offsets, fields and reset values.
 
@@ -46,7 +48,7 @@ Register map
      - ``FENCE_COUNT``
      - RO
      - 0x0000_0000
-     - fence events of the shootdown engine
+     - scopes the shootdown engine sent down the tree
    * - 0x018
      - ``FABRIC_STATUS``
      - RO
@@ -57,7 +59,7 @@ Register map
      - RW, clamped
      - tree table
      - counter loads of switch s, for s below the number of switches
-   * - 0x100 + 0x20c + 4e
+   * - 0x100 + 0x20 * c + 4 * e
      - ``EVENT_c_e``
      - RO
      - 0x0000_0000
@@ -138,6 +140,8 @@ Control
 
 Bits 0 to 2 change only when PSTRB[0] is set, and ``CLEAR_EVENTS`` acts only when PSTRB[1] is set.
 
+A control bit is used from the cycle after the write, by the work that starts from then on. ``SHARED_IDS`` travels with each lookup and walk request, so work already under way keeps the value it started with, and entries keep the core tag they were made with. After ``SHARED_IDS`` is set, every core can hit entries that another core made before, and after it is cleared each core again hits only its own. ``AD_HARDWARE`` is taken when a walk gets its context. ``BROADCAST`` is taken when a local fence's scope reaches the fabric port, so a fence already in flight when the bit changes may or may not be broadcast. Either way it is answered as usual.
+
 ``CLUSTER_MASK`` bit n is set when cluster n is present on the fabric. Bits 15:0 are writable by byte lane, and bits 31:16 read as zero. The bit of this cluster's own number is ignored. When a bit is set, the fabric port sends a reset notice to that cluster and discards everything from it until it has answered. When a bit is cleared, the port forgets that cluster. Everything from it is discarded without an error, and no broadcast waits for its acknowledgment any longer. Because the mask resets to zero, software sets it after every cluster reset, and that is what sends the notices.
 
 Fabric status
@@ -214,7 +218,7 @@ Event counters
 
 Every counter is 32 bits wide and wraps to zero. ``BANK_CONFLICTS`` adds the number of conflicts of each cycle, and every other counter adds one per cycle in which its event is signalled. ``CTRL.CLEAR_EVENTS`` clears all of them at once, and an event in the cycle of the clear is not counted.
 
-The miss handler signals the conflicts of a cycle one cycle later, to keep the slices' late ready off the counter path. So a read sees ``BANK_CONFLICTS`` up to one cycle behind the other counters, and a clear drops the conflicts of the cycle before it instead of those of its own cycle. Once the core's lookups have stopped for a cycle, the count is exact.
+The miss handler signals the conflicts of a cycle one cycle later, to keep the slices' late ready off the counter path, and the shootdown engine registers its event for the same reason. So a read sees ``BANK_CONFLICTS`` and ``FENCE_COUNT`` up to one cycle behind the other counters, and a clear drops their events of the cycle before it instead of those of its own cycle. Once the events have stopped for a cycle, the counts are exact.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +253,8 @@ The miss handler signals the conflicts of a cycle one cycle later, to keep the s
      - ``FENCES``
      - fences the core sent to the shootdown engine
 
-For example, the L2 hits of core 2 are at 0x100 + 0x40 + 0x08 = 0x148. ``FENCE_COUNT`` counts the fence events of the shootdown engine in the same way.
+For example, the L2 hits of core 2 are at 0x100 + 0x40 + 0x08 = 0x148.
+
+``FENCE_COUNT`` adds one for every scope the shootdown engine sends down the invalidation tree, that is one for each fence other than SFENCE.W.INVAL and SFENCE.INVAL.IR and one for each request received from another cluster. ``FENCES`` of a core counts every fence it sent to the engine, SFENCE.W.INVAL and SFENCE.INVAL.IR included.
 
 ``BANK_CONFLICTS`` counts the k of the core port's L2-hit latency T+8+2k, summed over every lookup of the core, whether or not the lookup ends in an L2 hit. A lookup adds one for every presentation cycle it loses (the slice refused it, or an older retry of the same core took the cycle, even one whose requests were squashed in the cycle before) and three when a fence whose scope touches its page overtakes its slice answer, since it is then presented again. A lookup stops counting in the cycle after its last waiter is squashed. For example, a lookup refused once and then overtaken by a fence adds four.
