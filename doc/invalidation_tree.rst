@@ -36,9 +36,9 @@ FlitFrame     a child      the other child if its mask holds ``leaf``,
 ============  ===========  ==============================================
 
 A broadcast copy may leave on one side before the other. The parent buffer
-remembers which copy has gone and frees only when both have. Frames are not
-used in this release, but the routing is in place for the fabric traffic of
-release 3.
+remembers which copy has gone and frees only when both have. Frames carry a
+request received from another cluster up from the fabric port to the engine,
+and the engine's answer back down to the fabric port.
 
 Each output can be wanted by two inputs: the parent output by the two
 children, and a child output by the parent and the other child. The input with
@@ -95,8 +95,8 @@ group their sum. Heavy leaves then end up near the root. On a tie, a leaf goes
 before a joined group, and then the lower number goes first.
 
 Expected traffic per fence is one scope down and one acknowledgment up for
-every leaf. The fabric leaf also carries the remote requests and their answers
-of release 3, which we count as two more flits each way.
+every leaf. The fabric leaf also carries the requests of other clusters up
+and their answers down, which we count as two more flits each way.
 
 ==========================  ====  ==  ======
 Leaf                        Down  Up  Weight
@@ -207,27 +207,27 @@ The ten acknowledgments have to pass the root one at a time, so cycles 7 to
 fence in the same group adds one cycle on the down link. If every leaf needs
 A cycles instead of one to acknowledge, the whole timeline moves by A - 1.
 
-The measured figures are:
+The engine testbench measured these figures in ``make test``
+(``engine_latency_1`` and ``engine_latency_formal_2``):
 
-====================================  ========  ============
-Case                                  Engine    At the core
-====================================  ========  ============
-one fence, tree idle                  17        21
-four fences from four cores at once   20 each   24 each
-formal configuration, one fence       12        16
-formal configuration, two at once     13 each   17 each
-====================================  ========  ============
+====================================  ====================
+Case                                  Cycles at the engine
+====================================  ====================
+one fence, tree idle                  17
+four fences from four cores at once   20 each
+formal configuration, one fence       12
+formal configuration, two at once     13 each
+====================================  ====================
 
-The core column adds the two request cycles and two answer cycles that the
-core's own stages take in the budget.
-
-The 24-cycle bound for an address-scoped fence is met by a single fence with
-three cycles to spare. Four fences that arrive together land exactly on it, so
-any leaf that takes longer than one cycle to acknowledge pushes them over. A
-fence that arrives while a group is in flight waits for that group to finish,
-and the engine testbench holds it to twice the bound of a full group (46
-cycles at the engine). It measured 33 cycles with four cores fencing
-continuously.
+The core's own request and answer stages take two cycles each, so the
+engine gets 20 of the 24 cycles of the address-scoped bound. A single fence
+meets that share with three cycles to spare, and four fences that arrive
+together land exactly on it, so any leaf that takes longer than one cycle to
+acknowledge pushes them over. The figures at the core ports are in the
+README (Measured results). A fence that arrives while a group is in flight
+waits for that group to finish, and the engine testbench holds it to twice
+the share of a full group (46 cycles at the engine). With four cores fencing
+continuously the longest answer took 33 cycles (``engine_full_queue_3``).
 
 Verification
 ------------
