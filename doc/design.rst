@@ -14,8 +14,8 @@ result, an L2 hit, an LRU touch and a walk-cache fill are parked in the
 requesting core's shadow buffer. They are applied when the instruction that
 owns them retires, and dropped when it is squashed.
 
-What the ports do is specified in doc/interface.rst. This document explains
-how the units produce it, for a designer joining the team.
+What the ports do is given in the interface specification. Here we explain
+how the units produce it.
 
 Units
 -----
@@ -96,12 +96,17 @@ Units
      - 1
      - configuration, status and counters
 
+The cluster top ``gdt_cluster`` connects the core TLBs, the crossbar and the
+slices with two groups: ``gdt_walk_unit`` (walk scheduler, walk caches,
+walker and AXI5 master) and ``gdt_shootdown_unit`` (engine, tree, fabric
+port, registers and the reset synchronizer of the cluster).
+
 Shared pieces sit in ``rtl/common``: a FIFO, a round-robin arbiter, a reset
 synchronizer and the one-port RAM wrapper. The package ``gdt_pkg`` holds the
-configuration struct with the release and formal configurations, every
-struct that crosses a unit boundary and the tree table, which
-``rtl/pkg/gen_tree_table.py`` generates (see doc/invalidation_tree.rst).
-The functions over those types (entry and walk-cache matching, fence
+configuration struct with the release, layout and formal configurations,
+every struct that crosses a unit boundary and the tree table, which
+``rtl/pkg/gen_tree_table.py`` generates (see Invalidation tree). The
+functions over those types (entry and walk-cache matching, fence
 scopes, permission checks, hashes, ROB age and epoch compares, and the
 first step of a walk) are in ``gdt_xlate_pkg``, which every unit that uses
 them imports beside ``gdt_pkg``.
@@ -114,9 +119,9 @@ or the DTLB (everything else) and against the shadow buffer. The lowest
 usable hit of each is picked in T+1 too, and its entry is registered with
 the hit. An entry is usable when A is set, D is set for a store, and a guest
 entry's G-stage permissions allow the access, so a store prefers a dirty
-entry and walks when it finds only clean ones. In T+2
-the L1 hit wins over the shadow hit, the permissions are
-checked against the request, and the hit lane is driven. A store that finds
+entry and walks when it finds only clean ones. In T+2 the L1 hit wins over
+the shadow hit, the permissions are checked against the request, and the
+hit lane is driven. A store that finds
 D clear counts as a miss. M-mode and Bare translations, non-canonical
 addresses, unsupported modes and a guest VA beyond 50 bits under vsatp Bare
 are answered in T+2 without a lookup. The decode in T picks satp for V = 0
@@ -129,10 +134,12 @@ cores that use one ASID for different address spaces must never share an
 entry. A control bit, off at reset, declares ASIDs and VMIDs cluster-wide
 and makes every structure ignore the core tag.
 
-An L1 insert replaces every entry that overlaps its page, so an L1 never
-holds two entries that match one lookup. Without this a promotion after a
-D-clear store would leave the old and the new translation side by side, and
-an AND-OR select would build a physical address that was never mapped.
+An L1 insert replaces every entry that overlaps its page (same page bits at
+the larger size, context, G and core), so an L1 never holds two entries of
+one context that match one lookup. The promotion after a D-clear store
+therefore replaces the clean entry instead of sitting beside it. The hit
+pick takes the lowest usable match in any case, so the entry is always one
+that was inserted whole.
 
 A slot that a lookup matched in T+1 can be overwritten at the end of that
 cycle by a promotion or by a shadow insert. The victim is chosen without
@@ -224,16 +231,17 @@ overlapping slot, else the first invalid slot, else the round-robin pointer,
 which advances only when its slot is used. An insert that a fence covers in
 the same cycle is dropped.
 
-The head of each L1 stream is copied into a stage register, and the L1 writes
-it in the next cycle. The head pick and the L1's slot choice would not fit in
-one cycle together. The shadow entry stays valid through the write cycle, so
-a lookup compared in that cycle still hits it, and from the cycle after the
-write the L1 answers. For example, a head picked in cycle N is written at the
-end of N+1, the shadow buffer answers a lookup compared in N or N+1, and the
-L1 answers one compared in N+2. A fence that covers the entry in N cleans it
-and keeps it out of the stage register. A fence in N+1 cleans the shadow entry,
-and the L1 drops the staged write by its own same-cycle rule. The squash does
-not touch the stage register, because a staged entry's owner has retired.
+The head of each L1 stream is copied into a stage register, and the L1
+writes it in the next cycle. The head pick and the L1's slot choice would
+not fit in one cycle together. The shadow entry stays valid through the
+write cycle, so a lookup compared in that cycle still hits it, and from the
+cycle after the write the L1 answers. For example, a head picked in cycle N
+is written at the end of N+1, the shadow buffer answers a lookup compared in
+N or N+1, and the L1 answers one compared in N+2. A fence that covers the
+entry in N cleans it and keeps it out of the stage register. A fence in N+1
+cleans the shadow entry, and the L1 drops the staged write by its own
+same-cycle rule. The squash does not touch the stage register, because a
+staged entry's owner has retired.
 
 Each stream is kept in an age matrix. Slots pushed in one cycle are ordered
 by the ROB index of the owner that pushed them, which is either a registered
@@ -317,12 +325,11 @@ core. A context is held from its first memory reference to its leaf result.
 The walker is one pipelined step unit shared by all contexts. It checks each
 PTE for validity, reserved bits, superpage alignment, a non-leaf at the last
 level and the A and D bits, and yields the next address, the leaf, or a PTE
-to update (see A/D update). The
-access checks (privilege, U, SUM, MXR, R, W, X) are made per waiter by the
-miss handler on the leaf's permissions, because one walk serves waiters of
-different access types and privileges. A 512 GiB leaf is split to the 1 GiB
-page that holds the address, and the result is marked as such (see 512 GiB
-pages below).
+to update (see A/D update). The access checks (privilege, U, SUM, MXR, R, W,
+X) are made per waiter by the miss handler on the leaf's permissions,
+because one walk serves waiters of different access types and privileges. A
+512 GiB leaf is split to the 1 GiB page that holds the address, and the
+result is marked as such (see 512 GiB pages below).
 
 Nested walks
 ~~~~~~~~~~~~
@@ -352,8 +359,9 @@ set, and ``gperm`` holds the G-stage R, W and X. The entry does not hold the
 GPA, so a cached guest entry that the G-stage check would fail is not used at
 all (``entry_usable``). The access walks, and the walk result carries the GPA
 of its 4 KiB page, which the miss handler reports with the waiter's own page
-offset. A VS-stage failure on a cached entry is answered at T+2 as before,
-because the VS-stage check comes first and a page fault carries no GPA.
+offset. A VS-stage failure on a cached entry is answered at T+2 like any
+other page fault, because the VS-stage check comes first and a page fault
+carries no GPA.
 
 Each context also records the GPA pages it has had translated, with the
 level of the G-stage leaf that mapped each: up to four VS-stage table pages
@@ -387,7 +395,7 @@ keeps its verdict in its waiter slot (two bits). A waiter the leaf refuses
 takes its fault at once, answered from that verdict, and the others stay
 unanswered while the entry parks. A parked entry holds no context and takes
 no merges, so younger stores waiting for their turn cannot block the walk of
-the oldest instruction (review finding DR-04).
+the oldest instruction (design review, DR-04).
 
 Once a parked waiter reaches its core's retire pointer, the entry asks for a
 commit walk with that waiter's access, privilege, SUM and MXR. A commit walk
@@ -395,10 +403,13 @@ belongs to that one waiter. It never merges with another walk in either
 direction, its entry takes no new waiters, and the entry shows the walk live
 only while that waiter is. A commit request that the scheduler has not yet
 taken is withdrawn when its waiter is squashed, and a commit walk already
-taken is abandoned, so no AtomicCompare is sent for a squashed access. It walks from the root, and at the first
-PTE that needs an update the walker judges the one requester itself. If the
-update is needed, the context hands one AtomicCompare to the AXI master
-(the PTE as read against the PTE with the bits set). When the answer shows
+taken is abandoned, so no AtomicCompare is sent after its access is
+squashed. An AtomicCompare already sent completes, and its write stands.
+
+A commit walk starts from the root, and at the first PTE that needs an
+update the walker judges the one requester itself. If the update is needed,
+the context hands one AtomicCompare to the AXI master (the PTE as read
+against the PTE with the bits set). When the answer shows
 that the compare matched, the context reads the PTE again and the walk goes
 on from there, to the next update or to the translation. When it did not
 match, another agent changed the PTE, and the walk starts again from the
@@ -417,16 +428,15 @@ G-stage walk skips the GPA cache, needs W at its leaf, and updates A and D
 of that leaf first when they are clear. It then sets ``write_ok`` and reads
 the VS-stage leaf again, and only then is the leaf updated.
 
-We differ from the architecture here. It parks the PTE address and old
-value in the miss entry and updates from them when the waiter retires. We
-park only the waiters and walk again at the retire pointer, for two
-reasons. A parked PTE address can be stale by then: a fence may have
-followed a change of a non-leaf PTE, and the page that held the leaf may
-since have been reused, so an AtomicCompare that happened to match would
-write into it. The walk again reads every PTE after the waiter is the oldest
-instruction, so the fence rules hold as for any walk. It also saves 120 bits
-in each of the 32 miss entries. The cost is one more walk per update, made
-only on the first touch of a clean page.
+We park only the waiters, not the PTE address and old value, and walk again
+at the retire pointer, for two reasons. A parked PTE address can be stale by
+then, because a fence may have followed a change of a non-leaf PTE and the
+page that held the leaf may since have been reused, so an AtomicCompare that
+happened to match would write into it. The walk at the retire pointer reads
+every PTE after the waiter is the oldest instruction, so the fence rules hold
+as for any walk. It also saves 120 bits in each of the 32 miss entries. The
+cost is one more walk per update, made only on the first touch of a clean
+page.
 
 Walk caches
 -----------
@@ -625,8 +635,10 @@ Shootdown and epochs
 
 A core sends its fence to the engine once the fence is at the retire pointer.
 The engine launches fences in groups with one group in the tree at a time.
-A group takes every pending fence and goes down the tree as one broadcast flit
-per scope, the last one marked. Each leaf applies the scopes in order and
+A group takes every pending fence (the local ones only while the broadcast
+table has room, see Fabric port) and goes down the tree as one broadcast
+flit per scope, the last one marked. SFENCE.W.INVAL and SFENCE.INVAL.IR send
+no scope and wait in their slot for the core's broadcasts instead. Each leaf applies the scopes in order and
 sends one acknowledgment for the group, and the engine answers every fence of
 the group once all ten leaves have acknowledged.
 
@@ -638,22 +650,21 @@ promotion record) carries the epoch of its data, and the receiver drops it
 when that epoch is older than its own. The miss handler refines this for
 slice answers and walk results, which it judges by the scopes that cover
 their key (see Answers in transit to the miss handler below). Dropping them
-on any scope let a steady stream of unrelated fences send one lookup back
-without limit.
+on any scope would let a steady stream of unrelated fences send one lookup
+back without limit.
 
-The architecture first gave one epoch to a whole group. That fails because
-leaves sit at different depths and apply the scopes of a group in different
-cycles. Take a group with scopes A, B and C, a core that applies them in
-cycles 10 to 12 and the walker in 11 to 13. If the epoch changed with the
-first flit, the walker would label a result for page C with the new epoch
-from cycle 12, before it had applied C, and the core would accept it in
-cycle 13. If it changed with the last flit, an old result for page A sent in
-cycle 10 would reach the core after A but before the core's epoch changed.
-With one epoch per flit, a receiver has applied exactly the scopes its epoch
-says.
+One epoch for a whole group would not work, because leaves sit at different
+depths and apply the scopes of a group in different cycles. Take a group
+with scopes A, B and C, a core that applies them in cycles 10 to 12 and the
+walker in 11 to 13. If the epoch changed with the first flit, the walker
+would label a result for page C with the new epoch from cycle 12, before it
+had applied C, and the core would accept it in cycle 13. If it changed with
+the last flit, an old result for page A sent in cycle 10 would reach the
+core after A but before the core's epoch changed. With one epoch per flit, a
+receiver has applied exactly the scopes its epoch says.
 
-The Murphi model of this path (model/README.rst) settled three details that
-every leaf follows:
+Three details hold at every leaf, and the Murphi model of this path
+(``make model``) checks them:
 
 - An item that arrives in the cycle a leaf applies a scope is judged against
   the epoch the leaf takes on in that cycle, and an item that leaves in that
@@ -668,6 +679,22 @@ every leaf follows:
   The epoch check matters because an address probe frees its filter slot
   about seven cycles after the scope arrives, before a fill that was queued
   ahead of the fence may write.
+
+Epochs are eight bits and compared modulo 256, so nothing may be in transit
+across more than 127 scopes. Queues between leaves are a few entries deep and
+a group holds at most one scope per core and one remote request, so this
+holds with a wide margin.
+
+Slice filters and sweeps
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slices acknowledge a scope once it is in one of their two filter slots, and
+answer as a miss any lookup that matches a filled slot. An address scope then
+probes the three sets of the address, and a wider scope starts a sweep of
+all sets, four per cycle, which one pass shares between both slots. When both
+slots are busy, a new scope widens the younger slot and restarts its
+coverage, so a slice never refuses tree traffic. A sweep yields every bank for
+four cycles after every sixteen so lookups keep a bounded latency.
 
 Answers in transit to the miss handler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -764,46 +791,39 @@ back to its lookup, whether the entry holds a lookup in flight, a walk
 result on its way or a held result. A covering scope is applied at the core
 in one cycle, so it sends a given entry back at most once. That gives the
 bound of the interface specification (Fences, L2 answers under fences).
-Before, an answer was dropped whenever any scope reached the core between
-the admission and the arrival, and remote fences timed against the slice
-pipeline could send one lookup back again and again, past the 668-cycle
-worst case of the sweep bound.
+Dropping an answer on any scope between admission and arrival would let
+remote fences timed against the slice pipeline send one lookup back again
+and again, past the 668-cycle worst case of the sweep bound.
 
-The changes are these:
+The rules sit in these units:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - change
+     - rule
    * - ``gdt_miss_entries``
-     - the covered bit is set only by a scope that covers the key, and the
-       key match of each entry is an output
+     - the covered bit, set only by a scope that covers the key, and the key
+       match of each entry as an output
    * - ``gdt_miss_lookup``
-     - the three drop cases, with the delay line of the core epoch
+     - the three drop cases of slice answers, with the delay line of the
+       core epoch
    * - ``gdt_miss_result``
-     - a walk result is dropped by a scope of its arrival cycle only when
-       the scope covers the key of its targets, and a 512 GiB result is
-       never a shadow insert
+     - the three drop cases of walk results, and no shadow insert for a
+       512 GiB result
    * - ``gdt_miss_handler``
-     - the shadow insert of an L2 hit carries the core's epoch
+     - the core's epoch on the shadow insert of an L2 hit
    * - ``gdt_walker``, ``gdt_walk_results``
      - the ``huge_leaf`` bit of a 512 GiB leaf, carried in ``walk_end_t`` and
        ``walk_rsp_t``
 
-The cluster bench asserts that no slice's epoch is ever behind a core's,
-reading both through the verification hooks below.
-
-The epoch rules above hold for every other leaf. At the miss handler they
-read as follows. A slice answer or walk result is judged against the scopes
-that the core applied and the sender had not, and only those that cover its
-key drop it. An arrival in the cycle the core applies a scope is checked
-against that scope in place of the comparison with the new epoch. A kept
-answer may move to the core's epoch, and a kept walk result may not,
-because its fills were not checked. The Murphi models check both paths
-with these rules, with a slice or walker that lags the cores, and show
-that in the tree order a scope that does not cover the key never sends a
-lookup or a walk result back.
+In short, a slice answer or walk result is judged against the scopes that
+the core applied and the sender had not, and only those that cover its key
+drop it. A kept answer may move to the core's epoch, and a kept walk result
+may not, because its fills were not checked. The Murphi models check both
+paths with these rules, with a slice or walker that lags the cores, and
+show that in the tree order a scope that does not cover the key never sends
+a lookup or a walk result back.
 
 512 GiB pages
 ~~~~~~~~~~~~~
@@ -811,15 +831,15 @@ lookup or a walk result back.
 A 512 GiB leaf (an Sv48 leaf at level 3, or a guest walk whose combined
 page is at level 3) is never cached. The arrays hold pages of at most
 1 GiB and match fences at that size, so a 1 GiB part of such a page held in
-any array would survive an address fence at another part of the same page. For example, under ASID 3 a level-3 leaf maps VA 0 to
+any array would survive an address fence at another part of the same page.
+For example, under ASID 3 a level-3 leaf maps VA 0 to
 512 GiB and core 0 holds the part at 0x4000_0000. SFENCE.VMA with
 rs1 = 0x8000_0000 and rs2 = 3 orders that leaf for every address of the
 page, but it would miss the entry.
 
 The walker sets ``huge_leaf`` in the result of such a leaf, and the miss
 handler answers the waiters of its targets from the entry without a shadow
-insert,
-so no L1, slice or walk cache receives anything from that walk. A later
+insert, so no L1, slice or walk cache receives anything from that walk. A later
 request to the page walks again. While the entry holds the result, the
 512 GiB probe above sends it back to its lookup on any address scope in the
 page. The walker already judges a walk at the level of its next read, or of
@@ -827,50 +847,41 @@ its leaf once it has finished, so a scope anywhere in the 512 GiB page
 restarts a walk that may still read a level-3 leaf and marks a finished
 one. A G-stage leaf at level 3 is kept in the GPA record at that level, and
 HFENCE.GVMA removes every guest entry of its VMID whatever the address, so
-the G-stage side needs nothing new.
-
-Epochs are eight bits and compared modulo 256, so nothing may be in transit
-across more than 127 scopes. Queues between leaves are a few entries deep and
-a group holds at most one scope per core, so this holds with a wide margin.
-
-Slices acknowledge a scope once it is in one of their two filter slots, and
-answer as a miss any lookup that matches a filled slot. An address scope then
-probes the three sets of the address, and a wider scope starts a sweep of
-all sets, four per cycle, which one pass shares between both slots. When both
-slots are busy, a new scope widens the younger slot and restarts its
-coverage, so a slice never refuses tree traffic. A sweep yields every bank for
-four cycles after every sixteen so lookups keep a bounded latency.
+the G-stage side needs nothing more.
 
 Invalidation tree
 -----------------
 
 The tree is built by the pairing method of Jeang, Jou and Huang, "A Binary
 Tree Based Methodology for Designing an ASNOC", section 3.3, from the
-expected invalidation traffic. doc/invalidation_tree.rst gives the figures,
-the pairing steps and the tree. Each switch output arbitrates between its two
-inputs by their traffic ratios, with a counter that bounds how long the
-weaker input waits (section 3.5 of the same paper). The register block can
-override the counter loads, clamped to the range the bounds were shown for.
+expected invalidation traffic. The invalidation tree document gives the
+figures, the pairing steps and the tree. Each switch output arbitrates
+between its two inputs by their traffic ratios, with a counter that bounds
+how long the weaker input waits (section 3.5 of the same paper). The
+register block can override the counter loads, clamped to the range the
+bounds were shown for.
 
 Fabric port
 -----------
 
 The fabric port carries fences between clusters in the message format of
-doc/interface.rst. A request is two flits (a header with the source cluster,
-the tag, the kind and the scope, then the address) and an acknowledgment is
-one flit. While broadcast is enabled, each local fence also takes an entry
-of the eight-entry broadcast table, and its entry number is the tag of the
-requests sent to the present clusters. The core's fence is answered once this
-cluster has applied it, and the remote acknowledgments are only counted in
-the table, so two clusters broadcasting at once never wait on each other
-(review finding DR-10). The engine starts a group of local fences only while
-at least four entries are free, so a full table holds fences back and never
-drops one. SFENCE.W.INVAL and SFENCE.INVAL.IR wait until every earlier
-broadcast of their core has freed its entry.
+the interface specification (Fabric port). While broadcast is enabled, each
+local fence also takes an entry of the eight-entry broadcast table, and its
+entry number is the tag of the requests sent to the present clusters. The
+core's fence is answered once this cluster has applied it, and the remote
+acknowledgments are only counted in the table, so two clusters broadcasting
+at once never wait on each other (design review, DR-10). The engine learns
+from the port whether four entries are free, one per core that can join a
+group, and whether a core still has broadcasts waiting, which holds its
+SFENCE.W.INVAL and SFENCE.INVAL.IR.
 
 The port registers every received flit at the pins and decodes it one cycle
 later, so a malformed flit sets its error bit, and a ``CLUSTER_MASK`` write
-takes effect at the port, one cycle later than at the register.
+takes effect at the port, one cycle later than at the register. The port is
+split into ``gdt_fabric_port_rx`` (decode, partial requests and the checks
+for malformed flits), ``gdt_fabric_port_tx`` (the pick of the next flit and
+its framing) and ``gdt_fabric_port_table`` (the broadcast table, with one
+state per entry and cluster: done, due or sent).
 
 A remote request is queued in the port (four places) and reaches the engine
 as a frame up the tree, one at a time, because the port holds a single
@@ -882,22 +893,14 @@ scope. An owed acknowledgment is kept as a flag per cluster and tag, not as
 a queued flit, so applying a remote request never waits for the transmit
 side.
 
-After reset the port sends a reset notice to every present cluster, and
-until a peer has answered it, everything received from that peer except a
-notice is discarded. A cluster that receives a notice answers it (even when
-the sender's mask bit is still clear, because after a chip reset every
-cluster writes its mask at its own time), cancels every acknowledgment it
-owes the sender, drops any partial message from it, and sends again every
-fence that the sender has not acknowledged, instead of counting those as
-acknowledged. Counting them would let an acknowledgment from before the
-reset complete a later fence that reuses its tag, while the restarted
-cluster could already hold a translation the fence must remove.
-
-The Murphi model of this protocol (model/README.rst) forced one rule that the
-architecture lacked. A cluster must not be reset again while its notice is
-unanswered or it owes an answer. An answer does not say which notice it
-answers, so an answer to a notice from before the second reset would end the
-new handshake early and let old requests in.
+The reset notices follow the interface specification (Fabric port, Reset
+notices). A notice from a peer moves each of our table entries that was sent
+to it back to due, clears the flags of the acknowledgments we owe it,
+including those of its requests still in the queue, and drops its partial
+request. A peer leaves the present set when its mask bit is cleared, which
+marks every entry done for it. The rule that a cluster must not be reset
+again while its handshake is open comes from the Murphi model of this
+protocol (``make model``), and the cluster cannot check it itself.
 
 Verification hooks
 ------------------
@@ -930,7 +933,7 @@ fixed, and a change to one of them must be made in the testbench too.
 PLRU bit 0 picks the half (0 means ways 0 and 1), bits 1 and 2 pick the way
 within each half, and a touch points the bits away from the touched way.
 
-Limits of this release
-----------------------
+Known issues
+------------
 
-doc/known_issues.rst lists every open point.
+The known issues list gives every open point, with its reason.
