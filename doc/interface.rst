@@ -6,9 +6,7 @@ one fabric port and one APB4 port, all on the cluster clock. This document
 states what those ports do, well enough to verify the cluster without
 reading its RTL. Where two requests meet on one address or resource, it gives
 the outcome, or says that the order is free and which outcomes are legal.
-
-Where a later release changes what is seen, the text says so, and
-doc/known_issues.rst lists what is not built yet.
+The table under Where requests meet lists every such case.
 
 Ports
 -----
@@ -89,7 +87,7 @@ are both high at a rising edge. That cycle is called T below.
    * - field
      - meaning
    * - ``va``
-     - virtual address; rs1 for a fence
+     - virtual address, or rs1 for a fence
    * - ``access``
      - ``access_e``: fetch, load, store, AMO, the hypervisor loads and stores,
        or a fence kind
@@ -110,12 +108,13 @@ may withdraw or replace a request that has not been accepted in any cycle,
 and it must present the request whose ROB index equals its retire pointer
 ahead of refused younger requests. One miss entry and one waiter slot are kept
 for that request, so it is always accepted within a few cycles once
-presented, whatever younger work holds. A core never presents a request that
-a squash in the same cycle covers.
+presented, whatever younger work holds. A request that a squash of the same
+cycle covers is not accepted, even when ready is high, and gets no answer.
 
 Ready is low while reset is asserted and for two cycles after ``rst_ni``
 rises (the reset synchronizer), while this core has a fence pending other
-than a SINVAL form (from its acceptance until its acknowledgment), for a
+than a SINVAL form (from its acceptance until its acknowledgment, or until
+the cluster has applied it when it was squashed after it started), for a
 fence while the core's fence queue is full, and in every cycle that follows
 one which left an answer waiting for the refill lane.
 
@@ -170,8 +169,8 @@ A request that misses the slice waits for a walk (or joins a walk already in
 flight for the same 4 KiB page, context and need for D) and is answered on
 the refill lane when the walk returns, in a cycle that carries no L2-hit
 answer. A walk answer has no fixed latency, because it depends on the memory
-behind AXI and on the other walks. Waiters of one walk are answered one per cycle, in an order that is
-free.
+behind AXI and on the other walks. Waiters of one walk are answered one per
+cycle, in an order that is free.
 
 Once the walk has returned, the wait for the refill lane is bounded. Say the
 walk result reaches the core in cycle R. Ready stays low from R + 2 until no
@@ -203,7 +202,7 @@ port is:
    * - case
      - answer
    * - privilege M, or V = 0 and satp MODE Bare
-     - hit lane at T+2, ``pa`` = ``va[55:0]``; access fault if
+     - hit lane at T+2, ``pa`` = ``va[55:0]``, or an access fault if
        ``va[63:56]`` is not zero
    * - V = 1, vsatp and hgatp both Bare
      - the same
@@ -286,7 +285,9 @@ Fault causes are the RISC-V codes:
      - 15
      - 23
 
-An AXI error response on any PTE read gives an access fault.
+An AXI error response on a PTE read gives an access fault. A nested access
+that the VS-stage leaf, read before the error, already refuses takes its
+page fault instead, because the VS-stage checks come first.
 
 A/D update
 ~~~~~~~~~~
@@ -309,10 +310,14 @@ when it finds nothing to update. Every PTE the answer depends on is
 therefore read after the access reached the retire pointer, and the leaf
 after its last update.
 
+AtomicCompares leave the cluster one at a time. When accesses of two cores
+update the same PTE, their order is free, and the later compare finds the
+PTE changed as it would after a write by any other agent.
+
 The checks that come before the update in the privileged specification come
 first. An access that the leaf refuses (R, W, X, U, SUM, MXR) takes its
 fault and writes nothing. A misaligned superpage or a reserved bit is a page
-fault as before.
+fault, whether or not an update is needed.
 
 A nested walk makes its updates in the order it needs them:
 
@@ -369,7 +374,7 @@ of three kinds:
      - PTEs that its answer needs updated, at most six
    * - g
      - for an update of a VS-stage leaf, the reads of the G-stage walk of
-       the leaf's table page plus one, at most five; otherwise 0
+       the leaf's table page plus one, at most five, otherwise 0
    * - f
      - its AtomicCompares that failed because another agent changed the
        PTE. Nothing here bounds f
@@ -387,12 +392,13 @@ AtomicCompare at the memory, for 32 cycles after a response or after the
 context is granted, by the access at the retire pointer of another core, or
 while it waits for the AtomicCompare port or a free ID, which happens only
 in cycles of the other kinds of context wait. In any other cycle a context
-is free, and the access, being the oldest of its core, gets it next. From then on each read and AtomicCompare costs the
-cluster at most 32 cycles (the response steering, the step unit, two
-walk-cache lookups and the read port, each shared by eight contexts), and
-each of the two walks a parked access makes costs 32 more to start. The
-refill lane adds its 20 cycles, and each fence adds one scope, a sweep of at
-most 668 cycles (see Fences) and a restarted walk.
+is free, and the access, being the oldest of its core, gets it next. From
+then on each read and AtomicCompare costs the cluster at most 32 cycles (the
+response steering, the step unit, two walk-cache lookups and the read port,
+each shared by eight contexts), and each of the two walks a parked access
+makes costs 32 more to start. The refill lane adds its 20 cycles, and each
+fence adds one scope, a sweep of at most 668 cycles (see Fences) and a
+restarted walk.
 
 Take a single-stage Sv48 store at the retire pointer whose 4 KiB leaf has A
 and D clear, with no fence and no other agent. Then w = 4, u = 1, g = 0,
@@ -432,7 +438,7 @@ Retire and squash
 ROB indices have a lap bit, so with a 128-entry ROB they count modulo 256.
 Index X is retired when it lies behind the retire pointer. Ages are distances
 from the retire pointer. A squash with index S squashes every instruction
-younger than S; S may be anything from the retire pointer minus one (which
+younger than S. S may be anything from the retire pointer minus one (which
 squashes every instruction not yet retired) to the youngest index in flight.
 When a retire and a squash arrive in the same cycle, the retire is applied
 first and the squash index is judged against the new pointer. An index
@@ -448,16 +454,25 @@ example while all eight contexts are busy), the walk is dropped and sends no
 read on AXI. A squash in the cycle in which the context is granted comes too
 late for that. A walk that already has its context when its last request is
 squashed is abandoned, and a read it has already sent still completes and is
-discarded.
+discarded. A request that merged into such a walk at the last moment is
+looked up in L2 again and answered as usual.
+
+A shadow entry is promoted only for an owner that has retired, and a squash
+never covers an index that retires in the same cycle, so a promotion always
+goes ahead whatever the squash of its cycle. When an older request hits a
+shadow entry owned by a younger instruction, the older one becomes the owner
+at the hit. A squash of the younger one, in the same cycle or later, leaves
+the entry, and it is promoted when the older one retires.
 
 Fences
 ------
 
 A fence is a request with a fence access kind. Its ``va`` is rs1 and its
-``operand`` is rs2. The core presents it when it reaches the fence in program
-order; the cluster starts it once its ROB index equals the retire pointer,
-and answers it on the refill lane with ``fence_ack`` set. While a fence other
-than a SINVAL form is pending, that core's other requests are refused.
+``operand`` is rs2. The core presents its fences in program order, so a
+fence is never older than one already queued for its core. The cluster
+starts a fence once its ROB index equals the retire pointer and answers it
+on the refill lane with ``fence_ack`` set. While a fence other than a SINVAL
+form is pending, that core's other requests are refused.
 
 .. list-table::
    :header-rows: 1
@@ -482,7 +497,8 @@ than a SINVAL form is pending, that core's other requests are refused.
      - every guest entry of the VMID in the issuing core's hgatp
    * - HFENCE.VVMA, and SFENCE.VMA with V = 1
      - rs1, x0
-     - guest entries of that VMID that map the guest VA page of rs1, every guest ASID
+     - guest entries of that VMID that map the guest VA page of rs1, every
+       guest ASID
    * - HFENCE.VVMA, and SFENCE.VMA with V = 1
      - x0, rs2
      - guest entries of that VMID and of guest ASID rs2, except global ones
@@ -510,7 +526,7 @@ than a SINVAL form is pending, that core's other requests are refused.
      - the same scope, queued (see below)
    * - SFENCE.W.INVAL, SFENCE.INVAL.IR
      - none
-     - nothing; they order the Svinval forms (see below)
+     - nothing, they order the Svinval forms (see below)
 
 A host entry is one made with V = 0, and a guest entry one made with V = 1.
 Entries are also tagged with the core, so a fence that names an ASID or VMID
@@ -526,9 +542,22 @@ A fence cleans every core's TLBs, every slice and every walk in flight, not
 only those of the issuing core. After its acknowledgment, no core answers a
 request accepted later with a translation in its scope that was read from
 memory before the fence was accepted. More invalidation than the scope asks
-for is allowed. A fence that was squashed before it started is dropped; one
-that is squashed after it started still completes inside the cluster, but is
-not answered.
+for is allowed. A fence that was squashed before it started is dropped, and
+one that is squashed after it started still completes inside the cluster but
+is not answered.
+
+Inside the cluster a fence wins over the work it meets, and the ports see
+this only in the latency of the requests concerned:
+
+* A promotion whose owner retires in the cycle in which the scope cleans its
+  shadow entry is dropped, with its slice record and walk-cache fills.
+* A walk in flight that the scope covers starts again from the root, and a
+  finished walk result that it covers is dropped, so its requests look up L2
+  again. A fence that arrives between a walk's last PTE read and the shadow
+  insert of its result is one such case.
+* A walk-cache fill that the scope covers is dropped, whether it is still in
+  the shadow buffer, on its way to the walk caches or landing in the cycle
+  of the scope.
 
 Svinval forms
 ~~~~~~~~~~~~~
@@ -551,10 +580,10 @@ SFENCE.INVAL.IR gets the first answer at once (nothing is queued), the two
 SINVAL answers within a few cycles, and the last answer only after both
 invalidations have been applied here and at every present cluster. Requests
 after the SFENCE.INVAL.IR are accepted after its answer, so none of them can
-use a translation that either SINVAL removed. For the rule under Translation, a SINVAL
-form therefore counts as acknowledged only when the next SFENCE.W.INVAL or
-SFENCE.INVAL.IR of its core is answered, and a request accepted before that
-may still get a translation in its scope.
+use a translation that either SINVAL removed. For the rule under
+Translation, a SINVAL form therefore counts as acknowledged only when the
+next SFENCE.W.INVAL or SFENCE.INVAL.IR of its core is answered, and a
+request accepted before that may still get a translation in its scope.
 
 Bounds
 ~~~~~~
@@ -679,17 +708,25 @@ AXI5 master
 -----------
 
 Page-table reads are single beats: ``len`` 0, ``size`` 3 (8 bytes),
-``burst`` INCR, any of the eight IDs, at most one read outstanding per ID.
-``aruser[0]`` is set for a speculative walk read: it is clear only when the
-walk's oldest requester is at its ROB head or has its speculative flag clear.
-``arprot`` is 3'b001 (privileged data). ``arcache`` is 4'b1111 for a
-non-speculative read and 4'b1011 (no allocate) for a speculative one, so the
-cluster cache serves a speculative read without allocating. An R beat whose ID
-is not outstanding is dropped and sets the sticky error bit. An error
-response (SLVERR or DECERR) gives an access fault to every request waiting on
-that walk and sets a sticky error bit. The memory side of AXI is reset with
-the cluster, so no read or AtomicCompare from before a reset returns after
-it. ``rready`` and ``bready`` are high whenever the cluster is out of reset.
+``burst`` INCR, any of the eight IDs. An ID is used again only after the R
+beat of its read, or both the R beat and the B of its AtomicCompare, have
+arrived, so no two transactions are outstanding on one ID. A read of an
+abandoned walk keeps its ID until its R beat arrives, and the beat is
+discarded. A walk that a fence restarts while one of its reads is out waits
+for that beat and then starts again from the root.
+
+``aruser[0]`` is set for a speculative walk read. It is clear only when, for
+some core the walk serves, the oldest live request waiting on it is at that
+core's retire pointer or has its speculative flag clear, as judged when the
+read is issued. ``arprot`` is 3'b001 (privileged data). ``arcache`` is
+4'b1111 for a non-speculative read and 4'b1011 (no allocate) for a
+speculative one, so the cluster cache serves a speculative read without
+allocating. An R beat whose ID is not outstanding is dropped and sets the
+sticky error bit. An error response (SLVERR or DECERR) gives an access fault
+to the requests waiting on that walk (see Translation) and sets a sticky
+error bit. The memory side of AXI is reset with the cluster, so no read or
+AtomicCompare from before a reset returns after it. ``rready`` and
+``bready`` are high whenever the cluster is out of reset.
 
 A/D updates are AXI5 AtomicCompare transactions, at most one outstanding:
 
@@ -808,9 +845,11 @@ the address flit with the same tag.
        scope kind 6. Zero for a scope without an address
 
 An acknowledgment, a reset notice and an answer are one flit each, with bits
-47:0 zero. Take cluster 2 sending an HFENCE.VVMA of guest page 0x8000_3000
-in VMID 5 to cluster 9 from table entry 1. The header is
-``0x1921_b001_4000_0000`` and the address flit is
+47:0 zero. A cluster sends a guest address scope (HFENCE.VVMA or SFENCE.VMA
+with V = 1, rs1 not x0, rs2 x0) as scope kind 2 with bit 44 set, and it
+applies a received scope kind 5 the same way. Take cluster 2 sending an
+HFENCE.VVMA of guest page 0x8000_3000 in VMID 5 to cluster 9 from table
+entry 1. The header is ``0x1921_5001_4000_0000`` and the address flit is
 ``0x2921_0000_0008_0003``. Cluster 9 answers with the acknowledgment
 ``0x3291_0000_0000_0000`` once it has applied the fence.
 
@@ -818,12 +857,14 @@ Broadcast fences
 ~~~~~~~~~~~~~~~~
 
 While ``CTRL.BROADCAST`` is set, every fence that a core of this cluster
-issues is also sent to every cluster whose bit is set in ``CLUSTER_MASK``
-(this cluster's own bit is ignored). The fence takes an entry of the
+issues, other than SFENCE.W.INVAL and SFENCE.INVAL.IR, is also sent to every
+cluster whose bit is set in ``CLUSTER_MASK`` (this cluster's own bit is
+ignored). The fence takes an entry of the
 broadcast table, which has eight entries, and the entry number is the tag of
-its requests. The shootdown engine launches a fence only when it can take an
-entry, so a full table holds fences back and never drops one. The core's
-fence is answered as usual, once this cluster has applied it. It does not
+its requests. The shootdown engine starts a group of local fences only while
+at least four entries are free, so a full table holds fences back and never
+drops one. The core's fence is answered as usual, once this cluster has
+applied it. It does not
 wait for the other clusters. The entry is freed when every cluster it was
 sent to has acknowledged it, and only then can its tag be used again.
 SFENCE.W.INVAL and SFENCE.INVAL.IR from a core are answered only once every
@@ -839,7 +880,8 @@ kept as a flag and not as a queued flit. So two clusters that broadcast at
 once never wait on each other.
 
 ``fabric_rx_ready_o`` is low only while an address flit arrives and the queue
-of remote requests is full. Every other flit is taken at once.
+of remote requests has no place for it, counting the address flit taken in
+the cycle before. Every other flit is taken at once.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -884,13 +926,13 @@ a notice it sent is unanswered or it owes an answer. The first half is
 closed when ``FABRIC_STATUS.SYNCED`` covers every cluster of
 ``CLUSTER_MASK``. An owed answer is sent ahead of every flit except this
 cluster's own notices, but no register shows it, so the reset controller
-must also know that no peer has just sent a notice. A notice taken but not yet answered
-would be lost in the reset, and its sender would wait forever. An answer
-carries nothing that tells which notice it answers, so an answer to a notice
-from before a second reset would end the new handshake early and let old
-requests in. A request that then arrives twice is acknowledged twice, and
-the second acknowledgment can be counted for a later fence that reuses the
-tag.
+must also know that no peer has just sent a notice. A notice taken but not
+yet answered would be lost in the reset, and its sender would wait forever.
+An answer carries nothing that tells which notice it answers, so an answer
+to a notice from before a second reset would end the new handshake early and
+let old requests in. A request that then arrives twice is acknowledged
+twice, and the second acknowledgment can be counted for a later fence that
+reuses the tag.
 
 Clearing a bit of ``CLUSTER_MASK`` removes that cluster. Every outstanding
 broadcast stops waiting for it, and everything it sends except a notice is
@@ -944,37 +986,114 @@ Where fabric traffic meets
 Where requests meet
 -------------------
 
+Every case in which requests meet on one address or resource is listed
+below with its outcome and the section that states it. Cases whose outcome
+is given nowhere else are stated here.
+
 .. list-table::
    :header-rows: 1
 
    * - case
      - outcome
    * - two cores miss the same page at once
-     - order is free; they may share one walk or make two; each gets a legal
-       answer
+     - the order is free. They may share one walk or make two, and each
+       gets a legal answer by the rule under Translation
+   * - two misses of one core to the same page
+     - the later one merges into the earlier one's walk once that has gone
+       to walk, else it makes its own L2 lookup (Answers)
    * - a page-table entry changes with no fence
-     - the old or the new translation, until a covering fence is acknowledged
-   * - a request on one core while another core's fence is in flight
-     - old or new translation until the acknowledgment, new only after
+     - the old or the new translation, until a covering fence is
+       acknowledged (Translation)
+   * - a lookup of a page while a fence on any core covers it
+     - the old or the new translation until the acknowledgment, the new
+       one for requests accepted after it (Translation)
    * - a fence and an L2 lookup of a page its scope touches
-     - the lookup gets the old or the new translation by the rule under
-       Translation (the order is free) and is answered within the bound
-       under Fences, with the fence counted in c
+     - the lookup gets the old or the new translation and is answered
+       within the bound under Fences, with the fence counted in c (L2
+       answers under fences)
    * - a fence and an L2 lookup or a walk of a page its scope does not touch
      - the fence costs the lookup no presentation and the walk no restart.
        A slice may still remove more than the scope asks for (a sweep of a
        widened scope), and the lookup then misses and waits for a walk
    * - a promotion and a lookup of the same page
-     - the lookup may hit or miss; the answer is legal either way
+     - the lookup may hit or miss, and the answer is legal either way
+   * - a promotion and a fence that covers it, or an owner retiring in the
+       cycle a fence cleans its shadow entry
+     - the fence wins and the promotion is dropped (Fences)
+   * - a walk in flight or a walk result, and a fence that covers it
+     - the walk restarts or the result is dropped, and its requests look
+       up L2 again (Fences)
+   * - a walk-cache fill and a fence whose scope covers it
+     - the fill is dropped (Fences)
+   * - promotions of two cores to one L2 set
+     - nothing is seen at the ports. The slice makes the second fill wait
+       until the first has written its row, and a fill replaces an entry of
+       that set which overlaps its page in the same context and core
+   * - an A/D update and a write of the same PTE by another hart or cluster
+     - the AtomicCompare writes nothing and the walk starts again from the
+       root (A/D update)
+   * - accesses of two cores that update the same PTE
+     - the order is free, and the later compare fails and walks again (A/D
+       update)
+   * - a squash and an AtomicCompare of the access at the retire pointer
+     - the write stands and the access is not answered (A/D update)
+   * - a fence and an access that waits for or makes an A/D update
+     - a walk in flight restarts and an AtomicCompare already sent
+       completes. A parked access walks again from the root at the retire
+       pointer in any case (A/D update)
    * - retire and squash in one cycle
-     - retire first, then the squash against the new pointer
+     - retire first, then the squash against the new pointer (Retire and
+       squash)
+   * - a squash and a request presented in the same cycle that it covers
+     - the request is not accepted and gets no answer (Core requests)
    * - squash and answer in one cycle for the same request
-     - no answer
-   * - fences from several cores at once
-     - answered in an order that is free, each exactly once, each within
-       the bounds above
+     - no answer (Answers)
+   * - a squash and a promotion of the same ROB index
+     - the promotion goes ahead, because a retiring index is never squashed
+       (Retire and squash)
+   * - an older request hits a shadow entry that a younger one owns, and the
+       younger one is squashed
+     - the older one owns the entry from its hit, and the entry stays
+       (Retire and squash)
+   * - every requester of a walk is squashed
+     - the walk is dropped, or abandoned with its read discarded, and a
+       request that merged at the last moment looks up L2 again (Retire and
+       squash)
+   * - waiters of one walk
+     - answered one per cycle in an order that is free (Answers)
+   * - an L2-hit answer, a fence acknowledgment and a walk answer due in one
+       cycle
+     - the L2-hit answer first, then the acknowledgment, then the walk
+       answer (Answers)
    * - an answer of each lane in one cycle
      - both valid, for different requests
+   * - fences from several cores at once
+     - they join one group, and are answered in an order that is free, each
+       exactly once and within the bounds under Fences
+   * - a fence of a core with SINVAL forms queued ahead of it
+     - it waits for them, one group each (Bounds)
+   * - a fence that finds its core's fence queue full
+     - refused until an entry frees (Svinval forms)
+   * - a request of another cluster and a local fence
+     - the engine takes both, in either order (Fabric port)
+   * - fabric traffic and a reset of another cluster
+     - see Fabric port, Where fabric traffic meets
+   * - an AXI ID in use
+     - not used again until its response is complete (AXI5 master)
+   * - the R and B of an AtomicCompare
+     - in either order (AXI5 master)
+   * - an APB write and traffic in flight (``CTRL``, ``CLUSTER_MASK``,
+       ``LOAD_s``)
+     - the new value serves the work that starts after the write (Registers
+       document, Control and Switch counter loads)
+   * - an APB write and an event or error of the same cycle
+     - an error in the cycle of its clear stays set, and an event in the
+       cycle of a counter clear is not counted (Registers document)
+   * - reset in mid-traffic
+     - everything in flight is dropped without an answer (Reset)
+   * - an APB transfer whose setup phase falls in reset
+     - it completes after reset, and a read returns zero (Registers
+       document)
 
 Errors
 ------
@@ -990,8 +1109,8 @@ Errors
      - page fault of the access type, not cached
    * - the same at the G-stage, or a GPA beyond 50 bits
      - guest-page fault with the GPA, not cached
-   * - AXI error on a PTE read
-     - access fault for every waiter, sticky error bit
+   * - AXI error on a PTE read or an AtomicCompare
+     - access fault (see Translation), sticky error bit
    * - AXI response with no outstanding ID
      - dropped, sticky error bit
    * - APB access to an unmapped address
@@ -1002,16 +1121,22 @@ Errors
 Reset
 -----
 
-There is one clock and one reset. While ``rst_ni`` is low every valid and
-ready output is low, and no transfer is accepted on any port. Reset clears
-every valid bit, pointer, counter and state machine; RAM contents are never
-read before they are written. Reset deassertion is synchronized inside the
-cluster, so the ports start two cycles after ``rst_ni`` rises. A request
-presented in the first cycle after that is accepted. A reset in mid-traffic
-drops every request in flight without an answer.
+There is one clock and one reset, so no part of the cluster is reset alone.
+While ``rst_ni`` is low every valid and ready output is low, and no transfer
+is accepted on any port. Reset clears every valid bit, pointer, counter and
+state machine, and RAM contents are never read before they are written.
+Reset deassertion is synchronized inside the cluster, so the ports start two
+cycles after ``rst_ni`` rises. A request presented in the first cycle after
+that is accepted.
+
+A reset in mid-traffic drops every request and fence in flight without an
+answer. A transfer that has not completed on a port when reset is asserted
+is dropped, and an APB write in that cycle has no effect. The memory behind AXI
+is reset with the cluster (see AXI5 master). A reset of another cluster is
+seen only through its reset notice (see Fabric port).
 
 Registers
 ---------
 
-The APB4 register map is given in doc/registers.rst, and the C header
-include/gdt_regs.h describes the same map.
+The APB4 register map is given in the Registers document, and the C header
+``include/gdt_regs.h`` describes the same map.
