@@ -1,5 +1,5 @@
 // APB4 configuration, status and event counter registers of the cluster.
-// Every transfer completes without wait states. The read data and the error
+// A transfer completes without wait states. The read data and the error
 // response are decoded in the setup phase and registered, so the access phase
 // drives them straight from flops. Switch counter loads are clamped as they
 // are written, so the tree only ever sees loads from 1 to twice the table
@@ -96,14 +96,29 @@ module gdt_apb_regs
   logic  write;
   word_t word;
 
+  logic  decode;
+  logic  decoded_q;
+
   assign setup  = psel_i && !penable_i;
   assign access = psel_i && penable_i;
-  assign write  = access && pwrite_i;
   assign word   = paddr_i[ApbAddrWidth-1:2];
 
-  // Ready follows the released reset at once, like every other port, so an
-  // access in the first cycle after reset has no wait state either.
-  assign pready_o = rst_ni;
+  // A setup phase can fall inside the reset synchronizer's delay, where the
+  // block misses it. Its access phase then decodes the address itself and
+  // completes one cycle later, so every other transfer has no wait state.
+  assign decode   = setup || (access && !decoded_q);
+  assign pready_o = rst_ni && (decoded_q || !access);
+  assign write    = access && pwrite_i && decoded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decoded_q <= 1'b0;
+    end else if (decode) begin
+      decoded_q <= 1'b1;
+    end else if (access) begin
+      decoded_q <= 1'b0;
+    end
+  end
 
   // Register state
   logic shared_ids_q;
@@ -321,7 +336,7 @@ module gdt_apb_regs
     if (!rst_ni) begin
       rdata_q  <= '0;
       slverr_q <= 1'b0;
-    end else if (setup) begin
+    end else if (decode) begin
       rdata_q  <= rdata;
       slverr_q <= !mapped;
     end
@@ -331,13 +346,13 @@ module gdt_apb_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rdata_held_q <= '0;
-    end else if (setup) begin
+    end else if (decode) begin
       rdata_held_q <= rdata_held;
     end
   end
 
   assign prdata_o  = rdata_q + data_t'(rdata_held_q);
-  assign pslverr_o = access && slverr_q;
+  assign pslverr_o = access && decoded_q && slverr_q;
 
   // Control outputs
   always_comb begin
@@ -362,12 +377,22 @@ module gdt_apb_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> $stable(request))
   else $error("APB address or data changed in the access phase");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access && !pready_o |=> access && $stable(
+    request
+  ))
+  else $error("APB transfer dropped or changed in a wait state");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(psel_i))
   else $error("APB access phase without a setup phase");
 
-  // Zero wait states out of reset
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> pready_o)
+  // Wait states only for a setup phase missed in reset
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access && $past(
+    setup && rst_ni
+  ) |-> pready_o)
   else $error("APB wait state");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access && !pready_o |=> pready_o)
+  else $error("APB transfer with more than one wait state");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access)
   else $error("PSLVERR outside an access phase");
