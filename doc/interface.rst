@@ -1092,8 +1092,8 @@ is given nowhere else are stated here.
    * - reset in mid-traffic
      - everything in flight is dropped without an answer (Reset)
    * - an APB transfer whose setup phase falls in reset
-     - it completes after reset, and a read returns zero (Registers
-       document)
+     - it completes one cycle after reset with the register's value, or
+       PSLVERR for an unmapped address (Registers document)
 
 Errors
 ------
