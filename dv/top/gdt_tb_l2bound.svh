@@ -61,6 +61,7 @@ class tb_l2_bound;
   int unsigned touched;       // answers with c above zero
   int unsigned after_miss;    // answers whose page missed in the slice while they waited
   int unsigned after_walk;    // answers held from a presentation after a walk
+  int unsigned out_of_order;  // answers with a younger request accepted earlier and open at T
   int unsigned by_n [int];
   longint      worst_margin = -1000000;
   string       worst_text;
@@ -403,6 +404,7 @@ class tb_l2_bound;
         n_probe = 7;
       end
       if (n_port > 7) n_port = 7;
+      if (younger_ahead > 0) out_of_order++;
       n = rule == L2RuleAnyScope ? n_probe : n_port;
       c = count_touching(core, r, start, touch_set);
       by_n[n] = by_n.exists(n) ? by_n[n] + 1 : 1;
@@ -500,10 +502,10 @@ class tb_l2_bound;
     check_all();
     foreach (by_n[n]) line = {line, $sformatf(" n=%0d:%0d", n, by_n[n])};
     if (checked > 0) begin
-      $display("  L2 bound (%s): %0d answers checked by their own n:%s; %0d during a sweep of their slice, %0d waiting when it began; %0d with a touching fence in flight; %0d after a slice miss of their page%s; %0d timed from a lookup after a walk; %0d counted more than 7 older lookups; closest to the bound %0d cycles (%s)",
+      $display("  L2 bound (%s): %0d answers checked by their own n:%s; %0d during a sweep of their slice, %0d waiting when it began; %0d with a touching fence in flight; %0d after a slice miss of their page%s; %0d timed from a lookup after a walk; %0d behind a younger request accepted earlier; %0d counted more than 7 older lookups; closest to the bound %0d cycles (%s)",
                rule_name(rule), checked, line, in_sweep, at_sweep_start, touched, after_miss,
                rule == L2RuleAnyScope && !strict ? " (not held to this rule)" : "", after_walk,
-               over_seven, worst_margin, worst_text);
+               out_of_order, over_seven, worst_margin, worst_text);
       $display("  L2 bound (%s), not enforced: %0d answers past it, closest %0d cycles (%s)",
                rule_name(rule == L2RuleAnyScope ? L2RuleTouching : L2RuleAnyScope), other_over,
                other_worst, other_text);

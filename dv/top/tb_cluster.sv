@@ -407,6 +407,7 @@ module tb_cluster;
 `include "tb_cluster_tests_fence.svh"
 `include "tb_cluster_tests_walk.svh"
 `include "tb_cluster_tests_l2bound.svh"
+`include "tb_cluster_tests_order.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -442,12 +443,14 @@ module tb_cluster;
       bit fence;
       bit walk;
       bit l2bound;
+      bit order;
       run_nested_test(test_name, nested);
       if (!nested) run_nested_fault_test(test_name, nested_fault);
       if (!nested && !nested_fault) run_fence_test(test_name, fence);
       if (!nested && !nested_fault && !fence) run_walk_test(test_name, walk);
       if (!nested && !nested_fault && !fence && !walk) run_l2bound_test(test_name, l2bound);
-      if (!nested && !nested_fault && !fence && !walk && !l2bound) run_test(test_name);
+      if (!nested && !nested_fault && !fence && !walk && !l2bound) run_order_test(test_name, order);
+      if (!nested && !nested_fault && !fence && !walk && !l2bound && !order) run_test(test_name);
     end
     finish_test();
   end
