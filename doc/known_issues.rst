@@ -126,16 +126,35 @@ Weaknesses
 - The L2 bound of the interface specification (Fences, L2 answers under
   fences) is checked on every L2 answer of the random and directed rows,
   with T taken after a walk and n counting every earlier accepted request
-  that waits, but no directed test builds either case, nor a younger load
-  accepted ahead of an older one. Over all rows only four answers were
-  timed from a lookup after a walk, in ``top_random_4core_hot``,
-  ``top_random_4core_shared`` and ``top_squash_nested_random``.
+  that waits. ``top_l2_after_walk`` builds the answer timed from the end of
+  a walk on purpose: a fence on another page of the region sends a walk
+  result back to its lookup, which then hits the slice. Only fences
+  issued within two cycles of the leaf's R beat do that, so in 74 rounds
+  16 loads are answered this way, at T+8 to T+14, at least 200 cycles
+  inside the bound. ``top_l2_order`` builds an older load accepted behind
+  one to three younger ones under sweeps and touching fences (58 answers,
+  at least 148 cycles inside the bound). None of them would have missed the
+  bound with n counted in program order, so the case that made the
+  specification count n in acceptance order is still shown only by
+  ``top_sweep_bound``.
+- The bench holds every L2 answer to 8 + 2k from its acceptance, also one
+  timed from a lookup after a walk, for which the interface specification
+  (Fences, L2 answers under fences) gives the latency of a walk answer. The
+  16 such answers of ``top_l2_after_walk`` are also at 8 + 2k from their T,
+  and all of them pass both, but a design that lines its repeated lookup up
+  otherwise would fail the bench without breaking the specification.
 - A request to a 512 GiB page always waits for a walk, because such a
   translation is never cached. The ``fence_arrays`` proof has no 512 GiB
   leaf. ``top_nested_fault_hits`` had kept expecting L1 and L2 hits for a
   guest page with both leaves at level 3, and failed on the RTL that never
-  caches it. It now expects a walk for every access to that page, and no
-  fence is tested against such a guest page at the top level.
+  caches it. It now expects a walk for every access to that page.
+  ``top_guest_512g_fence`` fences such guest pages (both leaves at level 3,
+  and a level-3 G-stage leaf under vsatp Bare) with HFENCE.VVMA,
+  HFENCE.GVMA and the HINVAL forms at another 1 GiB part of the page, at
+  five offsets from the last read of a load in flight, and every load
+  after the acknowledgment walks and gets the new translation. The fences
+  come from the cluster's own cores only, and no load in flight is
+  squashed.
 - The key match of a scope in the slice answer's arrival cycle now feeds
   the retry pick of the next cycle, and the walk result's match feeds it
   too. Synthesis has not been run on this change.
