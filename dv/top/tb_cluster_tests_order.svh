@@ -152,7 +152,11 @@
   // page is held by the slices but not by core 0's L1. Core 3 keeps the
   // slices sweeping with fences of its own ASID, which touch no load of core
   // 0, and core 2 sends address fences into core 0's 512 GiB region under
-  // core 0's ASID, which touch every load and remove none of its pages.
+  // core 0's ASID, which touch every load and remove none of its pages. In
+  // the last two passes up to seven younger loads go first, a sweep starts
+  // just before each round and core 1 (and core 2 while it sends no fences)
+  // loads pages of its own from the slices, so the windows of a sweep are
+  // shared.
   int          order_sweep_gap;
   int          order_touch_gap;
   longint      order_sweep_next;
@@ -164,6 +168,8 @@
   int unsigned order_touched;
   int unsigned order_past_program;
   longint      order_margin = -1000000;
+  longint      order_program_margin = -1000000;
+  bit          order_sync;
 
   task automatic order_tick(int cycles = 1);
     repeat (cycles) begin
@@ -200,14 +206,20 @@
     order_tick(20);
   endtask
 
-  // Every page of core 0 once, so the slices hold all of them and the DTLB
-  // only the last ones
+  // Every page of cores 0 to 2 once, so the slices hold all of them and
+  // the DTLBs only the last ones
   task automatic order_warm();
-    tb_core cm = env.cores[0];
-    for (int i = 0; i < cm.pages.size(); i += 8) begin
-      tb_instr last;
-      for (int j = 0; j < 8; j++) last = cm.alloc_mem(cm.pages[i + j].va, AccLoad);
-      order_wait(last, 1);
+    longint start = cycle;
+    for (int c = 1; c < 3; c++) env.cores[c].random_on = 0;
+    while (!env.cores[1].idle() || !env.cores[2].idle()) begin
+      if (cycle - start > 3000) $fatal(1, "l2 order: cores 1 and 2 still busy after 3000 cycles");
+      order_tick();
+    end
+    for (int i = 0; i < env.cores[0].pages.size(); i += 8) begin
+      tb_instr last [3];
+      for (int c = 0; c < 3; c++)
+        for (int j = 0; j < 8; j++) last[c] = env.cores[c].alloc_mem(env.cores[c].pages[i + j].va, AccLoad);
+      for (int c = 0; c < 3; c++) order_wait(last[c], 1);
     end
     order_idle();
     order_next_page = 0;
@@ -221,6 +233,7 @@
     int     c   = 0;
     longint start;
     longint bound;
+    longint program_bound;
     if (older.path != PathL2) return;
     foreach (young[i])
       if (young[i].accept_cycle < older.accept_cycle && young[i].missed &&
@@ -237,9 +250,12 @@
     if (env.vpn_slice[0].exists(vpn) &&
         env.l2_bound.swept(env.vpn_slice[0][vpn], older.accept_cycle, older.answer_cycle))
       order_swept++;
-    bound = tb_l2_bound::limit(L2RuleTouching, start, n, c);
+    bound         = tb_l2_bound::limit(L2RuleTouching, start, n, c);
+    program_bound = tb_l2_bound::limit(L2RuleTouching, start, 0, c);
     if (older.answer_cycle - bound > order_margin) order_margin = older.answer_cycle - bound;
-    if (older.answer_cycle > tb_l2_bound::limit(L2RuleTouching, start, 0, c)) order_past_program++;
+    if (older.answer_cycle - program_bound > order_program_margin)
+      order_program_margin = older.answer_cycle - program_bound;
+    if (older.answer_cycle > program_bound) order_past_program++;
     if (older.answer_cycle > bound)
       fail($sformatf("l2 order: ROB %0d va %h accepted at %0d behind %0d younger loads, T %0d, c %0d, answered from L2 at %0d, bound %0d",
                      older.rob, older.req.va, older.accept_cycle, n, start, c, older.answer_cycle, bound));
@@ -252,6 +268,11 @@
     tb_instr head = cm.alloc_nop();
     tb_instr older;
     tb_instr young [$];
+    if (order_sync) begin
+      tb_instr sweep = env.cores[3].alloc_fence(1, 0, 0, env.asids[3]);
+      order_wait(sweep, 0);
+      order_tick(10);
+    end
     head.hold   = 1;
     older       = cm.alloc_mem(cm.pages[order_next_page++].va + 64'h10, AccLoad);
     older.defer = 1;
@@ -268,14 +289,27 @@
   endtask
 
   task automatic test_l2_order();
-    tb_core cm = env.cores[0];
-    int     sweep_gaps [3] = '{250, 120, 400};
-    int     touch_gaps [3] = '{60, 0, 35};
+    int     sweep_gaps [5] = '{250, 120, 400, 0, 0};
+    int     touch_gaps [5] = '{60, 0, 35, 0, 60};
+    int     fewest [5] = '{1, 1, 1, 5, 5};
+    int     most [5] = '{3, 3, 3, 7, 7};
     int     delays [10] = '{0, 1, 2, 3, 5, 8, 12, 16, 24, 32};
     int unsigned bench_before;
     env.setup_contexts();
-    cm.csr.mstatus_sum = 1;
-    for (int i = 0; i < 200; i++) cm.pages.push_back('{new_page(0, PteLeafRw), 0});
+    for (int c = 0; c < 3; c++)
+      for (int i = 0; i < 200; i++) env.cores[c].pages.push_back('{new_page(c, PteLeafRw), 0});
+    for (int c = 1; c < 3; c++) begin
+      tb_core cm = env.cores[c];
+      cm.store_pct   = 0;
+      cm.fetch_pct   = 0;
+      cm.machine_pct = 0;
+      cm.user_pct    = 0;
+      cm.odd_va_pct  = 0;
+      cm.branch_pct  = 2;
+      cm.nop_pct     = 5;
+      cm.trap_pct    = 0;
+      cm.page_window = 200;
+    end
     reset_cluster();
     axi_latency(30, 50);
     tick(4);
@@ -289,16 +323,19 @@
       order_touch_gap  = touch_gaps[pass];
       order_sweep_next = cycle;
       order_touch_next = cycle + 7;
-      for (int younger = 1; younger <= 3; younger++)
-        foreach (delays[d]) order_round(younger, delays[d]);
+      env.cores[1].random_on = pass >= 3;
+      env.cores[2].random_on = pass == 3;
+      order_sync             = pass >= 3;
+      for (int younger = fewest[pass]; younger <= most[pass]; younger++)
+        for (int d = 0; d < $size(delays); d += pass >= 3 ? 2 : 1) order_round(younger, delays[d]);
     end
     order_sweep_gap = 0;
     order_touch_gap = 0;
     drain();
     env.l2_bound.check_all();
-    $display("l2 order: %0d older loads answered from L2 behind younger loads accepted earlier (%0d by the bench), %0d of them during a sweep of their slice, %0d with a touching fence in flight, %0d past the bound with n counted in program order; closest to the bound %0d cycles",
+    $display("l2 order: %0d older loads answered from L2 behind younger loads accepted earlier (%0d by the bench), %0d of them during a sweep of their slice, %0d with a touching fence in flight, %0d past the bound with n counted in program order (closest %0d cycles); closest to the bound %0d cycles",
              order_built, env.l2_bound.out_of_order - bench_before, order_swept, order_touched,
-             order_past_program, order_margin);
+             order_past_program, order_program_margin, order_margin);
     require(order_built >= 20, "too few older loads were answered from L2 behind younger ones");
     require(env.l2_bound.out_of_order > bench_before, "the bench saw no L2 answer behind a younger request");
     require(order_swept > 0, "no older load waited at a sweeping slice");
