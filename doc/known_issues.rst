@@ -132,11 +132,11 @@ Weaknesses
   issued within two cycles of the leaf's R beat do that, so in 74 rounds
   16 loads are answered this way, at T+8 to T+14, at least 200 cycles
   inside the bound. ``top_l2_order`` builds an older load accepted behind
-  one to three younger ones under sweeps and touching fences (58 answers,
-  at least 148 cycles inside the bound). None of them would have missed the
-  bound with n counted in program order, so the case that made the
-  specification count n in acceptance order is still shown only by
-  ``top_sweep_bound``.
+  one to seven younger ones under sweeps and touching fences (81 answers,
+  at least 160 cycles inside the bound). None of them would have missed the
+  bound with n counted in program order either (the closest came 24 cycles
+  inside it), so the case that made the specification count n in
+  acceptance order is still shown only by ``top_sweep_bound``.
 - The bench holds every L2 answer to 8 + 2k from its acceptance, also one
   timed from a lookup after a walk, for which the interface specification
   (Fences, L2 answers under fences) gives the latency of a walk answer. The
