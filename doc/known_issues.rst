@@ -8,14 +8,6 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-- ``formal_core_tlb_squash_3``: the fence queue's own assertion
-  ``a_count_matches`` of ``gdt_fence_slot`` (count and valid bits disagree)
-  fires under the random driver of the core TLB harness. The row was added
-  for coverage under Verilator, where it passes, and the harness's random
-  streams moved when the epoch task was added to it. It is the same
-  assertion that seeds 2 and 12 of that driver trip (Weaknesses). The
-  harness does not require fences to arrive in ROB order, so the trace may
-  be one that no core can make, and it has not been analysed.
 - ``formal_core_tlb_7``: fails under Verilator only, in the coverage runs.
   The stream Verilator draws from seed 7 answers the tracked ROB index once
   in 20,000 cycles and never squashes it while it is live, so the row's
@@ -176,12 +168,12 @@ Weaknesses
   unchanged outputs can show them. Bug 13 (the other check of bug 7's pair)
   is caught by ``formal_core_tlb_stale_9``, and bug 14 (the other check of
   bug 8's pair) by ``top_epoch_window``. Bug 11's line is gone.
-- The random driver of the core TLB harness (``tb_core_tlb_fv``) trips the
-  fence queue's own assertion ``a_count_matches`` (count and valid bits
-  disagree) with seed 12 of the seeds 9 to 17 tried. No assumption of the
-  harness fails, but the assumptions do not require fences to arrive in ROB
-  order, so the trace may be one that no core can make. The rows use seeds
-  7 and 8, which pass, and the cause has not been analysed.
+- The fence queue of the core TLB relies on fences arriving in program
+  order (interface specification, Fences) and does not check it at its
+  port. A core that broke the rule would show only once a squash split the
+  queue, through ``a_count_matches``. The core TLB harness checks the order
+  in its simulation rows (``a_fence_order``), and its proofs leave the order
+  free.
 - The slice answer probe of the cluster bench counts a refill answer as an
   L2 hit when a slice hit for its page came in the cycle before. A dropped
   slice hit whose refill cycle a walk answer of the same page takes would be
@@ -189,11 +181,6 @@ Weaknesses
 - ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
   about 45,000 cycles, and took 56 CPU seconds on one simulator thread, one
   of the two slowest rows of ``make test``.
-- The random driver of the core TLB harness (``tb_core_tlb_fv``) breaks its
-  own reset rule ``f_retire_start`` in the simulator on seeds 2, 5 and 6, and
-  on seed 2 the fence slot's ``a_count_matches`` fails 9,765 time units
-  later. Verilator passes the same seeds. The rows use seeds 3, 7 and 8,
-  which do not show it, and the failure was not looked into.
 - When three shadow inserts arrive within two cycles, the walk insert is
   dropped. Only performance is lost, because the shadow buffer is a cache.
 - A full shadow buffer with a wrong-path burst leaves the same translations

@@ -290,6 +290,36 @@ module gdt_core_tlb_fv
     end
   end
 
+  // Fence order bound
+  // A new fence must be younger than the last fence taken. Once a squash
+  // covers that fence, it must be younger than the squash index instead,
+  // because the instructions up to that index kept their place in program
+  // order. The bound lapses when the retire pointer passes it.
+  rob_idx_t fence_bound_q;
+  logic     fence_bound_live_q;
+  logic     fence_bound_live;
+  logic     fence_accept;
+  logic     fence_in_order;
+
+  assign fence_accept     = accept && is_fence(req.access) &&
+                            !(squash_valid_i && rob_squashed(req.rob, squash_idx_i, retire_ptr_i));
+  assign fence_bound_live = fence_bound_live_q && !rob_retired(fence_bound_q, retire_ptr_i);
+  assign fence_in_order   = !fence_bound_live || rob_older(fence_bound_q, req.rob, retire_ptr_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_bound_q      <= '0;
+      fence_bound_live_q <= 1'b0;
+    end else if (fence_accept) begin
+      fence_bound_q      <= req.rob;
+      fence_bound_live_q <= 1'b1;
+    end else if (!fence_bound_live) begin
+      fence_bound_live_q <= 1'b0;
+    end else if (squash_valid_i && rob_squashed(fence_bound_q, squash_idx_i, retire_ptr_i)) begin
+      fence_bound_q <= squash_idx_i;
+    end
+  end
+
   // Epoch of the groups, which the engine numbers in order
   epoch_t epoch_q;
 
@@ -354,6 +384,14 @@ module gdt_core_tlb_fv
     inv_flit.epoch == epoch_t'(epoch_q + 1));
   f_inv_acked : assume property (@(posedge clk_i)
     !rst_ni || !inv_valid_i || !inv_flit.last || !ack_valid || ack_ready_i);
+
+  // Fences come in program order (interface specification, Fences), and the
+  // fence queue relies on it, because a squash may then only drop its young
+  // end. The proofs leave the order free, which only adds behaviour.
+`ifndef FORMAL
+  a_fence_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_accept |-> fence_in_order);
+`endif
 
   // Prompt environment: the slice admits every lookup, every walk is
   // answered WalkLatency cycles after its request, fences finish within
@@ -809,10 +847,11 @@ module tb_core_tlb_fv
     int unsigned step;
     int unsigned free_step;
 
-    // Retire pointer, never past a request still waiting
+    // Retire pointer, never past a request still waiting, and at zero in reset
     free_step = 0;
     while (free_step < 3 && !u_harness.outstanding_q[free_step]) free_step++;
     step = chance(25) ? $urandom_range(free_step) : 0;
+    if (!u_harness.rst_ni) step = 0;
     retire_ptr = rob_idx_t'(retire_ptr + step);
 
     // Squash
@@ -837,6 +876,11 @@ module tb_core_tlb_fv
     req.rs1_zero  = chance(50);
     req.rs2_zero  = chance(50);
     if (Prompt && req.access == AccSfenceVma) req.access = AccLoad;
+    if (is_fence(req.access) && u_harness.fence_bound_live_q &&
+        !rob_retired(u_harness.fence_bound_q, retire_ptr) &&
+        !rob_older(u_harness.fence_bound_q, candidate, retire_ptr)) begin
+      req.access = AccLoad;  // fences in program order (interface specification, Fences)
+    end
     req_valid = chance(60) && age < 16 && !u_harness.outstanding_q[age + step];
 
     // Slice answers exactly five cycles after each admit
