@@ -8,11 +8,7 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-- ``formal_core_tlb_7``: fails under Verilator only, in the coverage runs.
-  The stream Verilator draws from seed 7 answers the tracked ROB index once
-  in 20,000 cycles and never squashes it while it is live, so the row's
-  check of its own reach fails and its cover points ``c_squash_live`` and
-  ``c_promotion_after_squash`` count nothing. It passes in the simulator.
+None at present.
 
 Missed targets
 --------------

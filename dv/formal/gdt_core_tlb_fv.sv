@@ -750,8 +750,9 @@ module tb_core_tlb_fv
   parameter bit StaleInsert = 1'b0  // replays the stale walk insert, round after round
 );
 
-  localparam int unsigned SimCycles = 20000;
-  localparam int unsigned Pages     = 6;
+  localparam int unsigned SimCycles   = 20000;
+  localparam int unsigned TopupCycles = 4000;   // directed top-up after the random phase, at most
+  localparam int unsigned Pages       = 6;
 
   logic       clk;
   ctrl_t      ctrl;
@@ -836,9 +837,28 @@ module tb_core_tlb_fv
   int unsigned cycle;
   int unsigned answers;
   int unsigned squashes_live;
+  int unsigned squash_promotions;
   int unsigned promotions;
   int unsigned longest;
   int unsigned stale_inserts;
+
+  // Directed top-up
+  // The random phase may never squash the tracked index while it is live,
+  // depending on the simulator's random stream. The top-up then lets every
+  // outstanding request finish, so that no fence holds the port, and brings
+  // the retire pointer up to the tracked index. It squashes a load at that
+  // index in the cycle after its acceptance and runs random traffic on the
+  // other indices until a promotion follows the squash.
+  typedef enum int unsigned {
+    TopupDrain,
+    TopupLookup,
+    TopupSquash,
+    TopupPromote
+  } topup_stage_e;
+
+  logic         topup;
+  topup_stage_e topup_stage;
+  int unsigned  topup_cycles;
 
   // Stimulus for the next cycle, drawn on the falling edge
   always @(negedge clk) begin
@@ -926,6 +946,58 @@ module tb_core_tlb_fv
     inv_flit.scope.vpn   = vpn_t'($urandom_range(Pages - 1));
 
     if (StaleInsert) stale_round_stimulus();
+    if (topup) topup_stimulus(step, free_step);
+  end
+
+  // Top-up stimulus
+  task automatic topup_stimulus(input int unsigned step, input int unsigned free_step);
+    rob_idx_t previous;
+    previous = rob_idx_t'(retire_ptr - step);
+    case (topup_stage)
+      TopupDrain: begin
+        req_valid    = 1'b0;
+        squash_valid = 1'b0;
+        retire_ptr   = previous;
+        if (u_harness.outstanding_q != '0 || rob_age(track_rob, previous) >= 16) begin
+          retire_ptr = rob_idx_t'(previous + free_step);
+        end
+      end
+      TopupLookup: begin
+        squash_valid = 1'b0;
+        retire_ptr   = previous;
+        req          = '0;
+        req.va       = random_va();
+        req.access   = AccLoad;
+        req.priv     = PrivS;
+        req.rob      = track_rob;
+        req_valid    = 1'b1;
+      end
+      TopupSquash: begin
+        req_valid    = 1'b0;
+        retire_ptr   = previous;
+        squash_valid = 1'b1;
+        squash_idx   = rob_idx_t'(track_rob - 1);
+      end
+      default: if (req.rob == track_rob) req_valid = 1'b0;
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (!u_harness.rst_ni || !topup) begin
+      topup_stage <= TopupDrain;
+    end else begin
+      topup_cycles <= topup_cycles + 1;
+      case (topup_stage)
+        TopupDrain: begin
+          if (u_harness.outstanding_q == '0 && rob_age(track_rob, retire_ptr) < 16) begin
+            topup_stage <= TopupLookup;
+          end
+        end
+        TopupLookup: if (u_harness.track_accept) topup_stage <= TopupSquash;
+        TopupSquash: topup_stage <= TopupPromote;
+        default: ;
+      endcase
+    end
   end
 
   // Stale walk insert, as in the proof's counterexample
@@ -1068,6 +1140,11 @@ module tb_core_tlb_fv
       end
       if (u_harness.track_live_q && u_harness.squash_covers_track) squashes_live <= squashes_live + 1;
       if (u_harness.u_dut.u_shadow.prm_load) promotions <= promotions + 1;
+      if (u_harness.squashed_track_q &&
+          (u_harness.u_dut.u_shadow.prm_load || u_harness.u_dut.itlb_ins_valid ||
+           u_harness.u_dut.dtlb_ins_valid)) begin
+        squash_promotions <= squash_promotions + 1;
+      end
       if (u_harness.walk_insert_stale) stale_inserts <= stale_inserts + 1;
     end
   end
@@ -1076,6 +1153,9 @@ module tb_core_tlb_fv
     cycle         = 0;
     answers       = 0;
     squashes_live = 0;
+    topup         = 1'b0;
+    topup_cycles  = 0;
+    squash_promotions = 0;
     promotions    = 0;
     longest       = 0;
     stale_inserts = 0;
@@ -1101,14 +1181,21 @@ module tb_core_tlb_fv
     inv_flit      = '0;
     ack_ready     = 1'b0;
     wait (cycle == SimCycles);
-    $display("tracked index %0d: %0d answers, the slowest after %0d cycles, %0d squashes of a live request, %0d slice records, %0d stale walk inserts",
-             track_rob, answers, longest, squashes_live, promotions, stale_inserts);
+    if (!Prompt && !StaleInsert && (squashes_live == 0 || squash_promotions == 0)) begin
+      topup = 1'b1;
+      wait ((squashes_live != 0 && squash_promotions != 0) || topup_cycles == TopupCycles);
+      topup = 1'b0;
+      $display("directed top-up: %0d cycles", topup_cycles);
+    end
+    $display("tracked index %0d: %0d answers, the slowest after %0d cycles, %0d squashes of a live request, %0d promotions after its squash, %0d slice records, %0d stale walk inserts",
+             track_rob, answers, longest, squashes_live, squash_promotions, promotions, stale_inserts);
     if (StaleInsert) begin
       $display("%0d rounds of a walk result beside a slice hit", stale_rounds);
       if (stale_inserts < stale_rounds / 2) $error("too few walk inserts reached the shadow buffer stale");
     end else begin
       if (answers == 0) $error("the tracked index was never answered");
       if (!Prompt && squashes_live == 0) $error("the tracked index was never squashed while live");
+      if (!Prompt && squash_promotions == 0) $error("nothing was promoted after a squash of the tracked index");
     end
     if (promotions == 0) $error("nothing was promoted");
     $display("TEST PASSED");
