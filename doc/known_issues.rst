@@ -120,10 +120,14 @@ Weaknesses
   ``top_random_4core_shared`` and ``top_squash_nested_random``.
 - A request to a 512 GiB page always waits for a walk, because such a
   translation is never cached. The ``fence_arrays`` proof has no 512 GiB
-  leaf. ``top_nested_fault_hits`` had kept expecting L1 and L2 hits for a
-  guest page with both leaves at level 3, and failed on the RTL that never
-  caches it. It now expects a walk for every access to that page, and no
-  fence is tested against such a guest page at the top level.
+  leaf and cannot have one, because its inputs are shadow inserts, whose
+  level stops at 1 GiB, and the miss handler keeps such a leaf out of the
+  shadow buffer. The ``fence_miss`` proof drives walk results from 512 GiB
+  leaves freely and checks that none becomes a shadow insert
+  (``f_huge_uncached``). ``top_nested_fault_hits`` had kept expecting L1 and
+  L2 hits for a guest page with both leaves at level 3, and failed on the
+  RTL that never caches it. It now expects a walk for every access to that
+  page, and no fence is tested against such a guest page at the top level.
 - The key match of a scope in the slice answer's arrival cycle now feeds
   the retry pick of the next cycle, and the walk result's match feeds it
   too. Synthesis has not been run on this change.

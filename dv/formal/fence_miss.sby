@@ -1,10 +1,11 @@
 # Miss handler at a fence: from the cycle after the leaf applies a symbolic
 # scope, no refill answer and no miss entry carries a translation that the
 # scope covers from an older epoch, and a shadow insert that does still
-# carries its old epoch. The drop task checks that a slice answer is dropped
-# exactly for a covering scope in A+1 to A+5 or an epoch older than the
-# leaf's after A, and a walk result exactly when it is marked, stale or
-# covered in its arrival cycle.
+# carries its old epoch. No walk result from a 512 GiB leaf becomes a shadow
+# insert. The drop task checks that a slice answer is dropped exactly for a
+# covering scope in A+1 to A+5 or an epoch older than the leaf's after A, and
+# a walk result exactly when it is marked, stale or covered in its arrival
+# cycle.
 [tasks]
 bmc base safe
 wrap bmc start250 safe
@@ -37,7 +38,7 @@ prep -top gdt_fence_miss_fv
 memory_map
 opt -fast
 safe: chformal -assert -remove c:*f_slice_drop* c:*f_walk_drop*
-droponly: chformal -assert -remove c:*f_entries_clean* c:*f_refill_clean* c:*f_insert_stale*
+droponly: chformal -assert -remove c:*f_entries_clean* c:*f_refill_clean* c:*f_insert_stale* c:*f_huge_uncached*
 
 [files]
 ../../rtl/pkg/gdt_pkg.sv

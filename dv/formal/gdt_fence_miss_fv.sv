@@ -4,7 +4,8 @@
 // that S covers and that carry an epoch older than E are marked in the top
 // PPN bit. From the cycle after the leaf applies S, no refill answer may
 // carry a marked translation, no miss entry may hold one, and a marked
-// shadow insert must still carry its old epoch.
+// shadow insert must still carry its old epoch. A walk result from a 512 GiB
+// leaf never becomes a shadow insert.
 module gdt_fence_miss_fv
   import gdt_pkg::*;
   import gdt_xlate_pkg::*;
@@ -31,6 +32,7 @@ module gdt_fence_miss_fv
   input  logic [MaxMissEntries-1:0] walk_targets_i,
   input  logic        walk_dropped_i,
   input  logic        walk_fault_i,
+  input  logic        walk_huge_i,         // from a 512 GiB leaf
   input  tlb_entry_t  walk_entry_i,
   input  logic [4:0]  walk_epoch_offset_i,
   input  logic        inv_valid_i,
@@ -47,6 +49,7 @@ module gdt_fence_miss_fv
   localparam int unsigned SliceLatency = 5;
   localparam int unsigned EpochSpread  = 16;
   localparam int unsigned Mark         = PpnWidth - 1;
+  localparam int unsigned Huge         = PpnWidth - 2;  // tags a 512 GiB leaf's translation
 
   `include "gdt_fv_reset.svh"
 
@@ -145,6 +148,8 @@ module gdt_fence_miss_fv
     walk_rsp.cause      = walk_fault_i ? CauseLoadPage : CauseNone;
     walk_rsp.entry      = narrow_entry(walk_entry_i, walk_epoch, fence_scope, fence_epoch_i);
     walk_rsp.epoch      = walk_epoch;
+    walk_rsp.huge_leaf  = walk_huge_i;
+    walk_rsp.entry.ppn[Huge] = walk_huge_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -386,6 +391,14 @@ module gdt_fence_miss_fv
   f_insert_stale : assert property (@(posedge clk_i)
     !rst_ni || !insert_current);
 
+  // 512 GiB leaves are never cached
+  logic insert_huge;
+
+  assign insert_huge = shadow_ins_valid && shadow_ins.entry.ppn[Huge];
+
+  f_huge_uncached : assert property (@(posedge clk_i)
+    !rst_ni || !insert_huge);
+
 `ifndef FORMAL
   a_entries_clean : assert property (@(posedge clk_i) disable iff (!rst_ni)
     applied_q |-> entry_marked == '0);
@@ -394,6 +407,8 @@ module gdt_fence_miss_fv
     !refill.pa[PaWidth-1]);
   a_insert_stale : assert property (@(posedge clk_i) disable iff (!rst_ni)
     shadow_ins_valid && marked(shadow_ins.entry) |-> epoch_stale(shadow_ins.epoch, fence_epoch_i));
+  a_huge_uncached : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    shadow_ins_valid |-> !shadow_ins.entry.ppn[Huge]);
 `endif
 
   c_marked_entry : cover property (@(posedge clk_i)
@@ -404,6 +419,9 @@ module gdt_fence_miss_fv
     rst_ni && applied_q && refill_valid && !refill.fence_ack && refill.cause == CauseNone);
   c_insert_after : cover property (@(posedge clk_i)
     rst_ni && applied_q && shadow_ins_valid && scope_match(fence_scope, shadow_ins.entry));
+  c_huge_answer : cover property (@(posedge clk_i)
+    rst_ni && refill_valid && !refill.fence_ack && refill.cause == CauseNone &&
+    refill.pa[PaWidth-2]);
 
   // an answer kept past scopes in its window, and one dropped by a covering scope
   logic [SliceLatency-1:0] admit_scoped_q;
@@ -453,6 +471,7 @@ module tb_fence_miss_fv;
   logic [MaxMissEntries-1:0] walk_targets;
   logic                      walk_dropped;
   logic                      walk_fault;
+  logic                      walk_huge;
   tlb_entry_t                walk_entry;
   logic [4:0]                walk_epoch_offset;
   logic                      inv_valid;
@@ -484,6 +503,7 @@ module tb_fence_miss_fv;
     .walk_targets_i     (walk_targets),
     .walk_dropped_i     (walk_dropped),
     .walk_fault_i       (walk_fault),
+    .walk_huge_i        (walk_huge),
     .walk_entry_i       (walk_entry),
     .walk_epoch_offset_i(walk_epoch_offset),
     .inv_valid_i        (inv_valid),
@@ -575,6 +595,10 @@ module tb_fence_miss_fv;
     inv_kind          = scope_kind_e'($urandom_range(int'(ScopeGpa)));
     inv_page          = 3'($urandom);
     inv_tags          = 3'($urandom);
+
+    // The walker reports a 512 GiB leaf at the 1 GiB level
+    walk_huge         = chance(10);
+    if (walk_huge) walk_entry.level = Level1G;
   end
 
   // A miss that would reuse a waiting ROB index or that this cycle's squash
