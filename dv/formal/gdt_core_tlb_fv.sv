@@ -290,6 +290,36 @@ module gdt_core_tlb_fv
     end
   end
 
+  // Fence order bound
+  // A new fence must be younger than the last fence taken. Once a squash
+  // covers that fence, it must be younger than the squash index instead,
+  // because the instructions up to that index kept their place in program
+  // order. The bound lapses when the retire pointer passes it.
+  rob_idx_t fence_bound_q;
+  logic     fence_bound_live_q;
+  logic     fence_bound_live;
+  logic     fence_accept;
+  logic     fence_in_order;
+
+  assign fence_accept     = accept && is_fence(req.access) &&
+                            !(squash_valid_i && rob_squashed(req.rob, squash_idx_i, retire_ptr_i));
+  assign fence_bound_live = fence_bound_live_q && !rob_retired(fence_bound_q, retire_ptr_i);
+  assign fence_in_order   = !fence_bound_live || rob_older(fence_bound_q, req.rob, retire_ptr_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_bound_q      <= '0;
+      fence_bound_live_q <= 1'b0;
+    end else if (fence_accept) begin
+      fence_bound_q      <= req.rob;
+      fence_bound_live_q <= 1'b1;
+    end else if (!fence_bound_live) begin
+      fence_bound_live_q <= 1'b0;
+    end else if (squash_valid_i && rob_squashed(fence_bound_q, squash_idx_i, retire_ptr_i)) begin
+      fence_bound_q <= squash_idx_i;
+    end
+  end
+
   // Epoch of the groups, which the engine numbers in order
   epoch_t epoch_q;
 
@@ -354,6 +384,14 @@ module gdt_core_tlb_fv
     inv_flit.epoch == epoch_t'(epoch_q + 1));
   f_inv_acked : assume property (@(posedge clk_i)
     !rst_ni || !inv_valid_i || !inv_flit.last || !ack_valid || ack_ready_i);
+
+  // Fences come in program order (interface specification, Fences), and the
+  // fence queue relies on it, because a squash may then only drop its young
+  // end. The proofs leave the order free, which only adds behaviour.
+`ifndef FORMAL
+  a_fence_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_accept |-> fence_in_order);
+`endif
 
   // Prompt environment: the slice admits every lookup, every walk is
   // answered WalkLatency cycles after its request, fences finish within
@@ -712,8 +750,9 @@ module tb_core_tlb_fv
   parameter bit StaleInsert = 1'b0  // replays the stale walk insert, round after round
 );
 
-  localparam int unsigned SimCycles = 20000;
-  localparam int unsigned Pages     = 6;
+  localparam int unsigned SimCycles   = 20000;
+  localparam int unsigned TopupCycles = 4000;   // directed top-up after the random phase, at most
+  localparam int unsigned Pages       = 6;
 
   logic       clk;
   ctrl_t      ctrl;
@@ -798,9 +837,28 @@ module tb_core_tlb_fv
   int unsigned cycle;
   int unsigned answers;
   int unsigned squashes_live;
+  int unsigned squash_promotions;
   int unsigned promotions;
   int unsigned longest;
   int unsigned stale_inserts;
+
+  // Directed top-up
+  // The random phase may never squash the tracked index while it is live,
+  // depending on the simulator's random stream. The top-up then lets every
+  // outstanding request finish, so that no fence holds the port, and brings
+  // the retire pointer up to the tracked index. It squashes a load at that
+  // index in the cycle after its acceptance and runs random traffic on the
+  // other indices until a promotion follows the squash.
+  typedef enum int unsigned {
+    TopupDrain,
+    TopupLookup,
+    TopupSquash,
+    TopupPromote
+  } topup_stage_e;
+
+  logic         topup;
+  topup_stage_e topup_stage;
+  int unsigned  topup_cycles;
 
   // Stimulus for the next cycle, drawn on the falling edge
   always @(negedge clk) begin
@@ -809,10 +867,11 @@ module tb_core_tlb_fv
     int unsigned step;
     int unsigned free_step;
 
-    // Retire pointer, never past a request still waiting
+    // Retire pointer, never past a request still waiting, and at zero in reset
     free_step = 0;
     while (free_step < 3 && !u_harness.outstanding_q[free_step]) free_step++;
     step = chance(25) ? $urandom_range(free_step) : 0;
+    if (!u_harness.rst_ni) step = 0;
     retire_ptr = rob_idx_t'(retire_ptr + step);
 
     // Squash
@@ -837,6 +896,11 @@ module tb_core_tlb_fv
     req.rs1_zero  = chance(50);
     req.rs2_zero  = chance(50);
     if (Prompt && req.access == AccSfenceVma) req.access = AccLoad;
+    if (is_fence(req.access) && u_harness.fence_bound_live_q &&
+        !rob_retired(u_harness.fence_bound_q, retire_ptr) &&
+        !rob_older(u_harness.fence_bound_q, candidate, retire_ptr)) begin
+      req.access = AccLoad;  // fences in program order (interface specification, Fences)
+    end
     req_valid = chance(60) && age < 16 && !u_harness.outstanding_q[age + step];
 
     // Slice answers exactly five cycles after each admit
@@ -882,6 +946,58 @@ module tb_core_tlb_fv
     inv_flit.scope.vpn   = vpn_t'($urandom_range(Pages - 1));
 
     if (StaleInsert) stale_round_stimulus();
+    if (topup) topup_stimulus(step, free_step);
+  end
+
+  // Top-up stimulus
+  task automatic topup_stimulus(input int unsigned step, input int unsigned free_step);
+    rob_idx_t previous;
+    previous = rob_idx_t'(retire_ptr - step);
+    case (topup_stage)
+      TopupDrain: begin
+        req_valid    = 1'b0;
+        squash_valid = 1'b0;
+        retire_ptr   = previous;
+        if (u_harness.outstanding_q != '0 || rob_age(track_rob, previous) >= 16) begin
+          retire_ptr = rob_idx_t'(previous + free_step);
+        end
+      end
+      TopupLookup: begin
+        squash_valid = 1'b0;
+        retire_ptr   = previous;
+        req          = '0;
+        req.va       = random_va();
+        req.access   = AccLoad;
+        req.priv     = PrivS;
+        req.rob      = track_rob;
+        req_valid    = 1'b1;
+      end
+      TopupSquash: begin
+        req_valid    = 1'b0;
+        retire_ptr   = previous;
+        squash_valid = 1'b1;
+        squash_idx   = rob_idx_t'(track_rob - 1);
+      end
+      default: if (req.rob == track_rob) req_valid = 1'b0;
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (!u_harness.rst_ni || !topup) begin
+      topup_stage <= TopupDrain;
+    end else begin
+      topup_cycles <= topup_cycles + 1;
+      case (topup_stage)
+        TopupDrain: begin
+          if (u_harness.outstanding_q == '0 && rob_age(track_rob, retire_ptr) < 16) begin
+            topup_stage <= TopupLookup;
+          end
+        end
+        TopupLookup: if (u_harness.track_accept) topup_stage <= TopupSquash;
+        TopupSquash: topup_stage <= TopupPromote;
+        default: ;
+      endcase
+    end
   end
 
   // Stale walk insert, as in the proof's counterexample
@@ -1024,6 +1140,11 @@ module tb_core_tlb_fv
       end
       if (u_harness.track_live_q && u_harness.squash_covers_track) squashes_live <= squashes_live + 1;
       if (u_harness.u_dut.u_shadow.prm_load) promotions <= promotions + 1;
+      if (u_harness.squashed_track_q &&
+          (u_harness.u_dut.u_shadow.prm_load || u_harness.u_dut.itlb_ins_valid ||
+           u_harness.u_dut.dtlb_ins_valid)) begin
+        squash_promotions <= squash_promotions + 1;
+      end
       if (u_harness.walk_insert_stale) stale_inserts <= stale_inserts + 1;
     end
   end
@@ -1032,6 +1153,9 @@ module tb_core_tlb_fv
     cycle         = 0;
     answers       = 0;
     squashes_live = 0;
+    topup         = 1'b0;
+    topup_cycles  = 0;
+    squash_promotions = 0;
     promotions    = 0;
     longest       = 0;
     stale_inserts = 0;
@@ -1057,14 +1181,21 @@ module tb_core_tlb_fv
     inv_flit      = '0;
     ack_ready     = 1'b0;
     wait (cycle == SimCycles);
-    $display("tracked index %0d: %0d answers, the slowest after %0d cycles, %0d squashes of a live request, %0d slice records, %0d stale walk inserts",
-             track_rob, answers, longest, squashes_live, promotions, stale_inserts);
+    if (!Prompt && !StaleInsert && (squashes_live == 0 || squash_promotions == 0)) begin
+      topup = 1'b1;
+      wait ((squashes_live != 0 && squash_promotions != 0) || topup_cycles == TopupCycles);
+      topup = 1'b0;
+      $display("directed top-up: %0d cycles", topup_cycles);
+    end
+    $display("tracked index %0d: %0d answers, the slowest after %0d cycles, %0d squashes of a live request, %0d promotions after its squash, %0d slice records, %0d stale walk inserts",
+             track_rob, answers, longest, squashes_live, squash_promotions, promotions, stale_inserts);
     if (StaleInsert) begin
       $display("%0d rounds of a walk result beside a slice hit", stale_rounds);
       if (stale_inserts < stale_rounds / 2) $error("too few walk inserts reached the shadow buffer stale");
     end else begin
       if (answers == 0) $error("the tracked index was never answered");
       if (!Prompt && squashes_live == 0) $error("the tracked index was never squashed while live");
+      if (!Prompt && squash_promotions == 0) $error("nothing was promoted after a squash of the tracked index");
     end
     if (promotions == 0) $error("nothing was promoted");
     $display("TEST PASSED");
