@@ -273,6 +273,14 @@ module gdt_fence_slot
   a_sent_is_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sent_q |-> valid_q[head_q] && started_q[head_q]);
+  // A squash only pulls the tail back if fences arrive in program order
+  for (genvar i = 0; i < QueueDepth; i++) begin : g_assert_order
+    a_push_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push && valid_q[i] && !started_q[i] && !reach[i] |-> rob_older(
+      req_q[i].rob, rob_i, retire_ptr_i
+    ));
+  end
   a_no_answer_when_squashed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ack_valid_o |-> !(squash_valid_i && rob_squashed(
