@@ -391,7 +391,7 @@ module gdt_apb_regs
   ) |-> pready_o)
   else $error("APB wait state");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access && !pready_o |=> pready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && access && !pready_o |=> pready_o)
   else $error("APB transfer with more than one wait state");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access)

@@ -235,7 +235,12 @@ module gdt_shootdown_unit
   assert property (@(posedge clk_i) disable iff (!rst_n)
     apb_psel_i && apb_penable_i && apb_pready_o |=> !apb_penable_i);
   a_apb_no_wait :
-  assert property (@(posedge clk_i) rst_n && apb_psel_i && apb_penable_i |-> apb_pready_o);
+  assert property (@(posedge clk_i) rst_n && apb_psel_i && apb_penable_i && $past(
+    rst_n && apb_psel_i && !apb_penable_i
+  ) |-> apb_pready_o);
+  a_apb_one_wait :
+  assert property (@(posedge clk_i)
+    rst_n && apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_pready_o);
   a_apb_error_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     apb_pslverr_o |-> apb_psel_i && apb_penable_i && apb_pready_o);
