@@ -152,6 +152,7 @@ class tb_fabric;
   bit              mon_notice_due [NumClusters][NumClusters];  // the sender owes its notice
   bit              mon_synced [NumClusters][NumClusters];      // the receiver answered the sender's notice
   bit              mon_answer_due [NumClusters][NumClusters];  // the sender owes an answer
+  bit              mon_mask_set [NumClusters];                 // CLUSTER_MASK written since reset
   longint          mon_request_cycle [NumClusters][NumClusters][FabricTags];
   int unsigned     request_latency [int];
   int unsigned     requests_out [NumClusters];   // requests a port sent
@@ -200,6 +201,11 @@ class tb_fabric;
     foreach (present[p]) peer_synced[cluster][p] = 1;
   endfunction
 
+  // The test wrote CLUSTER_MASK of a port
+  function void note_mask(int port);
+    mon_mask_set[port] = 1;
+  endfunction
+
   function bit [15:0] mask_for(int cluster);
     bit [15:0] mask = '0;
     foreach (present[c]) if (present[c] && c != cluster) mask[c] = 1'b1;
@@ -230,6 +236,7 @@ class tb_fabric;
   // Monitor of the design's flits as they enter the fabric
   // ---------------------------------------------------------------------------
   function void port_reset(int cluster);
+    mon_mask_set[cluster] = 0;
     foreach (present[x]) begin
       mon_partial[cluster][x]    = 0;
       mon_answer_due[cluster][x] = 0;
@@ -252,7 +259,10 @@ class tb_fabric;
       unrouted++;
       return;
     end
-    if (mon_notice_due[sender][receiver] && flit.kind != FabNotice)
+    // A notice is due only once the mask names the receiver, and a notice
+    // from the receiver is answered before that
+    if (mon_notice_due[sender][receiver] && flit.kind != FabNotice &&
+        (mon_mask_set[sender] || flit.kind != FabAnswer))
       fail($sformatf("fabric: cluster %0d sent %s before its reset notice", sender, what));
     case (flit.kind)
       // a notice follows a reset or a mask bit being set, and the sender

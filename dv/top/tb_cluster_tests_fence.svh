@@ -576,6 +576,7 @@
     logic [31:0] status;
     longint      start = cycle;
     apb_write(RegClusterMask, 32'(fabric.mask_for(ClusterId)));
+    fabric.note_mask(ClusterId);
     do begin
       apb_read(RegFabricStatus, status);
       if (cycle - start > 400) begin

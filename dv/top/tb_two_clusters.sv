@@ -323,6 +323,7 @@ module tb_two_clusters;
   task automatic enable_broadcast();
     for (int k = 0; k < Clusters; k++) begin
       apb_write(k, 12'h00c, 32'(fabric.mask_for(ClusterIds[k])));
+      fabric.note_mask(ClusterIds[k]);
       apb_write(k, 12'h008, 32'h4);
       envs[k].remote_order = 1;
     end
@@ -494,6 +495,7 @@ module tb_two_clusters;
         reset_one(k, $urandom_range(6, 1));
         tick(3);
         apb_write(k, 12'h00c, 32'(fabric.mask_for(ClusterIds[k])));
+        fabric.note_mask(ClusterIds[k]);
         apb_write(k, 12'h008, 32'h4);
         random_on(k, 5);
       end
