@@ -22,6 +22,16 @@ Failing tests
   check of its own reach fails and its cover points ``c_squash_live`` and
   ``c_promotion_after_squash`` count nothing. It passes in the simulator.
 
+- ``top_reset_apb_first``: the design's own assertions fail on APB
+  transfers that the Registers document allows. A transfer whose setup
+  phase falls in the first or second cycle after ``rst_ni`` rises completes
+  in cycle 4, as the document says, with two or one wait states.
+  ``a_apb_no_wait`` of the shootdown unit fires on both, and the register
+  block's check of at most one wait state fires on the first. The data,
+  PSLVERR and completion cycle of every such transfer are right.
+- ``top_reset_apb_mid``: the same two assertions, on the same first
+  transfers after resets in mid-traffic. The bench's own checks pass.
+
 Missed targets
 --------------
 
@@ -201,6 +211,10 @@ Weaknesses
   their cycles and the L1, slice and walk-cache state are unchanged, but the
   shadow slots themselves differ, so the slot-by-slot comparison of the
   other squash tests would not hold in that case.
+- The Registers document gives no delay from an error event to its
+  ``ERR_STATUS`` bit. A stray R beat taken in cycle T is seen by a read
+  whose setup phase is in cycle T + 2 but not T + 1, so
+  ``top_reset_axi_first`` reads the bit four cycles after the beat.
 - The fabric reset rule (a cluster must not be reset again while its
   handshake is open) cannot be checked by the cluster. ``FABRIC_STATUS``
   shows the notices answered but not the answers this cluster still owes.

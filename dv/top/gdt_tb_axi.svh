@@ -33,6 +33,7 @@ class tb_axi_memory;
   int          spurious_pct = 0;
   bit          spurious_active;
   int unsigned spurious_sent;
+  longint      stray_taken = -1;   // cycle the last stray R or B beat was taken
 
   // knobs
   int          latency_min = 40;
@@ -217,6 +218,7 @@ class tb_axi_memory;
     if (spurious_active && vif.r_valid && vif.r_ready) begin
       spurious_active = 0;
       spurious_sent++;
+      stray_taken = cycle;
     end else if (r_active && r_atomic && vif.r_valid && vif.r_ready) begin
       if (env != null && env.trace)
         $display("%0d axi R id %0d atomic addr %h data %h", cycle, r_beat.id, r_beat.addr, r_data);
@@ -329,6 +331,7 @@ class tb_axi_memory;
       if (spurious_b_active) begin
         spurious_b_active = 0;
         spurious_b_sent++;
+        stray_taken = cycle;
       end else if (b_active) begin
         if (env != null && env.trace) $display("%0d axi B id %0d", cycle, b_beat.id);
         b_active = 0;
@@ -343,6 +346,23 @@ class tb_axi_memory;
     atomic_log[log_index].done_cycle = cycle;
     id_busy[aw_req.id] = 0;
     clear_atomic();
+  endfunction
+
+  // An R or B beat with an ID that is not outstanding, held from the next
+  // drive until taken. A reset clears it at its next edge, so a test calls
+  // this after rst_ni rises to present the beat in the first cycle.
+  function void stray_response(bit on_b, bit [AxiIdWidth-1:0] id, bit [63:0] data);
+    if (on_b) begin
+      spurious_b_active = 1;
+      b_beat.id         = id;
+      b_beat.resp       = AxiRespOkay;
+      b_beat.user       = '0;
+    end else begin
+      spurious_active = 1;
+      r_beat.id       = id;
+      r_beat.addr     = '0;
+      r_data          = data;
+    end
   endfunction
 
   function bit atomic_error();
@@ -443,7 +463,7 @@ class tb_axi_memory;
         end
       end
     end
-    vif.b_valid = !in_reset && (b_active || spurious_b_active);
+    vif.b_valid = spurious_b_active || (!in_reset && b_active);
     vif.b       = vif.b_valid ? b_beat : axi_b_t'('0);
   endfunction
 endclass

@@ -226,6 +226,19 @@ class tb_fabric;
     flits++;
   endfunction
 
+  // The flits queued from source to port are presented from the next cycle
+  // on, and every other source's wait at least a few cycles more. A flit
+  // already presented goes back to the head of its link.
+  function void lead(int source, int port, int hold = 8);
+    rx_valid[port] = 0;
+    foreach (present[s]) begin
+      longint due = s == source ? cycle : cycle + hold;
+      for (int i = 0; i < link[s][port].size(); i++)
+        if (s == source || link[s][port][i].due < due) link[s][port][i].due = due;
+      if (s == source || link_due[s][port] < due) link_due[s][port] = due;
+    end
+  endfunction
+
   function int in_flight();
     int n = 0;
     foreach (present[s]) foreach (present[d]) n += link[s][d].size();

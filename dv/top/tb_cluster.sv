@@ -407,6 +407,7 @@ module tb_cluster;
 `include "tb_cluster_tests_fence.svh"
 `include "tb_cluster_tests_walk.svh"
 `include "tb_cluster_tests_l2bound.svh"
+`include "tb_cluster_tests_reset.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until

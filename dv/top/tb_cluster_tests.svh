@@ -1025,6 +1025,9 @@
 
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
+    bit reset_test;
+    run_reset_test(name, reset_test);
+    if (reset_test) return;
     if (name inside {"reset_only", "reset_first"}) port_start = 2;
     case (name)
       "smoke":              test_smoke();
