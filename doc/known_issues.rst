@@ -10,16 +10,6 @@ Failing tests
 
 None at present.
 
-- ``top_reset_apb_first``: the design's own assertions fail on APB
-  transfers that the Registers document allows. A transfer whose setup
-  phase falls in the first or second cycle after ``rst_ni`` rises completes
-  in cycle 4, as the document says, with two or one wait states.
-  ``a_apb_no_wait`` of the shootdown unit fires on both, and the register
-  block's check of at most one wait state fires on the first. The data,
-  PSLVERR and completion cycle of every such transfer are right.
-- ``top_reset_apb_mid``: the same two assertions, on the same first
-  transfers after resets in mid-traffic. The bench's own checks pass.
-
 Missed targets
 --------------
 
