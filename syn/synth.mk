@@ -10,7 +10,8 @@ PLATFORM_DIR  ?= $(FLOW_HOME)/platforms/asap7
 # Units counted apart in the cell report
 SYNTH_UNITS ?= gdt_core_tlb* gdt_slice_xbar* gdt_l2_slice* gdt_walk_scheduler* \
                gdt_walker* gdt_walk_cache* gdt_axi_master* gdt_shootdown_engine* \
-               gdt_inv_tree* gdt_fabric_port* gdt_apb_regs*
+               gdt_inv_tree* gdt_fabric_port* gdt_apb_regs* \
+               gdt_walk_unit* gdt_shootdown_unit*
 
 .PHONY: synth
 
