@@ -159,6 +159,20 @@ def main():
                 break
             out.append(f"{'':<20} {'':>9} {'':>8} {slack:>9.1f}  {endpoint} <- {start or '-'}")
 
+    # The next instance splits each unit into its parts (u_walk into the
+    # scheduler, walker and AXI master, u_shootdown into engine, tree,
+    # fabric port, registers and reset synchronizer).
+    by_part = defaultdict(list)
+    for endpoint, slack, _ in endpoints:
+        unit, part = unit_of(endpoint)
+        if unit.startswith("u_"):
+            by_part[(unit, part)].append(slack)
+    out.append("")
+    out.append(f"{'unit':<20} {'part':<20} {'endpoints':>9} {'failing':>8} {'worst ps':>9}")
+    for (unit, part), slacks in sorted(by_part.items(), key=lambda item: (item[0][0], min(item[1]))):
+        failing = sum(1 for slack in slacks if slack < 0)
+        out.append(f"{unit:<20} {part:<20} {len(slacks):>9} {failing:>8} {min(slacks):>9.1f}")
+
     text = "\n".join(out) + "\n"
     (args.run_dir / "summary.txt").write_text(text)
     print(text, end="")
