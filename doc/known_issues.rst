@@ -26,25 +26,15 @@ Missed targets
 --------------
 
 - Clock. The cluster meets 533 MHz only by the layout estimate of
-  synthesis (+5 ps in the last ``make synth``), and paths miss it before
-  buffering repair by up to 494 ps in the core TLB, 39 ps in the AXI
-  master, 12 ps in the fabric port and 10 ps in the slices. The core TLB's
-  worst paths start at the retire pointer port and end in the miss
-  handler's waiters (-494) and the shadow buffer's owners (-447). Its old
-  worst path, the promotion order into the L1 insert (-506), passes a
-  register stage now. The walk scheduler's worst path in that run, the
-  walk-cache lookup (-196, pick, probe select and compare in one cycle), is
-  no longer on the list: the pick is registered a cycle ahead of the
-  compare, as in the earlier attempt whose run met that path with 434 ps to
-  spare. That figure is the earlier attempt's; ``make synth`` was not run
-  again. The per-unit synthesis of the walk unit on this RTL (``make
-  pnr-synth-walk``) has no path failing before repair (worst +0.3 ps, from
-  ``walk_req_i`` to the context control; the pick register +132 ps, the
-  compare +645 ps), but its port delays stand in for the cluster, so the
-  scheduler's figure in a whole-cluster run is not known. The core TLB has
-  had its two attempts; a
-  second attempt on the walk scheduler, an allocation hold that ignores the
-  abandon, broke ``walk_abandon_1`` and was taken back.
+  synthesis (+22 ps in the last ``make synth``), and paths miss it before
+  buffering repair by up to 473 ps in the core TLB and 11 ps in the slices.
+  The core TLB's worst paths start at the retire pointer port and end in the
+  miss handler's entry states (-473) and its walk request register (-454).
+  The scope key match in the slice answer's arrival cycle, which feeds the
+  next cycle's retry pick, misses by up to 179 ps. Every other unit passes
+  before repair (README, Measured results). The core TLB has had its two
+  attempts. Each unit meets 1.876 ns at both corners once laid out (``make
+  pnr``), but the cluster as a whole is timed only by synthesis.
 - Coverage: ``make coverage`` has not passed, because no complete run was
   made on the RTL of this release (see Checks not in CI yet). ``make
   coverage-ci``, over the unit and formal harness rows, passed with 97.3% of
@@ -63,17 +53,13 @@ Layout
   virtual clock within the cluster's port budgets. Its 3,144 ports set its die
   (4% utilization), so its area says nothing about its real footprint between
   the cores and the slices.
-- The figures of one ``make pnr`` call come from the RTL before the drop of
-  L2 answers by covering scopes only, the 512 GiB leaf rule, the registered
-  walk-cache lookup pick, the per-waiter A/D verdict, the package split and
-  the split of the fabric port. The core TLB, walk and shootdown units
-  changed after that run and were not laid out again.
 - The equivalence check of the routed netlists runs with the rule on pulses
   at clears turned off, because the reference holds the reset synchronizer
-  as one two-bit register. The clear pins of every routed netlist were
-  checked apart: each is reached only through buffers and inverters from
-  the synchronizer's last flop, a tie cell or ``rst_ni``. The crossbar has
-  no flops.
+  as one two-bit register. In an earlier ``make pnr`` run the clear pins of
+  every routed netlist were checked apart, and each was reached only through
+  buffers and inverters from the synchronizer's last flop, a tie cell or
+  ``rst_ni``. That check was not repeated on the netlists of the last run.
+  The crossbar has no flops.
 
 Checks not in CI yet
 --------------------
