@@ -671,7 +671,7 @@
       // non-canonical guest VAs
       gc = new_guest_case(1, 0, VsLeafFlags, 0, GuestLeafFlags, access, PrivS, ExpectPage,
                           "Sv39 non-canonical");
-      gc.va[38 + $urandom_range(25, 1)] ^= 1'b1;
+      gc.va ^= vaddr_t'(1) << (38 + $urandom_range(25, 1));
       cases.push_back(gc);
       gc = new_guest_case(1, 0, VsLeafFlags, 0, GuestLeafFlags, access, PrivS, ExpectPage,
                           "Sv39 with bit 38 alone");
@@ -679,7 +679,7 @@
       cases.push_back(gc);
       gc = new_guest_case(0, 0, VsLeafFlags, 0, GuestLeafFlags, access, PrivS, ExpectPage,
                           "Sv48 non-canonical");
-      gc.va[47 + $urandom_range(16, 1)] ^= 1'b1;
+      gc.va ^= vaddr_t'(1) << (47 + $urandom_range(16, 1));
       cases.push_back(gc);
 
       // unsupported modes
