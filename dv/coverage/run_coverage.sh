@@ -13,7 +13,7 @@ jobs="${COV_JOBS:-$(nproc)}"
 export VERILATOR="${COV_VERILATOR:-verilator}"
 export VERILATOR_COVERAGE="${COV_MERGE:-verilator_coverage}"
 export TEST_TIMEOUT="${COV_TIMEOUT:-1200}"
-export UNIT_OPT="${COV_UNIT_OPT:--O1}"
+export RTL_OPT="${COV_RTL_OPT:--O1}"
 export BUILD_TIMEOUT="${COV_BUILD_TIMEOUT:-5400}"
 lists="${COV_LISTS:-dv}"
 rm -rf "$out"
@@ -66,11 +66,10 @@ sort -u "$out/builds.txt" | awk '{print ($2 ~ /^dv\/top\//) ? 0 : 1, $0}' | sort
 # One model per file list, top and parameter set. The compiler targets the
 # generic x86-64, never the build host. The testbench module is compiled
 # without optimization because each of its processes becomes one function
-# that takes the optimizer many minutes. The RTL of a unit model is
-# optimized (UNIT_OPT), which pays for itself over the unit's rows, while the
-# cluster models stay at -O0 throughout. Modules stay apart because the
-# flattened cluster is half as large again. Each step leaves its wall and
-# CPU seconds in time/.
+# that takes the optimizer many minutes. The RTL is optimized (RTL_OPT),
+# which pays for itself over the rows of every model, the cluster models
+# included. Modules stay apart because the flattened cluster is half as
+# large again. Each step leaves its wall and CPU seconds in time/.
 timed() {
   local label=$1; shift
   local TIMEFORMAT='%R %U %S'
@@ -182,10 +181,8 @@ goals=$(awk 'NR == FNR { order[$1] = NR; next } { print order[$2], $1 }' \
   while read -r key flist top params; do
     echo "obj/$key.converted:"
     echo "	@convert_one $key $flist $top $params; echo \$\$? >\$@"
-    opt=$UNIT_OPT
-    case "$flist" in dv/top/*) opt=-O0 ;; esac
     echo "obj/$key.done: obj/$key.converted obj/runtime.done"
-    echo "	+@build_one $key $top $opt; touch \$@"
+    echo "	+@build_one $key $top $RTL_OPT; touch \$@"
   done <"$out/builds.txt"
   while read -r name key seed plus; do
     echo "run/$name.result: obj/$key.done"
