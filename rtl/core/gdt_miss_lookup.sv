@@ -1,5 +1,5 @@
-// L2 lookups of the miss handler. Entries waiting to present go oldest first
-// on their own parity, a new miss is presented only when none waits, and
+// L2 lookups of the miss handler. Entries waiting to present go in allocation
+// order, each on its own parity, a new miss is presented only when none waits, and
 // each slice answer is judged against the scopes that overtook it and the
 // live waiters of its entry. The bank-conflict count of the cycle is formed
 // here too.
@@ -127,8 +127,15 @@ module gdt_miss_lookup
     retry_slice_q <= slice_hash(vpn_i[retry_index_d]);
   end
 
-  assign retry_present = retry_found_q && retry_alive_q;
-  assign present_new_o = new_alloc_i && !retry_found_q;
+  // Lookups present in allocation order. A retry waits while an older entry
+  // of the other parity is still waiting, and a new miss while any entry
+  // waits. Otherwise a younger lookup can take every window of a sweeping
+  // slice and hold an older one past its bound.
+  logic retry_behind;
+
+  assign retry_behind  = |(lookup_i & older_than_i[retry_index_q]);
+  assign retry_present = retry_found_q && retry_alive_q && !retry_behind;
+  assign present_new_o = new_alloc_i && !retry_found_q && !(|lookup_i);
   assign admit_index_o = retry_found_q ? retry_index_q : new_index_i;
 
   assign slc_req_valid_o      = retry_present || present_new_o;

@@ -359,6 +359,13 @@ module tb_miss_ad;
         lost++;
       end
     end
+    // Lookups present in acceptance order, so an older lookup of the other
+    // parity holds the pick back
+    if (pick > 0) begin
+      lookup_wait[pick].lost++;
+      lost++;
+      pick = -1;
+    end
     if (slc_req_valid != (pick >= 0)) begin
       fail($sformatf("lookup presented %0d, expected %0d", slc_req_valid, pick >= 0));
     end else if (pick >= 0 && slc_req.vpn != page_vpn(lookup_wait[pick].page)) begin

@@ -1282,6 +1282,14 @@ module tb_miss_handler
           first = 1'b0;
         end
       end
+      // Lookups present in acceptance order, so an older lookup of the other
+      // parity that still waits holds the pick back
+      foreach (pending_lookup[i]) begin
+        request_t r;
+        r = requests[pending_lookup[i]];
+        if (exp_id < 0 || pending_lookup[i] == exp_id) break;
+        if (!(r.squashed && r.squash_cycle < cycle)) exp_id = -1;
+      end
       if (exp_id >= 0 && slc_req_ready) exp_conflicts--;
       if (slc_req_valid != (exp_id >= 0)) begin
         $error("cycle %0d: lookup presented %0d, expected %0d", cycle, slc_req_valid,
