@@ -21,6 +21,7 @@ class tb_instr;
   bit          overlapped;       // another fence was in flight when it started
   bit          answered;
   longint      answer_cycle;
+  longint      l2_start;        // T of an L2 answer
   bit          retired;
   longint      retire_cycle;
   core_rsp_t   rsp;
@@ -346,6 +347,7 @@ class tb_core;
       return;
     end
     in.path = env.check_answer(this, in, path);
+    if (in.path == PathL2) latency = cycle - in.l2_start;
     env.hist.add(in.path, latency);
     if (in.req.virt) env.guest_hist.add(in.path, latency);
   endfunction

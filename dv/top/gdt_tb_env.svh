@@ -554,7 +554,7 @@ class tb_env;
     if (probe_on && probe_explains(core, in)) begin
       probe_l2++;
       if (walked) probe_l2_walked++;
-      return check_l2_latency(core, in, latency);
+      return check_l2_latency(core, in);
     end
     // A walk that faults before its first read leaves no read to find, and
     // nothing of it can be cached, so its answer is a walk answer too.
@@ -567,10 +567,16 @@ class tb_env;
       note_walk(core, in);
       return PathWalk;
     end
-    return check_l2_latency(core, in, latency);
+    return check_l2_latency(core, in);
   endfunction
 
-  function path_e check_l2_latency(tb_core core, tb_instr in, int latency);
+  // An L2 answer counts from T of the L2 bound. That is the acceptance,
+  // unless the request went back to its lookup after a walk. A request that
+  // merged into a walk whose result was then dropped is one such case.
+  function path_e check_l2_latency(tb_core core, tb_instr in);
+    int latency;
+    in.l2_start = l2_bound.start_of(core.id, in);
+    latency     = int'(cycle - in.l2_start);
     if (latency < 8 || latency % 2 != 0) begin
       l2_violations++;
       fail($sformatf("core %0d: ROB %0d %s va %h answered from L2 after %0d cycles, not 8 + 2k",
