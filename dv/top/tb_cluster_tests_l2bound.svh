@@ -67,7 +67,7 @@
       foreach (env.l2_bound.fences[k][i]) begin
         longint stop = env.l2_bound.local_end(k, i);
         if (env.l2_bound.fences[k][i].accept_cycle <= at + 1 && (stop < 0 || stop >= at - 8))
-          near.push_back(env.l2_bound.local_scope(env.l2_bound.fences[k][i]));
+          near.push_back(tb_l2_bound::local_scope(env.l2_bound.fences[k][i]));
       end
     foreach (env.l2_bound.remote[i])
       if (env.l2_bound.remote[i].from <= at + 1 && (env.l2_bound.remote[i].to < 0 || env.l2_bound.remote[i].to >= at - 8))
@@ -76,7 +76,7 @@
     foreach (by_page[v])
       foreach (by_page[v][j])
         if (by_page[v][j].accept_cycle <= at && env.l2_bound.open_at(by_page[v][j], at))
-          foreach (near[f]) if (env.l2_bound.touches(near[f], by_page[v][j])) return 1;
+          foreach (near[f]) if (tb_l2_bound::touches(near[f], by_page[v][j])) return 1;
     return 0;
   endfunction
 
