@@ -150,9 +150,16 @@ after admission and the refill lane carries the answer one cycle later, so
 an uncontended L2 hit answers at T+8 and every lost presentation cycle adds
 two.
 
-Retries of one parity go oldest first, and a new miss presents only when no
-retry is due. The miss handler picks the retry of the next cycle one cycle
-ahead and registers it with its VPN, context and slice number, so the slices
+Lookups present in allocation order. An entry presents only on its own
+parity, so a retry gives up its cycle while an older entry of the other
+parity still waits, and a new miss presents only when no entry waits. Without
+that rule, a younger lookup could take every window of a sweeping slice
+while an older one to the same slice waited on the other parity, and the
+older one would overrun its L2 bound (interface specification, Fences). The
+held-back lookup counts the cycle in its k.
+
+The miss handler picks the retry of the next cycle one cycle ahead and
+registers it with its VPN, context and slice number, so the slices
 see only flops and the new miss. The pick can be made early because an
 entry that is due next cycle is not due now, so this cycle's admission,
 which the slices decide late, cannot change it. The squash of the cycle
