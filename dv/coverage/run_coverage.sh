@@ -77,14 +77,16 @@ timed() {
   { time "$@" 2>&3; } 3>&2 2>"$OUT/time/$label"
 }
 
-# The gate optimizer of the converter stalls on the state snapshot model (it
-# was still running after seven CPU minutes, where the whole conversion
-# takes 45 seconds without it), so that model goes without it. A conversion
-# that outlasts BUILD_TIMEOUT fails.
+# The duplicate-logic search of the gate optimizer stalls on the state
+# snapshot model (still running after seven CPU minutes, where the whole gate
+# stage takes 2 seconds without it), so that model converts with -fno-dedup.
+# Turning off the whole gate optimizer instead upsets the evaluation order,
+# and an assertion of the slice crossbar then fires on half-settled values.
+# A conversion that outlasts BUILD_TIMEOUT fails.
 verilate() {
   local dir=$1 flist=$2 top=$3; shift 3
   local extra=()
-  case "$flist" in dv/top/tb_state.f) extra=(-fno-gate) ;; esac
+  case "$flist" in dv/top/tb_state.f) extra=(-fno-dedup) ;; esac
   (cd "$SRC" && timeout "$BUILD_TIMEOUT" "$VERILATOR" --cc --exe --main --timing --coverage-line \
     --coverage-user --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique \
     --x-initial unique -fno-inline "${extra[@]}" dv/coverage/coverage.vlt -f "$flist" \
