@@ -13,7 +13,7 @@ jobs="${COV_JOBS:-$(nproc)}"
 export VERILATOR="${COV_VERILATOR:-verilator}"
 export VERILATOR_COVERAGE="${COV_MERGE:-verilator_coverage}"
 export TEST_TIMEOUT="${COV_TIMEOUT:-1200}"
-export UNIT_OPT="${COV_UNIT_OPT:--O1}"
+export RTL_OPT="${COV_RTL_OPT:--O1}"
 export BUILD_TIMEOUT="${COV_BUILD_TIMEOUT:-5400}"
 lists="${COV_LISTS:-dv}"
 rm -rf "$out"
@@ -66,25 +66,26 @@ sort -u "$out/builds.txt" | awk '{print ($2 ~ /^dv\/top\//) ? 0 : 1, $0}' | sort
 # One model per file list, top and parameter set. The compiler targets the
 # generic x86-64, never the build host. The testbench module is compiled
 # without optimization because each of its processes becomes one function
-# that takes the optimizer many minutes. The RTL of a unit model is
-# optimized (UNIT_OPT), which pays for itself over the unit's rows, while the
-# cluster models stay at -O0 throughout. Modules stay apart because the
-# flattened cluster is half as large again. Each step leaves its wall and
-# CPU seconds in time/.
+# that takes the optimizer many minutes. The RTL is optimized (RTL_OPT),
+# which pays for itself over the rows of every model, the cluster models
+# included. Modules stay apart because the flattened cluster is half as
+# large again. Each step leaves its wall and CPU seconds in time/.
 timed() {
   local label=$1; shift
   local TIMEFORMAT='%R %U %S'
   { time "$@" 2>&3; } 3>&2 2>"$OUT/time/$label"
 }
 
-# The gate optimizer of the converter stalls on the state snapshot model (it
-# was still running after seven CPU minutes, where the whole conversion
-# takes 45 seconds without it), so that model goes without it. A conversion
-# that outlasts BUILD_TIMEOUT fails.
+# The duplicate-logic search of the gate optimizer stalls on the state
+# snapshot model (still running after seven CPU minutes, where the whole gate
+# stage takes 2 seconds without it), so that model converts with -fno-dedup.
+# Turning off the whole gate optimizer instead upsets the evaluation order,
+# and an assertion of the slice crossbar then fires on half-settled values.
+# A conversion that outlasts BUILD_TIMEOUT fails.
 verilate() {
   local dir=$1 flist=$2 top=$3; shift 3
   local extra=()
-  case "$flist" in dv/top/tb_state.f) extra=(-fno-gate) ;; esac
+  case "$flist" in dv/top/tb_state.f) extra=(-fno-dedup) ;; esac
   (cd "$SRC" && timeout "$BUILD_TIMEOUT" "$VERILATOR" --cc --exe --main --timing --coverage-line \
     --coverage-user --assert -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --x-assign unique \
     --x-initial unique -fno-inline "${extra[@]}" dv/coverage/coverage.vlt -f "$flist" \
@@ -182,10 +183,8 @@ goals=$(awk 'NR == FNR { order[$1] = NR; next } { print order[$2], $1 }' \
   while read -r key flist top params; do
     echo "obj/$key.converted:"
     echo "	@convert_one $key $flist $top $params; echo \$\$? >\$@"
-    opt=$UNIT_OPT
-    case "$flist" in dv/top/*) opt=-O0 ;; esac
     echo "obj/$key.done: obj/$key.converted obj/runtime.done"
-    echo "	+@build_one $key $top $opt; touch \$@"
+    echo "	+@build_one $key $top $RTL_OPT; touch \$@"
   done <"$out/builds.txt"
   while read -r name key seed plus; do
     echo "run/$name.result: obj/$key.done"
