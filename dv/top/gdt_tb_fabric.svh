@@ -248,8 +248,10 @@ class tb_fabric;
   // ---------------------------------------------------------------------------
   // Monitor of the design's flits as they enter the fabric
   // ---------------------------------------------------------------------------
+  // A flit the cluster offered when reset came is dropped by the reset
   function void port_reset(int cluster);
     mon_mask_set[cluster] = 0;
+    tx_waiting[cluster]   = 0;
     foreach (present[x]) begin
       mon_partial[cluster][x]    = 0;
       mon_answer_due[cluster][x] = 0;
