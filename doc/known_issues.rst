@@ -84,16 +84,14 @@ Checks not in CI yet
   formal`` (``make formal-ci``).
 - ``make coverage`` was not run as a whole on this RTL. ``make coverage-ci``
   (unit and formal harness rows) passed, and its figures are in
-  dv/coverage/README.rst. The three cluster models were not built on these
-  sources, so no top-level row ran under Verilator. The ``tb_state.f``
-  model converts in 45 CPU seconds and compiles in 953 once its snapshot
-  loops stay rolled and the converter's gate optimizer is off, but its rows
-  then stop at 125 ps on ``a_lookup_moved`` of ``gdt_slice_xbar``, which
-  we put down to the ordering problems Verilator warns of without that
-  optimizer (dv/coverage/README.rst, How the run is built). With the
-  optimizer on, the conversion did not finish in seven CPU minutes.
-  ``tb_two.f`` was not converted. ``top_random_4core_shared``, which once answered an L2 hit
-  after 11 cycles under Verilator, has not been run there again.
+  dv/coverage/README.rst. Of the cluster models, ``tb_state.f`` and
+  ``tb_two.f`` were built on these sources, and all 24 of their rows passed
+  under Verilator (dv/coverage/README.rst, Top-level rows). The
+  converter's duplicate-logic search stalls on the ``tb_state.f`` model, so
+  it is turned off for that model. The ``tb.f`` model was not built, so none of its
+  rows ran under Verilator. ``top_random_4core_shared``, which once
+  answered an L2 hit after 11 cycles under Verilator, has not been run
+  there again.
   ``walk_ad_warm_3`` now tops up a guest without an implicit guest-page
   fault with directed walks after its random phase, and passes in both
   simulators. The proofs' cover points ``c_marked_hit_before``,
