@@ -80,8 +80,8 @@ timed() {
 # The duplicate-logic search of the gate optimizer stalls on the state
 # snapshot model (still running after seven CPU minutes, where the whole gate
 # stage takes 2 seconds without it), so that model converts with -fno-dedup.
-# Turning off the whole gate optimizer instead upsets the evaluation order,
-# and an assertion of the slice crossbar then fires on half-settled values.
+# Verilator warns that turning off the whole gate optimizer instead may
+# upset the evaluation order.
 # A conversion that outlasts BUILD_TIMEOUT fails.
 verilate() {
   local dir=$1 flist=$2 top=$3; shift 3
