@@ -103,6 +103,15 @@ Checks not in CI yet
 Weaknesses
 ----------
 
+- The slice crossbar computes the slice valids and the core readies in one
+  ``always_comb``, and the booking of each slice derives its ready from
+  those valids, so Verilator, which orders whole blocks, sees a
+  combinational loop. On older sources it reported the loop
+  (``UNOPTFLAT``), ran it again until it settled, and ``a_lookup_moved``
+  fired on a half-settled pass at 125 ps in the ``tb_state.f`` rows. The
+  current sources convert without the warning and pass, but a change
+  elsewhere can bring the loop back. Splitting that block into one for the
+  valids and one for the readies would remove it. That was not done.
 - Unbounded proofs: the switches, the engine (its part of the fence
   property, and an answer to every fence within 35 cycles), the walk
   cache's squash property, and the refill lane's wait bound at the formal
