@@ -58,16 +58,14 @@ Checks not in CI yet
   formal`` (``make formal-ci``).
 - ``make coverage`` was not run as a whole on this RTL. ``make coverage-ci``
   (unit and formal harness rows) passed, and its figures are in
-  dv/coverage/README.rst. The three cluster models were not built on these
-  sources, so no top-level row ran under Verilator. The ``tb_state.f``
-  model converts in 45 CPU seconds and compiles in 953 once its snapshot
-  loops stay rolled and the converter's gate optimizer is off, but its rows
-  then stop at 125 ps on ``a_lookup_moved`` of ``gdt_slice_xbar``, which
-  we put down to the ordering problems Verilator warns of without that
-  optimizer (dv/coverage/README.rst, How the run is built). With the
-  optimizer on, the conversion did not finish in seven CPU minutes.
-  ``tb_two.f`` was not converted. ``top_random_4core_shared``, which once answered an L2 hit
-  after 11 cycles under Verilator, has not been run there again.
+  dv/coverage/README.rst. Of the cluster models, ``tb_state.f`` and
+  ``tb_two.f`` were built on these sources, and all 24 of their rows passed
+  under Verilator (dv/coverage/README.rst, Top-level rows). The
+  converter's duplicate-logic search stalls on the ``tb_state.f`` model, so
+  it is turned off for that model. The ``tb.f`` model was not built, so none of its
+  rows ran under Verilator. ``top_random_4core_shared``, which once
+  answered an L2 hit after 11 cycles under Verilator, has not been run
+  there again.
   ``walk_ad_warm_3`` now tops up a guest without an implicit guest-page
   fault with directed walks after its random phase, and passes in both
   simulators. The proofs' cover points ``c_marked_hit_before``,
@@ -79,6 +77,15 @@ Checks not in CI yet
 Weaknesses
 ----------
 
+- The slice crossbar computes the slice valids and the core readies in one
+  ``always_comb``, and the booking of each slice derives its ready from
+  those valids, so Verilator, which orders whole blocks, sees a
+  combinational loop. On older sources it reported the loop
+  (``UNOPTFLAT``), ran it again until it settled, and ``a_lookup_moved``
+  fired on a half-settled pass at 125 ps in the ``tb_state.f`` rows. The
+  current sources convert without the warning and pass, but a change
+  elsewhere can bring the loop back. Splitting that block into one for the
+  valids and one for the readies would remove it. That was not done.
 - Unbounded proofs: the switches, the engine (its part of the fence
   property, and an answer to every fence within 35 cycles), the walk
   cache's squash property, and the refill lane's wait bound at the formal
