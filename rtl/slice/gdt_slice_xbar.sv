@@ -35,11 +35,21 @@ module gdt_slice_xbar
   // lookups and promotions by slice number
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
-      core_req_ready_o[c] = 1'b0;
-      core_prm_ready_o[c] = 1'b0;
       for (int s = 0; s < NumSlices; s++) begin
         slc_req_valid_o[s][c] = core_req_valid_i[c] && (core_req_i[c].slice == slice_id_t'(s));
         slc_prm_valid_o[s][c] = core_prm_valid_i[c] && (core_prm_i[c].slice == slice_id_t'(s));
+      end
+    end
+  end
+
+  // Readies stay out of the block above, because each slice derives its
+  // readies from those valids and a shared block would form a loop for
+  // simulators that schedule by block.
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      core_req_ready_o[c] = 1'b0;
+      core_prm_ready_o[c] = 1'b0;
+      for (int s = 0; s < NumSlices; s++) begin
         if (core_req_i[c].slice == slice_id_t'(s)) begin
           core_req_ready_o[c] = slc_req_ready_i[s][c];
         end
