@@ -15,7 +15,9 @@ Failing tests
   streams moved when the epoch task was added to it. It is the same
   assertion that seeds 2 and 12 of that driver trip (Weaknesses). The
   harness does not require fences to arrive in ROB order, so the trace may
-  be one that no core can make, and it has not been analysed.
+  be one that no core can make, and it has not been analysed. Since the
+  miss handler presents its lookups in allocation order the row passes in
+  the simulator too, but only because its trace moved, so it stays listed.
 - ``formal_core_tlb_7``: fails under Verilator only, in the coverage runs.
   The stream Verilator draws from seed 7 answers the tracked ROB index once
   in 20,000 cycles and never squashes it while it is live, so the row's
@@ -182,6 +184,13 @@ Weaknesses
   harness fails, but the assumptions do not require fences to arrive in ROB
   order, so the trace may be one that no core can make. The rows use seeds
   7 and 8, which pass, and the cause has not been analysed.
+- No directed cluster test builds a younger lookup that takes the windows
+  of a sweeping slice from an older lookup of its core. ``top_sweep_bound``
+  met the case only under Verilator's random stream, where an L2 answer
+  came 58 cycles past its bound before the miss handler kept allocation
+  order. The miss handler benches now check that order directly
+  (``miss_latency_1`` to ``_3`` and ``miss_retry_order_1`` fail on the RTL
+  before the change), but no proof states it.
 - The slice answer probe of the cluster bench counts a refill answer as an
   L2 hit when a slice hit for its page came in the cycle before. A dropped
   slice hit whose refill cycle a walk answer of the same page takes would be
