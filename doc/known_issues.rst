@@ -47,13 +47,6 @@ Missed targets
   had its two attempts; a
   second attempt on the walk scheduler, an allocation hold that ignores the
   abandon, broke ``walk_abandon_1`` and was taken back.
-- Coverage: ``make coverage`` has not passed, because no complete run was
-  made on the RTL of this release (see Checks not in CI yet). ``make
-  coverage-ci``, over the unit and formal harness rows, passed with 97.3% of
-  lines, 99.5% of branches and all 44 cover points, but it leaves out the
-  files that only the cluster models instantiate (the cluster top, the walk
-  and shootdown units and the reset synchronizer).
-
 Layout
 ------
 
@@ -84,19 +77,12 @@ Checks not in CI yet
   pnr``, ``make model``, ``make xcheck`` and ``make synth`` run from make
   but not in CI, because of their run time. CI runs every task of ``make
   formal`` (``make formal-ci``).
-- ``make coverage`` was not run as a whole on this RTL. ``make coverage-ci``
-  (unit and formal harness rows) passed, and its figures are in
-  dv/coverage/README.rst. The three cluster models were not built on these
-  sources, so no top-level row ran under Verilator. The ``tb_state.f``
-  model converts in 45 CPU seconds and compiles in 953 once its snapshot
-  loops stay rolled and the converter's gate optimizer is off, but its rows
-  then stop at 125 ps on ``a_lookup_moved`` of ``gdt_slice_xbar``, which
-  we put down to the ordering problems Verilator warns of without that
-  optimizer (dv/coverage/README.rst, How the run is built). With the
-  optimizer on, the conversion did not finish in seven CPU minutes.
-  ``tb_two.f`` was not converted. ``top_random_4core_shared``, which once answered an L2 hit
-  after 11 cycles under Verilator, has not been run there again.
-  ``walk_ad_warm_3`` now tops up a guest without an implicit guest-page
+- ``make coverage`` passed as a whole on this RTL, outside CI, with 99.9%
+  of the lines and 99.8% of the branches of ``rtl/`` and all 44 cover
+  points (dv/coverage/README.rst, Results). It took 176 CPU minutes and 56
+  minutes of wall time on four job slots, so CI runs ``make coverage-ci``
+  instead, which leaves out the 99 top-level rows.
+- ``walk_ad_warm_3`` now tops up a guest without an implicit guest-page
   fault with directed walks after its random phase, and passes in both
   simulators. The proofs' cover points ``c_marked_hit_before``,
   ``c_marked_record_after``, ``c_marked_hit_after`` and ``c_marked_result``
