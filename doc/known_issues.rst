@@ -14,21 +14,16 @@ Missed targets
 --------------
 
 - Clock. The cluster meets 533 MHz only by the layout estimate of
-  synthesis (+22 ps in the last ``make synth``), and paths miss it before
-  buffering repair by up to 473 ps in the core TLB and 11 ps in the slices.
-  The core TLB's worst paths start at the retire pointer port and end in the
-  miss handler's entry states (-473) and its walk request register (-454).
-  The scope key match in the slice answer's arrival cycle, which feeds the
-  next cycle's retry pick, misses by up to 179 ps. Every other unit passes
-  before repair (README, Measured results). The core TLB has had its two
-  attempts. Each unit meets 1.876 ns at both corners once laid out (``make
-  pnr``), but the cluster as a whole is timed only by synthesis.
-- Coverage: ``make coverage`` has not passed, because no complete run was
-  made on the RTL of this release (see Checks not in CI yet). ``make
-  coverage-ci``, over the unit and formal harness rows, passed with 97.3% of
-  lines, 99.5% of branches and all 44 cover points, but it leaves out the
-  files that only the cluster models instantiate (the cluster top, the walk
-  and shootdown units and the reset synchronizer).
+  synthesis (+3 ps in ``make synth``), and before buffering repair paths
+  miss it by up to 623 ps in the core TLB and 110 ps in the walk scheduler.
+  The core TLB's worst path runs from a switch of the invalidation tree
+  through the core's scope input and the miss handler's key match into the
+  next cycle's retry pick (-623 at the retry slice register). The next ones
+  start at the retire pointer port and end in the miss handler's walk
+  request register (-603) and entry states (-574). The walk scheduler's
+  worst path is a fill of the GPA walk cache (-110). The core TLB has had
+  its two attempts. Each unit meets 1.876 ns at both corners once laid out
+  (``make pnr``), but the cluster as a whole is timed only by synthesis.
 
 Layout
 ------
@@ -43,59 +38,51 @@ Layout
   the cores and the slices.
 - The equivalence check of the routed netlists runs with the rule on pulses
   at clears turned off, because the reference holds the reset synchronizer
-  as one two-bit register. In an earlier ``make pnr`` run the clear pins of
-  every routed netlist were checked apart, and each was reached only through
-  buffers and inverters from the synchronizer's last flop, a tie cell or
-  ``rst_ni``. That check was not repeated on the netlists of the last run.
-  The crossbar has no flops.
+  as one two-bit register. The clear pins of the routed netlists were once
+  checked apart (each reached only through buffers and inverters from the
+  synchronizer's last flop, a tie cell or ``rst_ni``), but not on the
+  netlists of the release run. The crossbar has no flops.
 
-Checks not in CI yet
---------------------
+Checks outside CI
+-----------------
 
-- ``make coverage`` over every row (the top-level ones included), ``make
-  pnr``, ``make model``, ``make xcheck`` and ``make synth`` run from make
-  but not in CI, because of their run time. CI runs every task of ``make
-  formal`` (``make formal-ci``).
-- ``make coverage`` was not run as a whole on this RTL. ``make coverage-ci``
-  (unit and formal harness rows) passed, and its figures are in
-  dv/coverage/README.rst. Of the cluster models, ``tb_state.f`` and
-  ``tb_two.f`` were built on these sources, and all 24 of their rows passed
-  under Verilator (dv/coverage/README.rst, Top-level rows). The
-  converter's duplicate-logic search stalls on the ``tb_state.f`` model, so
-  it is turned off for that model. The ``tb.f`` model was not built, so none of its
-  rows ran under Verilator. ``top_random_4core_shared``, which once
-  answered an L2 hit after 11 cycles under Verilator, has not been run
-  there again.
-  ``walk_ad_warm_3`` now tops up a guest without an implicit guest-page
-  fault with directed walks after its random phase, and passes in both
-  simulators. The proofs' cover points ``c_marked_hit_before``,
-  ``c_marked_record_after``, ``c_marked_hit_after`` and ``c_marked_result``
-  are now hit in simulation by five harness rows that hold the fence back
-  until the case is lined up (``formal_fence_arrays_hit_21``, ``_record_22``,
-  ``_head_25``, ``formal_fence_slice_meet_28``, ``formal_fence_walk_meet_24``).
+- ``make coverage`` over every row, ``make synth``, ``make pnr``, ``make
+  model`` and ``make xcheck`` run from make but not in CI, because of their
+  run time. ``make coverage`` took 176 CPU minutes, ``make synth`` 10
+  minutes and ``make pnr`` 36 minutes of wall time. CI runs every task of
+  ``make formal`` as ``make formal-ci``, and ``make coverage-ci`` in place of
+  ``make coverage``.
+- The full ``make coverage`` run was made before the last bench changes
+  (the reset rows at the top level, the L2 order rows, the core TLB
+  harness's fence order) and before the APB fix for a setup phase missed in
+  reset. Those rows and files ran in the simulator and in ``make
+  coverage-ci``, not in a second full run.
 
 Weaknesses
 ----------
 
-- The slice crossbar computes the slice valids and the core readies in one
-  ``always_comb``, and the booking of each slice derives its ready from
-  those valids, so Verilator, which orders whole blocks, sees a
-  combinational loop. On older sources it reported the loop
-  (``UNOPTFLAT``), ran it again until it settled, and ``a_lookup_moved``
-  fired on a half-settled pass at 125 ps in the ``tb_state.f`` rows. The
-  current sources convert without the warning and pass, but a change
-  elsewhere can bring the loop back. Splitting that block into one for the
-  valids and one for the readies would remove it. That was not done.
+- The miss handler presents its lookups in allocation order, because a
+  younger lookup could otherwise take every window of a sweeping slice from
+  an older one and hold it past its L2 bound (``top_sweep_bound`` showed it
+  under Verilator's random stream, 58 cycles past the bound). A retry now
+  gives up its cycle while an older entry of the other parity waits, and
+  the held cycle counts in its k. Only latency is lost, but it is visible:
+  in ``top_l2hit_4core`` 227 of 2,005 L2 hits answer at 8 cycles, against
+  718 of 2,041 before the change. No proof states the order. The miss
+  handler benches check it (``miss_latency_1`` to ``_3``,
+  ``miss_retry_order_1``), and no directed cluster test builds the case.
 - Unbounded proofs: the switches, the engine (its part of the fence
   property, and an answer to every fence within 35 cycles), the walk
   cache's squash property, and the refill lane's wait bound at the formal
   size. Bounded: core TLB hit 20, answer 11, bound 26 (T+22 with SINVAL
-  forms, lookups accepted up to cycle 3), squash 14; the fence property at
-  the core arrays 10, miss handler 16, slice 14, walk scheduler 18 (12 with
-  three contexts), the epoch-wrap tasks 14 to 16; the shadow buffer 10 and
-  its fill stream 10. PDR on the core TLB squash and answer properties and
-  on the walk scheduler's fence property did not converge in 10 minutes,
-  and k-induction on them did not finish building its model.
+  forms, lookups accepted up to cycle 3), squash 14, stale walk insert 16;
+  the fence property at the core arrays 10, miss handler 16, slice 14, walk
+  scheduler 18 (12 with three contexts), the epoch-wrap tasks 14 to 16; the
+  shadow buffer 10 and its fill stream 10. PDR on the core TLB squash and
+  answer properties and on the walk scheduler's fence property did not
+  converge in 10 minutes, and k-induction on them did not finish building
+  its model. So the L2 bound with c of one or more and a sweep-length W
+  rests on simulation.
 - The refill lane's wait bound (R + 20 + s, interface specification,
   Answers) is proved at the formal size only. At the release size (16
   waiters) the k-induction did not finish in 40 minutes, and the bound is
@@ -103,71 +90,39 @@ Weaknesses
 - The engine's 35-cycle answer bound assumes that every leaf acknowledges a
   group within 12 cycles of its last scope, which is not proved for the
   whole tree. The fence property at the core arrays runs without an epoch
-  wrap; the miss handler, slice and walk scheduler tasks wrap.
+  wrap, while the miss handler, slice and walk scheduler tasks wrap.
+- The fence queue relies on fences arriving in program order (interface
+  specification, Fences). ``a_push_in_order`` of ``gdt_fence_slot`` checks
+  it in simulation, and the core TLB harness checks its own driver
+  (``a_fence_order``), but the proofs leave the order free and the RTL
+  assertions are not part of them.
 - The L2 bound of the interface specification (Fences, L2 answers under
-  fences) is checked on every L2 answer of the random and directed rows,
-  with T taken after a walk and n counting every earlier accepted request
-  that waits. ``top_l2_after_walk`` builds the answer timed from the end of
-  a walk on purpose: a fence on another page of the region sends a walk
-  result back to its lookup, which then hits the slice. Only fences
-  issued within two cycles of the leaf's R beat do that, so in 74 rounds
-  16 loads are answered this way, at T+8 to T+14, at least 200 cycles
-  inside the bound. ``top_l2_order`` builds an older load accepted behind
-  one to seven younger ones under sweeps and touching fences (81 answers,
-  at least 160 cycles inside the bound). None of them would have missed the
-  bound with n counted in program order either (the closest came 24 cycles
-  inside it), so the case that made the specification count n in
-  acceptance order is still shown only by ``top_sweep_bound``.
-- The bench holds every L2 answer to 8 + 2k from its acceptance, also one
-  timed from a lookup after a walk, for which the interface specification
-  (Fences, L2 answers under fences) gives the latency of a walk answer. The
-  16 such answers of ``top_l2_after_walk`` are also at 8 + 2k from their T,
-  and all of them pass both, but a design that lines its repeated lookup up
-  otherwise would fail the bench without breaking the specification.
+  fences) is checked on every L2 answer of every top-level row, with T
+  taken after a walk and n counting every earlier accepted request that
+  waits. ``top_l2_after_walk`` builds the answer timed from the end of a
+  walk, but only fences issued within two cycles of the leaf's R beat do
+  that, so 74 rounds give 16 such answers. ``top_l2_order`` builds an older
+  load accepted behind one to seven younger ones under sweeps and touching
+  fences. Neither comes near the bound (at least 160 cycles inside it).
+- The bench finds an L2 answer's T through the slice probe of the cluster
+  bench. A dropped slice miss of one entry while another entry of the core
+  walks the same page would move T too late, and a request that merged at
+  the last moment into a walk whose other requesters were all squashed is
+  timed from its acceptance. Because the ports cannot tell an L2 wait from
+  a walk wait, n also counts earlier requests that wait for a walk, which
+  can only raise the bound. The two-cluster bench has no probe and takes
+  such an answer for a walk answer.
+- The slice answer probe counts a refill answer as an L2 hit when a slice
+  hit for its page came in the cycle before. A dropped slice hit whose
+  refill cycle a walk answer of the same page takes would be miscounted,
+  and no test has shown one.
 - A request to a 512 GiB page always waits for a walk, because such a
-  translation is never cached. The ``fence_arrays`` proof has no 512 GiB
-  leaf and cannot have one, because its inputs are shadow inserts, whose
-  level stops at 1 GiB, and the miss handler keeps such a leaf out of the
-  shadow buffer. The ``fence_miss`` proof drives walk results from 512 GiB
-  leaves freely and checks that none becomes a shadow insert
-  (``f_huge_uncached``). ``top_guest_512g_fence`` fences such guest pages
-  (both leaves at level 3, and a level-3 G-stage leaf under vsatp Bare)
-  with HFENCE.VVMA, HFENCE.GVMA and the HINVAL forms at another 1 GiB part
-  of the page, at five offsets from the last read of a load in flight, and
-  every load after the acknowledgment walks and gets the new translation.
-  The fences come from the cluster's own cores only, and no load in flight
-  is squashed.
-- The key match of a scope in the slice answer's arrival cycle now feeds
-  the retry pick of the next cycle, and the walk result's match feeds it
-  too. Synthesis has not been run on this change.
-- Every L2 answer of every top-level row is held to the bound of the
-  interface specification with its fences (``L2RuleTouching``, the
-  default of the bench), including an answer that follows a slice miss of
-  its page, and every row with L2 answers that was run passes under it.
-  With n read as older requests in program order, ``top_sweep_bound`` had
-  two answers past it, because a core presents its lookups in acceptance
-  order. The specification now says so, and n counts the earlier accepted
-  requests. The earlier sweep bound without fences can still be enforced
-  with ``+L2_RULE=any``.
-- A request whose lookup missed and whose walk result a fence dropped is
-  presented again and can hit in L2. The bench now times such an answer
-  from two cycles before the first lookup after the last walk, as the
-  specification says, and finds that lookup through the probe (a slice
-  miss of the entry, a walk request for the page taken by the scheduler,
-  then a lookup of the entry). A slice miss from before the acceptance
-  counts only while an earlier request of the page is open, because the
-  request can only have merged into an entry that had gone to walk. A
-  request that merged at the last moment into a walk whose other
-  requesters were then all squashed is timed from its acceptance, which
-  can only lower the bound. A dropped slice miss of one entry while
-  another entry of the core walks the same page would move T too late. The
-  two-cluster bench has no probe, and it takes such an answer for a walk
-  answer. Because the ports cannot tell an L2 wait from a walk wait, n also
-  counts earlier requests that wait for a walk, which can only raise the
-  bound.
-- ``formal_fence_arrays_11`` runs seed 31. The meet modes added to its
-  harness moved the random streams, and on seed 11 no marked entry was
-  held before the fence any more, so its reach check failed.
+  translation is never cached. The ``fence_arrays`` proof cannot have such
+  a leaf, because its inputs are shadow inserts, whose level stops at
+  1 GiB. The ``fence_miss`` proof drives 512 GiB walk results freely and
+  checks that none becomes a shadow insert. ``top_guest_512g_fence`` fences
+  such guest pages from the cluster's own cores only, and squashes no load
+  in flight.
 - Four fences from four cores in the same cycle are acknowledged in 22
   cycles at the core (``top_shootdown_bound``), two short of the 24-cycle
   bound.
@@ -177,19 +132,14 @@ Weaknesses
   unchanged outputs can show them. Bug 13 (the other check of bug 7's pair)
   is caught by ``formal_core_tlb_stale_9``, and bug 14 (the other check of
   bug 8's pair) by ``top_epoch_window``. Bug 11's line is gone.
-- The fence queue of the core TLB relies on fences arriving in program
-  order (interface specification, Fences) and does not check it at its
-  port. A core that broke the rule would show only once a squash split the
-  queue, through ``a_count_matches``. The core TLB harness checks the order
-  in its simulation rows (``a_fence_order``), and its proofs leave the order
-  free.
-- The slice answer probe of the cluster bench counts a refill answer as an
-  L2 hit when a slice hit for its page came in the cycle before. A dropped
-  slice hit whose refill cycle a walk answer of the same page takes would be
-  miscounted, and no test has shown one. The two-cluster bench has no probe.
-- ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
-  about 45,000 cycles, and took 56 CPU seconds on one simulator thread, one
-  of the two slowest rows of ``make test``.
+- ``formal_fence_arrays_11`` runs seed 31, because on seed 11 no marked
+  entry is held before the fence and its reach check fails.
+- ``top_fence_random_1``, ``top_fence_random_2`` and ``top_nested_quiet``
+  issue the fence forms or loads their random phases missed once after
+  them, so their reach is by construction. In the random miss-handler
+  bench, a few seeds of the guest configurations do not reach the bench's
+  own goals (guest-page faults, G-stage updates, a repeated scope), and the
+  rows use seeds that reach them.
 - When three shadow inserts arrive within two cycles, the walk insert is
   dropped. Only performance is lost, because the shadow buffer is a cache.
 - A full shadow buffer with a wrong-path burst leaves the same translations
@@ -224,51 +174,29 @@ Weaknesses
   edge after reset before anything reads it. Row 53 forces a free-waiter flag
   of ``gdt_miss_waiters`` that feeds only assertions. Neither can be killed
   by a test at the ports, and each changes a port of its own module, so eqy
-  cannot prove it there; row 53 could be proved at the miss handler level.
-  Both waivers of the requirements are now used.
-- ``top_fence_random_1``, ``top_fence_random_2`` and ``top_nested_quiet``
-  stopped reaching every fence form or page-size pair after the timing work
-  changed the schedule. Each now issues the forms or loads it missed once
-  after its random phases, so the reach is by construction in those runs.
+  cannot prove it there. Row 53 could be proved at the miss handler level.
+  Both waivers of the requirements are used.
+- Mutant rows 2, 4, 21, 29, 40, 48, 56 and 76 left the table because their
+  lines were rewritten. Row 40 had its own test, ``walk_own_table_1``,
+  which stays in the suite.
 - A commit walk that updates a VS-stage leaf translates the leaf's table
   page again for the write, so it can make up to 29 reads between two
   updates, more than the 24 of a nested walk (doc/design_review.rst, N-10).
   Keeping the G-stage leaf of that page from the walk would remove the extra
   reads, at about 120 bits per context.
-- Hardware A/D update is slow on the first touch of a clean page: the access
-  walks, parks until it is at the retire pointer, walks again, and makes one
-  AtomicCompare per PTE, one at a time in the cluster. A nested store to a
-  page that is clean at every place takes up to six AtomicCompares. Only
-  performance is lost, but the random A/D tests need longer runs than the
-  others (``top_ad_random_1core`` runs 12,000 cycles).
-- In the random miss-handler bench, a few seeds of the guest configurations
-  do not reach the bench's own coverage goals (guest-page faults, G-stage
-  updates, a repeated scope). The rows use seeds that reach them.
-- The answer floor of the random A/D rows was set from runs (more than 200
-  answers) and failed ``top_ad_random_1core`` on its seed once the
-  walk-cache lookup pick was registered, because the core models draw their
-  traffic as the run goes and seeds gave 110 to 338 answers on unchanged
-  RTL. It is now derived from the A/D wait bound of the interface
-  specification. Each answered wait at the retire pointer is charged its
-  cycles that are neither context waits nor memory time outside the row's
-  stated latency, and the bench requires at least the total, less what
-  observed fences, failed compares and other walks' operations add to each
-  bound, divided by the bound of the row's worst access, a nested walk with
-  six updates at the row's memory latency (dv/top/README.rst, Checks on
-  every answer). The floor is weak. It is 2, 0 and 3 on
-  ``top_ad_random_1core``, ``top_ad_random_4core_1`` and ``_2``, which
-  answer 139, 287 and 335 accesses. On ``top_ad_random_1core`` with
-  interrupts off and the hang watchdog raised, one PTE read of the access
-  at the retire pointer held back 600,000 cycles gives a floor of 77
-  against 27 answers and fails, while a 60,000-cycle hold gives 8 and
-  passes. The A/D wait bound passes both, because memory time is outside
-  it, and the hang watchdog (4,000 cycles without an answer) stops such a
-  hold far sooner. Waits that end in a squash are not counted, so an
-  interrupt at the retire pointer hides a long hold from the floor.
-- Mutant rows 2, 4, 21, 40, 48 and 56 left the table because their lines
-  were rewritten by the A/D work. Row 40 had its own test,
-  ``walk_own_table_1``, which stays in the suite. Rows 29 (a term of the
-  slice's bank reservation table) and 76 (the VS leaf's permissions in the
-  walker's update branch) left with their lines in the timing work and the
-  single leaf translation of the walker.
-
+- Hardware A/D update is slow on the first touch of a clean page. The
+  access walks, parks until it is at the retire pointer, walks again, and
+  makes one AtomicCompare per PTE, one at a time in the cluster. A nested
+  store to a page that is clean at every place takes up to six
+  AtomicCompares. Only performance is lost, but the random A/D rows need
+  longer runs than the others (``top_ad_random_1core`` runs 12,000 cycles).
+- The answer floor of the random A/D rows is derived from the A/D wait
+  bound of the interface specification (dv/top/README.rst, Checks on every
+  answer) and is weak: 2, 0 and 3 on ``top_ad_random_1core``,
+  ``top_ad_random_4core_1`` and ``_2``, which answer 139, 287 and 335
+  accesses. A PTE read of the access at the retire pointer held back
+  600,000 cycles makes it fail, but 60,000 cycles do not. The hang watchdog
+  (4,000 cycles without an answer) stops such a hold far sooner, and waits
+  that end in a squash are not counted.
+- ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
+  about 45,000 cycles, and is one of the two slowest rows of ``make test``.
