@@ -628,3 +628,63 @@ line spans five cycles) raise no case. The arithmetic holds: W is 100 and
 k = 10 + 40 * (n + 1). We did not check that the match of a scope in A+5
 reaches the one-cycle-ahead retry pick in time, on which the cost of three
 conflicts for the receipt check depends.
+
+Cases found in release testing
+------------------------------
+
+These cases were found while every row ran under Verilator and while the
+documents were read against the RTL for the release. The first changes the
+order of the miss handler's lookups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR-1
+     - A core's oldest miss entry waits to present on one parity while its
+       slice sweeps. Four younger lookups of the same core to that slice
+       present on the other parity, and each takes one of the few windows
+       the sweep leaves. In ``top_sweep_bound`` under Verilator's random
+       stream a load of core 3 waited 246 cycles for its slice hit, with
+       one older request open and no touching fence, 58 cycles past its L2
+       bound.
+     - major
+     - Lookups present in allocation order. An entry presents only on its
+       own parity, a retry gives up its cycle while an older entry of the
+       other parity still waits, and a new miss presents only when no entry
+       waits. The held cycle counts in k (design specification, Lookup
+       path).
+     - ``miss_latency_1`` to ``_3`` and ``miss_retry_order_1`` (each fails
+       on the RTL before the change), ``top_sweep_bound`` under Verilator
+       in ``make coverage``, the L2 bound check on every top-level row
+   * - RR-2
+     - An APB master starts a read in the first cycle after ``rst_ni``
+       rises, while the register block is still held by the reset
+       synchronizer. The block misses the setup phase, and the access
+       phase completes once PREADY rises with read data zero and no
+       PSLVERR for an unmapped address.
+     - major
+     - The block decodes a transfer whose setup phase it missed in its
+       first access cycle out of reset and completes it one cycle later.
+       Every other transfer keeps zero wait states (Registers document).
+     - ``top_reset_apb_first`` and ``top_reset_apb_mid`` (150 and 28 bench
+       errors on the RTL before the fix)
+   * - RR-3
+     - The core TLB harness's random driver queued a fence at ROB index 188
+       and then an older one at 186. A squash at 187 dropped the head of
+       the fence queue and kept the entry behind it, the next fence was
+       written over it, and ``a_count_matches`` fired. The queue relies on
+       program order, which the interface specification states but no
+       assertion checked at the queue.
+     - minor
+     - The driver presents fences in program order (``a_fence_order``),
+       and the fence slot asserts the order of every push
+       (``a_push_in_order``). The proofs leave the order free (known
+       issues).
+     - ``formal_core_tlb_squash_3`` and seeds 2, 3 and 12 of the driver,
+       which fail with the old driver
