@@ -112,7 +112,10 @@ module gdt_miss_entries
   logic [Entries-1:0] due_d;
   logic [Entries-1:0] covered_q;
   logic [Entries-1:0] covered_d;
-  logic [Entries-1:0] older_q  [Entries];   // [i][j]: i was allocated before j
+  // [i][j]: i was allocated before j. An entry that goes back to its lookup
+  // after a walk or a held answer counts as allocated again, because its
+  // requests then count as accepted in that cycle for the lookup order.
+  logic [Entries-1:0] older_q  [Entries];
   logic [Entries-1:0] older_d  [Entries];
   logic [Entries-1:0] commit_q;
   waiter_id_t         commit_waiter_q [Entries];
@@ -225,6 +228,10 @@ module gdt_miss_entries
               state_d[e] = EntFree;
             end else if (walk_drop_i[e]) begin
               state_d[e] = EntLookup;
+              for (int unsigned i = 0; i < Entries; i++) begin
+                older_d[e][i] = 1'b0;
+                older_d[i][e] = (i != e);
+              end
             end else if (walk_update && !(|refused)) begin
               state_d[e] = EntPark;
             end else begin
@@ -242,6 +249,10 @@ module gdt_miss_entries
           end else if (inv_apply_i && key_scope[e]) begin
             state_d[e]      = EntLookup;
             pending_clear_o = pending_clear_o | member_i[e];
+            for (int unsigned i = 0; i < Entries; i++) begin
+              older_d[e][i] = 1'b0;
+              older_d[i][e] = (i != e);
+            end
           end else if (update_q[e] && !(|(live_next & pending_i))) begin
             state_d[e] = EntPark;
           end
