@@ -239,7 +239,7 @@ module gdt_shootdown_unit
     rst_n && apb_psel_i && !apb_penable_i
   ) |-> apb_pready_o);
   a_apb_one_wait :
-  assert property (@(posedge clk_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     rst_n && apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_pready_o);
   a_apb_error_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_n)
