@@ -163,7 +163,11 @@ parity still waits, and a new miss presents only when no entry waits. Without
 that rule, a younger lookup could take every window of a sweeping slice
 while an older one to the same slice waited on the other parity, and the
 older one would overrun its L2 bound (interface specification, Fences). The
-held-back lookup counts the cycle in its k.
+held-back lookup counts the cycle in its k. An entry that goes back to its
+lookup after a walk, or after a scope covered its held answer, takes a new
+age as if it had just been allocated. Its requests then count as accepted in
+that cycle, so an entry that kept its old age could not hold back a request
+accepted before every request it still carries.
 
 The miss handler picks the retry of the next cycle one cycle ahead and
 registers it with its VPN, context and slice number, so the slices

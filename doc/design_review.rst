@@ -688,3 +688,24 @@ order of the miss handler's lookups.
        issues).
      - ``formal_core_tlb_squash_3`` and seeds 2, 3 and 12 of the driver,
        which fail with the old driver
+   * - RR-4
+     - A review of RR-1 by a reader outside the change. Entry O walks for
+       request P, and request M of the same page merges into it. Request R,
+       accepted before M, allocates entry E on the other parity and is
+       refused at its sweeping slice. P is answered from the walk, a
+       touching fence sends O back to its lookup holding only M, and O,
+       still older by allocation, holds E back in every window. R is
+       answered at T+122 against its bound of T+108, and a stream of fences
+       touching M holds R for as long as it lasts, although they leave R's
+       c at zero.
+     - major
+     - An entry that goes back to its lookup after a walk or after a scope
+       covered its held answer takes a new age, and the interface
+       specification counts its requests as accepted at their new T for
+       the lookup order and for n. The same review found the held cycle
+       missing from the causes of k in the interface specification and the
+       Registers document (added), and ``a_apb_one_wait`` of the shootdown
+       unit firing on a reset in the completion cycle of a transfer with a
+       wait state (now disabled in reset).
+     - the L2 bound check on every top-level row. No directed test builds
+       the case (known issues)

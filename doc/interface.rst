@@ -155,8 +155,10 @@ An L2 hit is answered on the refill lane at T+8+2k, where k counts the
 presentation cycles the request lost: a slice refused it because of a bank
 conflict, the slice was busy with another core, or an older retry of the
 same core took the cycle. An older retry also takes the cycle when a squash
-in the cycle before removed all of its requests, and then no lookup of the
-core is presented in that cycle. A lookup is also presented again when a
+in the cycle before removed all of its requests, and a lookup also gives up
+its cycle while an older lookup of its core still waits to present in the
+other cycle parity. In both cases no lookup of the core is presented in that
+cycle. A lookup is also presented again when a
 scope that touches its page (see Fences) overtakes its slice answer, and
 that counts as three conflicts. A scope that does not touch the page never
 costs a lookup a presentation. With no conflict, k is zero. How large k can
@@ -622,7 +624,9 @@ in, then waits for at most four windows (one per core) for each lookup of
 its own core that is ahead of it, and for itself. A core presents its
 waiting lookups in the order it accepted them, whatever their program
 order, so an earlier lookup refused by any sweeping slice holds the later
-ones back, whichever slice they go to.
+ones back, whichever slice they go to. A request whose miss goes back to its
+lookup after a walk (a dropped walk result or a held one that a scope
+covered) counts as accepted at its T below, for this order and for n.
 
 L2 answers under fences
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -71,6 +71,10 @@ Weaknesses
   718 of 2,041 before the change. No proof states the order. The miss
   handler benches check it (``miss_latency_1`` to ``_3``,
   ``miss_retry_order_1``), and no directed cluster test builds the case.
+  An entry that goes back to its lookup after a walk takes a new age
+  (doc/design_review.rst, RR-4). No test builds the case that showed the
+  need, a request held behind such an entry by a stream of fences that
+  touch only the other entry's page.
 - Unbounded proofs: the switches, the engine (its part of the fence
   property, and an answer to every fence within 35 cycles), the walk
   cache's squash property, and the refill lane's wait bound at the formal

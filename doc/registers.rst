@@ -257,4 +257,4 @@ For example, the L2 hits of core 2 are at 0x100 + 0x40 + 0x08 = 0x148.
 
 ``FENCE_COUNT`` adds one for every scope the shootdown engine sends down the invalidation tree, that is one for each fence other than SFENCE.W.INVAL and SFENCE.INVAL.IR and one for each request received from another cluster. ``FENCES`` of a core counts every fence it sent to the engine, SFENCE.W.INVAL and SFENCE.INVAL.IR included.
 
-``BANK_CONFLICTS`` counts the k of the core port's L2-hit latency T+8+2k, summed over every lookup of the core, whether or not the lookup ends in an L2 hit. A lookup adds one for every presentation cycle it loses (the slice refused it, or an older retry of the same core took the cycle, even one whose requests were squashed in the cycle before) and three when a fence whose scope touches its page overtakes its slice answer, since it is then presented again. A lookup stops counting in the cycle after its last waiter is squashed. For example, a lookup refused once and then overtaken by a fence adds four.
+``BANK_CONFLICTS`` counts the k of the core port's L2-hit latency T+8+2k, summed over every lookup of the core, whether or not the lookup ends in an L2 hit. A lookup adds one for every presentation cycle it loses (the slice refused it, an older retry of the same core took the cycle, even one whose requests were squashed in the cycle before, or an older lookup of the core still waited to present in the other cycle parity) and three when a fence whose scope touches its page overtakes its slice answer, since it is then presented again. A lookup stops counting in the cycle after its last waiter is squashed. For example, a lookup refused once and then overtaken by a fence adds four.
