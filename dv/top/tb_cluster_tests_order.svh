@@ -352,7 +352,8 @@
   // offset from that read one leaf moves and a fence names a fourth part of
   // the page. After the acknowledgment, loads on three cores must walk and
   // get the new translation.
-  typedef struct {
+  // Packed, because Verilator faults on a constant array of unpacked structs
+  typedef struct packed {
     bit      vs_bare;
     bit      move_g;
     access_e access;
