@@ -13,17 +13,18 @@ None at present.
 Missed targets
 --------------
 
-- Clock. The cluster meets 533 MHz only by the layout estimate of
-  synthesis (+3 ps in ``make synth``), and before buffering repair paths
-  miss it by up to 623 ps in the core TLB and 110 ps in the walk scheduler.
-  The core TLB's worst path runs from a switch of the invalidation tree
-  through the core's scope input and the miss handler's key match into the
-  next cycle's retry pick (-623 at the retry slice register). The next ones
-  start at the retire pointer port and end in the miss handler's walk
-  request register (-603) and entry states (-574). The walk scheduler's
-  worst path is a fill of the GPA walk cache (-110). The core TLB has had
-  its two attempts. Each unit meets 1.876 ns at both corners once laid out
-  (``make pnr``), but the cluster as a whole is timed only by synthesis.
+- Clock. ``make synth`` of the release RTL misses 533 MHz by 7 ps by the
+  layout estimate of synthesis, so the target fails its check there, and
+  before buffering repair paths miss it by up to 461 ps in the core TLB,
+  97 ps in the walk scheduler and 19 ps in the slices. The core TLB's worst
+  paths start at the retire pointer and squash ports and end in the miss
+  handler's entry states (-461) and refill register (-389), and the path
+  from the invalidation tree through the core's scope input and the miss
+  handler's key match follows (-365). The best figure, on the RTL before
+  the last change of the lookup order, met the clock by 3 ps by the same
+  estimate. The core TLB has had its two attempts. Each unit meets
+  1.876 ns at both corners once laid out (``make pnr``), but the cluster as
+  a whole is timed only by synthesis.
 
 Layout
 ------
@@ -52,11 +53,19 @@ Checks outside CI
   minutes and ``make pnr`` 36 minutes of wall time. CI runs every task of
   ``make formal`` as ``make formal-ci``, and ``make coverage-ci`` in place of
   ``make coverage``.
-- The full ``make coverage`` run was made before the last bench changes
-  (the reset rows at the top level, the L2 order rows, the core TLB
-  harness's fence order) and before the APB fix for a setup phase missed in
-  reset. Those rows and files ran in the simulator and in ``make
-  coverage-ci``, not in a second full run.
+- The full ``make coverage`` run passed on the sources before the last
+  changes of the release: 326 of its 327 rows, 99.9% of lines, 99.8% of
+  branches and all 44 cover points. It did not yet have the reset rows at
+  the top level, the L2 order and 512 GiB guest rows, the core TLB
+  harness's fence order, the APB fix for a setup phase missed in reset, the
+  new age of a miss entry that goes back to its lookup, or the crossbar's
+  split block. On the release sources a run was started and had not
+  finished when the release was cut, so ``make coverage`` has no complete
+  run on them. ``make coverage-ci`` on the release sources passed (97.3% of
+  lines, 99.5% of branches, 45 of 45 cover points), and every row passed in
+  the simulator. The 512 GiB guest row first stopped the converter of the
+  ``tb.f`` model with an internal fault, on a constant array of unpacked
+  structs, and now uses a packed one, which converts.
 
 Weaknesses
 ----------
