@@ -177,6 +177,7 @@ module gdt_miss_entries
     logic               started;
     logic               walk_sent;
     logic               withdrawn;
+    logic               youngest;
 
     state_d         = state_q;
     due_d              = ~due_q;
@@ -190,6 +191,7 @@ module gdt_miss_entries
       started   = admit_i && (admit_index_i == entry_id_t'(e));
       walk_sent = walk_load_i && (walk_index_i == entry_id_t'(e));
       withdrawn = withdraw_i && (withdraw_index_i == entry_id_t'(e));
+      youngest  = 1'b0;
 
       case (state_q[e])
         EntLookup: begin
@@ -228,10 +230,7 @@ module gdt_miss_entries
               state_d[e] = EntFree;
             end else if (walk_drop_i[e]) begin
               state_d[e] = EntLookup;
-              for (int unsigned i = 0; i < Entries; i++) begin
-                older_d[e][i] = 1'b0;
-                older_d[i][e] = (i != e);
-              end
+              youngest   = 1'b1;
             end else if (walk_update && !(|refused)) begin
               state_d[e] = EntPark;
             end else begin
@@ -249,10 +248,7 @@ module gdt_miss_entries
           end else if (inv_apply_i && key_scope[e]) begin
             state_d[e]      = EntLookup;
             pending_clear_o = pending_clear_o | member_i[e];
-            for (int unsigned i = 0; i < Entries; i++) begin
-              older_d[e][i] = 1'b0;
-              older_d[i][e] = (i != e);
-            end
+            youngest        = 1'b1;
           end else if (update_q[e] && !(|(live_next & pending_i))) begin
             state_d[e] = EntPark;
           end
@@ -270,15 +266,21 @@ module gdt_miss_entries
           if (alloc_i && alloc_index_i == entry_id_t'(e)) begin
             state_d[e]      = alloc_admit_i ? EntSlice : EntLookup;
             due_d[e]        = 1'b0;
-            for (int unsigned i = 0; i < Entries; i++) begin
-              older_d[e][i] = 1'b0;
-              older_d[i][e] = (i != e);
-            end
+            youngest        = 1'b1;
           end
         end
 
         default: state_d[e] = EntFree;
       endcase
+
+      // A new entry, or one back in its lookup after a walk or a held
+      // answer, becomes the youngest
+      if (youngest) begin
+        for (int unsigned i = 0; i < Entries; i++) begin
+          older_d[e][i] = 1'b0;
+          older_d[i][e] = (i != e);
+        end
+      end
 
       // The admission clears the bit whatever scope comes with it, because
       // a new entry's key is written in that cycle and the epoch guard of
