@@ -294,10 +294,11 @@ package gdt_pkg;
 
   // ---------------------------------------------------------------------------
   // Translation entry, shared by L1, shadow, slice and walk results.
-  // It packs into exactly the 128 bits of a slice way (see SliceEntryWidth).
   // A guest entry combines both stages: its page is the smaller of the two,
   // perm holds the VS-stage leaf with D the AND of both stages' D, and
-  // gperm the G-stage leaf.
+  // gperm the G-stage leaf. vs_level is the size of the VS-stage leaf, which
+  // guest address fences compare by. It equals level for host entries and
+  // for guest entries under vsatp Bare.
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic r;
@@ -317,6 +318,7 @@ package gdt_pkg;
   typedef struct packed {
     vpn_t     vpn;        // bits below the page size are zero
     level_e   level;
+    level_e   vs_level;
     logic     virt;       // guest translation (VS+G combined)
     asid_t    asid;
     vmid_t    vmid;
@@ -329,6 +331,34 @@ package gdt_pkg;
   } tlb_entry_t;
 
   localparam int unsigned TlbEntryWidth = $bits(tlb_entry_t);
+
+  // A slice way holds an entry in 128 bits. A is left out, because a cached
+  // translation always has it set, and vsatp Bare takes the fourth code of
+  // the VS-stage leaf size (slice_pack and slice_unpack).
+  localparam logic [LevelWidth-1:0] SliceVsBare = 2'd3;
+
+  typedef struct packed {
+    logic r;
+    logic w;
+    logic x;
+    logic u;
+    logic d;
+  } slice_perm_t;
+
+  typedef struct packed {
+    vpn_t                  vpn;
+    level_e                level;
+    logic [LevelWidth-1:0] vs_code;   // VS-stage leaf size, or SliceVsBare
+    logic                  virt;
+    asid_t                 asid;
+    vmid_t                 vmid;
+    logic                  g;
+    core_id_t              core;
+    ppn_t                  ppn;
+    slice_perm_t           perm;
+    gperm_t                gperm;
+  } slice_entry_t;
+
   localparam int unsigned SliceEntryWidth = 128;
 
   // Context of a lookup. Entries match when vpn, context and level agree.
@@ -417,7 +447,7 @@ package gdt_pkg;
     logic       dtlb_owner_valid;
     rob_idx_t   dtlb_owner;
     logic       from_walk;   // else an L2 hit at (slice, set, way)
-    slice_id_t  slice;       // slice of the looked-up 4 KiB VPN
+    slice_id_t  slice;       // slice of the looked-up 4 KiB VPN, which is the owner's page
     set_idx_t   set;
     way_t       way;
     epoch_t     epoch;
@@ -533,6 +563,7 @@ package gdt_pkg;
     logic   implicit;
     pa_t    gpa;
     level_e level;
+    level_e vs_level;         // VS-stage leaf of a guest walk, else level
     ppn_t   ppn;
     perm_t  perm;
     gperm_t gperm;

@@ -227,6 +227,47 @@ package gdt_xlate_pkg;
     return mask;
   endfunction
 
+  // Size an address fence compares an entry by
+  function automatic level_e fence_level(tlb_entry_t entry);
+    return entry.virt ? entry.vs_level : entry.level;
+  endfunction
+
+  // Slice way format
+  function automatic slice_entry_t slice_pack(tlb_entry_t entry);
+    slice_entry_t way;
+    way.vpn     = entry.vpn;
+    way.level   = entry.level;
+    way.vs_code = entry.vs_bare ? SliceVsBare : entry.vs_level;
+    way.virt    = entry.virt;
+    way.asid    = entry.asid;
+    way.vmid    = entry.vmid;
+    way.g       = entry.g;
+    way.core    = entry.core;
+    way.ppn     = entry.ppn;
+    way.perm    = '{r: entry.perm.r, w: entry.perm.w, x: entry.perm.x, u: entry.perm.u,
+                    d: entry.perm.d};
+    way.gperm   = entry.gperm;
+    return way;
+  endfunction
+
+  function automatic tlb_entry_t slice_unpack(slice_entry_t way);
+    tlb_entry_t entry;
+    entry.vpn      = way.vpn;
+    entry.level    = way.level;
+    entry.vs_bare  = way.vs_code == SliceVsBare;
+    entry.vs_level = entry.vs_bare ? way.level : level_e'(way.vs_code);
+    entry.virt     = way.virt;
+    entry.asid     = way.asid;
+    entry.vmid     = way.vmid;
+    entry.g        = way.g;
+    entry.core     = way.core;
+    entry.ppn      = way.ppn;
+    entry.perm     = '{r: way.perm.r, w: way.perm.w, x: way.perm.x, u: way.perm.u, a: 1'b1,
+                       d: way.perm.d};
+    entry.gperm    = way.gperm;
+    return entry;
+  endfunction
+
   // Lookup match of a valid entry against a VPN and context
   function automatic logic entry_match(tlb_entry_t entry, vpn_t vpn, tlb_ctx_t ctx,
                                        logic shared_ids);
@@ -250,11 +291,13 @@ package gdt_xlate_pkg;
            (a.core == b.core);
   endfunction
 
-  // A fence scope covers an entry
+  // A fence scope covers an entry. An address scope reaches every page of
+  // the leaf the entry was built from, so a guest entry compares by its
+  // VS-stage leaf, which may be larger than the entry itself.
   function automatic logic scope_match(scope_t scope, tlb_entry_t entry);
     logic vpn_hit;
     logic covered;
-    vpn_hit = ((entry.vpn ^ scope.vpn) & level_mask(entry.level)) == '0;
+    vpn_hit = ((entry.vpn ^ scope.vpn) & level_mask(fence_level(entry))) == '0;
     case (scope.kind)
       ScopeAll:      covered = scope.virt ? entry.virt : 1'b1;
       ScopeAsid:     covered = (entry.virt == scope.virt) && !entry.g &&
