@@ -1022,12 +1022,16 @@
 `include "tb_cluster_tests_held.svh"
 `include "tb_cluster_tests_ad.svh"
 `include "tb_cluster_tests_atomic.svh"
+`include "tb_cluster_tests_port.svh"
 
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
     bit reset_test;
+    bit port_test;
     run_reset_test(name, reset_test);
     if (reset_test) return;
+    run_port_test(name, port_test);
+    if (port_test) return;
     if (name inside {"reset_only", "reset_first"}) port_start = 2;
     case (name)
       "smoke":              test_smoke();
