@@ -205,7 +205,7 @@
   vaddr_t      rv1_targets [$];   // slice-only pages that are looked up and squashed
   vaddr_t      rv1_fresh [$];     // slice-only pages for new requests, used once
   int unsigned rv1_slice_hits;    // squashed lookups whose slice answer was a hit
-  int unsigned rv1_late_hits;     // of those, slice answers in or after the squash cycle
+  int unsigned rv1_taken_with_squash;  // requests taken by ready in the cycle of their squash
 
   // The request is presented in the cycle of the squash, which the core
   // model never does by itself. The model has dropped it by then, so any
@@ -256,6 +256,7 @@
       tick();
       require(victim.squashed && cm.squashed_at[index] == start,
               $sformatf("RV-1 round %0d: the squash was not presented with the request", round));
+      if (victim.accepted) rv1_taken_with_squash++;
     end else begin
       wait_accepted(victim, 100);
       start = victim.accept_cycle;
@@ -280,7 +281,6 @@
       slice_answer_t seen = env.slice_answers[0][i];
       if (seen.hit && seen.vpn == vpn_t'(target >> 12) && seen.cycle >= start && seen.cycle <= start + 12) begin
         rv1_slice_hits++;
-        if (seen.cycle + 1 >= start + delay) rv1_late_hits++;
       end
     end
     env.slice_answers[0].delete();
@@ -321,10 +321,10 @@
       for (int kind = 0; kind < 3; kind++)
         for (int style = 0; style < 2; style++)
           rv1_round(rv1_targets[round % 8] + 64'h18, delay, kind, style == 0, round++);
-    $display("RV-1: %0d rounds in all, %0d squashed lookups hit a slice, %0d of their slice answers in or after the squash cycle",
-             round, rv1_slice_hits, rv1_late_hits);
+    $display("RV-1: %0d rounds in all, %0d squashed lookups hit a slice", round, rv1_slice_hits);
+    $display("RV-1: %0d requests presented with their squash met ready", rv1_taken_with_squash);
+    require(rv1_taken_with_squash > 0, "no request presented with its squash met ready");
     require(rv1_slice_hits > 20, "too few squashed lookups reached a slice hit");
-    require(rv1_late_hits > 0, "no slice answer came in the squash cycle or after it");
     drain();
   endtask
 
@@ -364,11 +364,11 @@
 
   // A store to a D-clear page parks for D behind the holder
   task automatic rv5_store_round(int delay);
-    tb_core    cm     = env.cores[0];
-    vaddr_t    va     = new_page(0, PteLeafRw & ~PteD);
-    paddr_t    leaf   = env.mem.pte_addr(env.roots[0], va, 0);
+    tb_core    cm        = env.cores[0];
+    vaddr_t    va        = new_page(0, PteLeafRw & ~PteD);
+    paddr_t    leaf      = env.mem.pte_addr(env.roots[0], va, 0);
     bit [63:0] clean_pte = env.mem.read_now(leaf);
-    tb_instr   holder = cm.alloc_nop();
+    tb_instr   holder    = cm.alloc_nop();
     tb_instr   store;
     tb_instr   next;
     longint    head;
@@ -585,11 +585,8 @@
     tick(delay);
     first.hold = 0;
     if (variant >= 4) second.hold = 0;
-    case (variant)
-      0, 1:    cm.squash(first.rob);
-      2, 3:    cm.squash(second.rob);
-      default: cm.squash(second.rob);
-    endcase
+    if (variant < 2) cm.squash(first.rob);
+    else cm.squash(second.rob);
     tick();
     require(first.retired && first.retire_cycle == cycle, $sformatf("%s: the oldest did not retire", what));
     require(third.squashed && fourth.squashed && third.squash_cycle == cycle,
