@@ -354,12 +354,16 @@
   // Unmarked reads of the squashed request's path: none may leave after
   // the squash cycle
   function automatic void rv5_check_reads(tb_instr in, bit ad, longint squash_cycle, string what);
-    int late     = port_unmarked(in, ad, squash_cycle + 1);
-    int in_cycle = port_unmarked(in, ad, squash_cycle, squash_cycle);
-    rv5_in_cycle += in_cycle;
-    if (late > 0)
-      fail($sformatf("%s: %0d walk reads of squashed ROB %0d left without the speculative mark after the squash in cycle %0d",
-                     what, late, in.rob, squash_cycle));
+    bit    on_path [paddr_t];
+    string reads = "";
+    rv5_in_cycle += port_unmarked(in, ad, squash_cycle, squash_cycle);
+    port_path(in, ad, on_path);
+    foreach (port_reads[i])
+      if (!port_reads[i].user && on_path.exists(port_reads[i].addr) && port_reads[i].cycle > squash_cycle)
+        reads = {reads, $sformatf(" %h at S+%0d", port_reads[i].addr, port_reads[i].cycle - squash_cycle)};
+    if (reads.len() > 0)
+      fail($sformatf("%s: walk reads of squashed ROB %0d without the speculative mark after the squash in cycle S = %0d:%s",
+                     what, in.rob, squash_cycle, reads));
   endfunction
 
   // A store to a D-clear page parks for D behind the holder
