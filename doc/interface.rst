@@ -499,15 +499,15 @@ form is pending, that core's other requests are refused.
      - every guest entry of the VMID in the issuing core's hgatp
    * - HFENCE.VVMA, and SFENCE.VMA with V = 1
      - rs1, x0
-     - guest entries of that VMID that map the guest VA page of rs1, every
-       guest ASID
+     - guest entries of that VMID built from a VS-stage leaf that maps the
+       guest VA of rs1, every guest ASID
    * - HFENCE.VVMA, and SFENCE.VMA with V = 1
      - x0, rs2
      - guest entries of that VMID and of guest ASID rs2, except global ones
    * - HFENCE.VVMA, and SFENCE.VMA with V = 1
      - rs1, rs2
-     - guest entries of that VMID and guest ASID rs2 that map the page of rs1,
-       except global ones
+     - guest entries of that VMID and guest ASID rs2 built from a VS-stage
+       leaf that maps rs1, except global ones
    * - HFENCE.GVMA
      - x0, x0
      - every guest entry, and every nested walk restarts
@@ -531,6 +531,14 @@ form is pending, that core's other requests are refused.
      - nothing, they order the Svinval forms (see below)
 
 A host entry is one made with V = 0, and a guest entry one made with V = 1.
+A guest entry covers the smaller of its two stages' pages, but a guest
+address fence removes it whenever its VS-stage leaf maps the fence's
+address, as the privileged specification asks. Take a guest that maps
+GVA 0x4000_0000 by a 2 MiB VS-stage leaf over 4 KiB G-stage pages. Loads
+across the superpage leave 4 KiB entries, and an HFENCE.VVMA with rs1 =
+0x4000_0000, or with rs1 anywhere else inside the 2 MiB, removes every one
+of them. Under vsatp Bare a guest entry has no VS-stage leaf, and a guest
+address fence compares it by its own page.
 Entries are also tagged with the core, so a fence that names an ASID or VMID
 removes the entries of that ASID or VMID on every core. An HFENCE.GVMA with
 rs1 not x0 names a guest physical address (rs1 holds it shifted right by
