@@ -150,6 +150,7 @@ module gdt_l2_slice
   /* verilator lint_on UNUSEDSIGNAL */
   logic     fill_go;
   logic     fill_blocked;
+  logic     fill_busy;
 
   gdt_slice_promo #(
     .Cfg     (Cfg),
@@ -167,7 +168,8 @@ module gdt_l2_slice
     .fill_valid_o (fill_head_valid),
     .fill_pop_i   (fill_go),
     .fill_o       (fill_head),
-    .fill_set_o   (fill_set)
+    .fill_set_o   (fill_set),
+    .fill_busy_i  (fill_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -422,7 +424,8 @@ module gdt_l2_slice
     .write_set_o  (fill_write_set),
     .write_row_o  (fill_row),
     .write_way_o  (fill_way),
-    .write_clear_o(fill_clear)
+    .write_clear_o(fill_clear),
+    .busy_o       (fill_busy)
   );
 
   // A fill of an older epoch, or one a filled slot covers, is dropped at the
@@ -484,6 +487,10 @@ module gdt_l2_slice
     $error("gdt_l2_slice needs four ways and a power-of-two number of banks and rows");
   end
 
+  if ($bits(slice_entry_t) != SliceEntryWidth) begin : g_bad_entry
+    $error("slice_entry_t does not fill exactly one way of %0d bits", SliceEntryWidth);
+  end
+
 `ifndef SYNTHESIS
   // every bank has at most one user per cycle
   for (genvar b = 0; b < Banks; b++) begin : g_bank_check
@@ -513,6 +520,9 @@ module gdt_l2_slice
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> ##5 rsp_valid_o);
   a_answer_admitted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> $past(admit, 5));
+  // A is not stored, and a way reads back with it set
+  a_fill_accessed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_write |-> fill_write_entry.perm.a);
   a_busy_with_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_run |-> sweep_busy_o);
 `endif

@@ -2,7 +2,9 @@
 // after issue, checks it for overlapping entries of the same context in the
 // next, and writes the whole row back in the third with the new entry in
 // its victim way: the overlapping way, else the first free way, else PLRU.
-// The slice may still drop the fill in its write cycle.
+// A fill that finds its own entry therefore writes it in place, and the
+// slice touches that way's PLRU as a lookup hit's touch would. The slice may
+// still drop the fill in its write cycle.
 module gdt_slice_fill
   import gdt_pkg::*;
   import gdt_xlate_pkg::*;
@@ -34,7 +36,8 @@ module gdt_slice_fill
   output logic       [      SetWidth-1:0]              write_set_o,
   output logic       [       RowBits-1:0]              write_row_o,
   output way_t                                         write_way_o,
-  output logic       [ Cfg.SliceWays-1:0]              write_clear_o
+  output logic       [ Cfg.SliceWays-1:0]              write_clear_o,
+  output logic                                         busy_o
 );
 
   localparam int unsigned Banks = Cfg.SliceBanks;
@@ -63,7 +66,7 @@ module gdt_slice_fill
   } write_t;
 
   function automatic tlb_entry_t way_entry(row_data_t row, int unsigned way);
-    return tlb_entry_t'(row[way*SliceEntryWidth+:TlbEntryWidth]);
+    return slice_unpack(slice_entry_t'(row[way*SliceEntryWidth+:SliceEntryWidth]));
   endfunction
 
   stage_t                  read_q;
@@ -133,7 +136,7 @@ module gdt_slice_fill
     row = write_data_q.row;
     for (int w = 0; w < Ways; w++) begin
       if (way_t'(w) == victim) begin
-        row[w*SliceEntryWidth+:SliceEntryWidth] = SliceEntryWidth'(write_data_q.entry);
+        row[w*SliceEntryWidth+:SliceEntryWidth] = slice_pack(write_data_q.entry);
       end
     end
   end
@@ -145,6 +148,7 @@ module gdt_slice_fill
   assign write_row_o   = row;
   assign write_way_o   = victim;
   assign write_clear_o = write_data_q.duplicates & ~(way_mask_t'(1) << victim);
+  assign busy_o        = read_q.valid || check_q.valid || write_q;
 
 `ifndef SYNTHESIS
   a_not_blocked :

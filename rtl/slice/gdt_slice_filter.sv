@@ -1,8 +1,8 @@
 // Invalidation leaf of an L2 slice. A scope from the tree is written into
-// one of two filter slots and acknowledged at once. Address scopes ask for
-// one probe of their three sets, wider scopes keep the sweep running until
-// it has read every set since the slot was written. With both slots busy a
-// new scope widens the younger slot and restarts its coverage.
+// one of two filter slots and acknowledged at once. Host address scopes ask
+// for one probe of their three sets, every other scope keeps the sweep
+// running until it has read every set since the slot was written. With both
+// slots busy a new scope widens the younger slot and restarts its coverage.
 module gdt_slice_filter
   import gdt_pkg::*;
 #(
@@ -50,7 +50,7 @@ module gdt_slice_filter
 
   logic      [Slots-1:0]                 valid_q;
   scope_t    [Slots-1:0]                 scope_q;
-  logic      [Slots-1:0]                 wide_q;
+  logic      [Slots-1:0]                 swept_q;
   logic      [Slots-1:0]                 settled_q;
   logic      [Slots-1:0]                 probe_issued_q;
   logic      [Slots-1:0][2:0]            probe_timer_q;
@@ -64,7 +64,7 @@ module gdt_slice_filter
   logic      [Banks-1:0]                 sweep_clear_q;
 
   logic                                  scope_in;
-  logic                                  scope_in_wide;
+  logic                                  scope_in_swept;
   logic      [Slots-1:0]                 free_now;
   logic      [Slots-1:0]                 available;
   cover_t    [Slots-1:0][Banks-1:0]      cover_next;
@@ -75,8 +75,11 @@ module gdt_slice_filter
   logic                                  fill_any;
   slot_idx_t                             fill_slot;
 
-  function automatic logic is_wide(scope_kind_e kind);
-    return kind inside {ScopeAll, ScopeAsid, ScopeVmid, ScopeGpa};
+  // A guest entry may be a piece of a larger VS-stage leaf, and its set is
+  // hashed from its own page, so a guest address scope cannot find it by
+  // probing the sets of one page and sweeps instead.
+  function automatic logic swept(scope_t scope);
+    return !(scope.kind inside {ScopeAddr, ScopeAddrAsid}) || scope.virt;
   endfunction
 
   // scope covers guest entries only
@@ -108,7 +111,7 @@ module gdt_slice_filter
   endfunction
 
   assign scope_in      = inv_valid_i && (inv_flit_i.kind == FlitScope);
-  assign scope_in_wide = is_wide(inv_flit_i.scope.kind);
+  assign scope_in_swept = swept(inv_flit_i.scope);
 
   // Coverage and completion. A clear counts for a slot only when its compare
   // saw the slot's scope, so counting starts two cycles after the scope is
@@ -122,13 +125,13 @@ module gdt_slice_filter
           cover_next[s][b] = cover_q[s][b] + 1'b1;
         end
       end
-      if (valid_q[s] && wide_q[s]) begin
+      if (valid_q[s] && swept_q[s]) begin
         free_now[s] = 1'b1;
         for (int b = 0; b < Banks; b++) begin
           if (cover_next[s][b] != cover_t'(Depth)) free_now[s] = 1'b0;
         end
       end
-      if (valid_q[s] && !wide_q[s] && probe_issued_q[s] && probe_timer_q[s] == 3'd1) begin
+      if (valid_q[s] && !swept_q[s] && probe_issued_q[s] && probe_timer_q[s] == 3'd1) begin
         free_now[s] = 1'b1;
       end
     end
@@ -151,7 +154,7 @@ module gdt_slice_filter
   // Older slot first. A probe waits a cycle after its scope is written, so
   // the slice can hash the scope's sets into flops first.
   always_comb begin
-    probe_pending = valid_q & ~wide_q & ~probe_issued_q & settled_q;
+    probe_pending = valid_q & ~swept_q & ~probe_issued_q & settled_q;
     probe_slot    = young_q;
     for (int s = 0; s < Slots; s++) begin
       if (probe_pending[s] && slot_idx_t'(s) != young_q) probe_slot = slot_idx_t'(s);
@@ -177,7 +180,7 @@ module gdt_slice_filter
     if (!rst_ni) begin
       valid_q        <= '0;
       scope_q        <= '0;
-      wide_q         <= '0;
+      swept_q         <= '0;
       settled_q      <= '0;
       probe_issued_q <= '0;
       probe_timer_q  <= '0;
@@ -198,14 +201,14 @@ module gdt_slice_filter
       end
 
       if (scope_in && fill_any) begin
-        wide_q[fill_slot]         <= scope_in_wide;
+        swept_q[fill_slot]         <= scope_in_swept;
         probe_issued_q[fill_slot] <= 1'b0;
         probe_timer_q[fill_slot]  <= '0;
         cover_q[fill_slot]        <= '0;
         settled_q[fill_slot]      <= 1'b0;
         young_q                   <= fill_slot;
       end else if (scope_in) begin
-        wide_q[young_q]         <= 1'b1;
+        swept_q[young_q]         <= 1'b1;
         probe_issued_q[young_q] <= 1'b0;
         probe_timer_q[young_q]  <= '0;
         cover_q[young_q]        <= '0;
@@ -241,7 +244,7 @@ module gdt_slice_filter
 
   // Sweep phase and row pointers. The phase runs freely, so a sweep that
   // stops and starts again does not move the lookup windows.
-  assign sweep_run_o = |(valid_q & wide_q);
+  assign sweep_run_o = |(valid_q & swept_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,25 +282,25 @@ module gdt_slice_filter
     ack_valid_o && !ack_ready_i |=> ack_valid_o);
   a_probe_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) probe_issue_i |-> probe_pick_o != '0);
-  a_sweep_only_wide :
+  a_sweep_with_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |sweep_read_i |-> sweep_run_o);
   a_widen_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     scope_in && !fill_any |-> valid_q[young_q]);
   a_probe_narrow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    probe_pick_o != '0 |-> valid_q[probe_slot] && !wide_q[probe_slot]);
+    probe_pick_o != '0 |-> valid_q[probe_slot] && !swept_q[probe_slot]);
 
   // slot invariants
   for (genvar s = 0; s < Slots; s++) begin : g_slot_check
     a_empty_slot_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_q[s] |-> probe_timer_q[s] == '0);
-    a_wide_slot_no_probe :
+    a_swept_slot_no_probe :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[s] && wide_q[s] |-> !probe_issued_q[s]);
+      valid_q[s] && swept_q[s] |-> !probe_issued_q[s]);
     a_probe_timer_runs :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[s] && !wide_q[s] && probe_issued_q[s] |-> probe_timer_q[s] != '0);
+      valid_q[s] && !swept_q[s] && probe_issued_q[s] |-> probe_timer_q[s] != '0);
   end
 `endif
 

@@ -49,7 +49,7 @@ function automatic bank_mask_t bank_bit(set_t set);
 endfunction
 
 function automatic tlb_entry_t way_entry(row_data_t row, int unsigned way);
-  return tlb_entry_t'(row[way*SliceEntryWidth+:TlbEntryWidth]);
+  return slice_unpack(slice_entry_t'(row[way*SliceEntryWidth+:SliceEntryWidth]));
 endfunction
 
 function automatic logic filtered(tlb_entry_t entry, logic [Slots-1:0] slot_valid,

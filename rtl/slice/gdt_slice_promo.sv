@@ -1,6 +1,8 @@
 // Promotion intake of an L2 slice: one record per cycle, round robin among
 // the cores, into a holding register. From there a touch is applied, a fill
-// moves to a short queue, and a record of an older epoch is dropped.
+// moves to a short queue, and a record of an older epoch is dropped. A fill
+// that finds its entry touches it at its write, so a touch waits until every
+// earlier fill has written, and the set's PLRU sees them in record order.
 module gdt_slice_promo
   import gdt_pkg::*;
   import gdt_xlate_pkg::*;
@@ -23,7 +25,8 @@ module gdt_slice_promo
   output logic                        fill_valid_o,
   input  logic                        fill_pop_i,
   output promo_t                      fill_o,
-  output logic     [    SetWidth-1:0] fill_set_o
+  output logic     [    SetWidth-1:0] fill_set_o,
+  input  logic                        fill_busy_i
 );
 
   localparam int unsigned NumCores = Cfg.NumCores;
@@ -41,6 +44,7 @@ module gdt_slice_promo
   promo_t              held_rec_q;
   logic                held_stale;
   logic                held_touch;
+  logic                touch_ready;
   logic                held_leaves;
   logic                queue_ready;
   queued_t             queue_in;
@@ -65,7 +69,8 @@ module gdt_slice_promo
   // core ports ends at the holding register.
   assign held_stale  = epoch_stale(held_rec_q.epoch, epoch_i);
   assign held_touch  = (held_rec_q.kind == PromoTouch);
-  assign held_leaves = held_q && (held_stale || held_touch || queue_ready);
+  assign touch_ready = !fill_valid_o && !fill_busy_i;
+  assign held_leaves = held_q && (held_stale || (held_touch ? touch_ready : queue_ready));
   assign take        = rst_ni && (|grant) && (!held_q || held_leaves);
   assign prm_ready_o = take ? grant : '0;
 
@@ -83,7 +88,7 @@ module gdt_slice_promo
     if (take) held_rec_q <= prm_i[grant_idx];
   end
 
-  assign touch_valid_o = held_q && held_touch && !held_stale;
+  assign touch_valid_o = held_q && held_touch && !held_stale && touch_ready;
   assign touch_set_o   = held_rec_q.set;
   assign touch_way_o   = held_rec_q.way;
 
@@ -123,6 +128,9 @@ module gdt_slice_promo
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(prm_ready_o));
   a_taken_was_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (prm_ready_o & ~prm_valid_i) == '0);
+  a_touch_after_fills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    touch_valid_o |-> !fill_valid_o && !fill_busy_i);
   a_pop_when_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_pop_i |-> fill_valid_o);
   a_record_held :

@@ -147,6 +147,9 @@ module tb_slice;
   int          refusals;
   int          slots_freed;
   int          widenings;
+  int          last_scope_cycle;
+  bit          last_answer_hit  [NumCores];
+  int          last_answer_cycle[NumCores];
 
   // ---------------------------------------------------------------------------
   // Stimulus state
@@ -222,8 +225,11 @@ module tb_slice;
     return 1'b0;
   endfunction
 
-  function automatic bit wide_kind(scope_kind_e kind);
-    return kind == ScopeAll || kind == ScopeAsid || kind == ScopeVmid || kind == ScopeGpa;
+  // Only host address scopes probe. Every other scope sweeps, guest address
+  // scopes too, because a guest entry may be one piece of a larger VS-stage
+  // leaf and sits in the set of its own page.
+  function automatic bit swept_scope(scope_t scope);
+    return !(scope.kind == ScopeAddr || scope.kind == ScopeAddrAsid) || scope.virt;
   endfunction
 
   // Merge of two scopes into a wide one: the VMID when both name the same
@@ -262,7 +268,7 @@ module tb_slice;
   function automatic tlb_entry_t dut_entry(int set, int way);
     logic [511:0] row;
     row = dut_row(bank_of(set), set / Banks);
-    return tlb_entry_t'(row[way*SliceEntryWidth+:TlbEntryWidth]);
+    return slice_unpack(slice_entry_t'(row[way*SliceEntryWidth+:SliceEntryWidth]));
   endfunction
 
   function automatic void fail(string msg);
@@ -274,6 +280,20 @@ module tb_slice;
   // ---------------------------------------------------------------------------
   // Entry pool
   // ---------------------------------------------------------------------------
+  // A cached entry has A set, and its VS-stage leaf is its own size unless
+  // it is a guest entry under a VS-stage translation.
+  function automatic tlb_entry_t settled_entry(tlb_entry_t entry);
+    tlb_entry_t result;
+    result        = entry;
+    result.perm.a = 1'b1;
+    if (!result.virt) result.vs_bare = 1'b0;
+    if (!result.virt || result.vs_bare || result.vs_level < result.level ||
+        result.vs_level > Level1G) begin
+      result.vs_level = result.level;
+    end
+    return result;
+  endfunction
+
   // Entries aim at a few hot sets so sets fill up and evict, and the hot
   // sets share banks so lookups conflict.
   function automatic tlb_entry_t make_entry();
@@ -300,7 +320,10 @@ module tb_slice;
     entry.ppn   = {$urandom(), $urandom()};
     entry.perm  = perm_t'($urandom());
     entry.gperm = 3'($urandom());
-    return entry;
+    // guest entries under a larger VS-stage leaf, or under vsatp Bare
+    entry.vs_bare  = entry.virt && ($urandom_range(3) == 0);
+    entry.vs_level = level_e'($urandom_range(int'(entry.level), int'(Level1G)));
+    return settled_entry(entry);
   endfunction
 
   function automatic slice_req_t make_lookup(int core);
@@ -356,7 +379,8 @@ module tb_slice;
     scope = '0;
     entry = (pool.size() != 0) ? pool[$urandom_range(pool.size() - 1)] : make_entry();
     scope.virt = entry.virt;
-    scope.vpn  = entry.vpn | (vpn_t'($urandom()) & ~level_mask(entry.level));
+    scope.vpn  = (entry.vpn & level_mask(fence_level(entry))) |
+                 (vpn_t'({$urandom(), $urandom()}) & ~level_mask(fence_level(entry)));
     scope.asid = entry.asid;
     scope.vmid = entry.virt ? entry.vmid : vmid_t'($urandom_range(1, 2));
     pick = $urandom_range(3);
@@ -516,6 +540,8 @@ module tb_slice;
         end
         if (rsp.hit) hits_seen++;
         else         misses_seen++;
+        last_answer_hit[m_lookups[i].req.core]   = rsp.hit;
+        last_answer_cycle[m_lookups[i].req.core] = cycle;
         latency = cycle - m_lookups[i].first;
         latency_hist[latency] = latency_hist.exists(latency) ? latency_hist[latency] + 1 : 1;
         if (latency > max_latency) max_latency = latency;
@@ -615,12 +641,14 @@ module tb_slice;
   int         touch_way;
 
   // A record taken in one cycle is judged in the next, against the epoch of
-  // that cycle. It waits there while it is a fill and the queue is full.
+  // that cycle. It waits there while it is a fill and the queue is full, or
+  // while it is a touch and an earlier fill has not yet written, because a
+  // fill that finds its entry touches it in its write cycle.
   bit         m_held;
   promo_t     m_held_rec;
   localparam int QueueDepth = 4;
 
-  task automatic model_promotions(input int queue_before);
+  task automatic model_promotions(input int queue_before, input bit fills_busy);
     int taken;
     bit leaves;
     taken     = 0;
@@ -630,12 +658,12 @@ module tb_slice;
       if (epoch_stale(m_held_rec.epoch, m_epoch)) begin
         stale_dropped++;
         leaves = 1'b1;
-      end else if (m_held_rec.kind == PromoTouch) begin
+      end else if (m_held_rec.kind == PromoTouch && queue_before == 0 && !fills_busy) begin
         touch_now = 1'b1;
         touch_set = int'(m_held_rec.set) % Sets;
         touch_way = int'(m_held_rec.way);
         leaves    = 1'b1;
-      end else if (queue_before < QueueDepth) begin
+      end else if (m_held_rec.kind == PromoFill && queue_before < QueueDepth) begin
         m_fillq.push_back(m_held_rec);
         leaves = 1'b1;
       end
@@ -731,10 +759,11 @@ module tb_slice;
         if (!m_slot_valid[k]) slot = k;
       end
       m_epoch = inv_flit.epoch;
+      last_scope_cycle = cycle;
       if (slot >= 0) begin
         m_slot_valid[slot] = 1'b1;
         m_slot_scope[slot] = inv_flit.scope;
-        m_slot_wide[slot]  = wide_kind(inv_flit.scope.kind);
+        m_slot_wide[slot]  = swept_scope(inv_flit.scope);
         m_slot_since[slot] = cycle;
         m_young            = slot;
       end else begin
@@ -802,6 +831,7 @@ module tb_slice;
   // ---------------------------------------------------------------------------
   always @(negedge clk) begin
     int queue_before;
+    bit fills_busy;
     if (!rst_n) begin
       if (lk_ready !== '0 || rsp_valid !== 1'b0 || prm_ready !== '0 || ack_valid !== 1'b0) begin
         fail("valid or ready output high in reset");
@@ -814,8 +844,12 @@ module tb_slice;
       model_check_state();
       model_lookups();
       queue_before = m_fillq.size();
+      fills_busy   = 1'b0;
+      foreach (m_fills[i]) begin
+        if (m_fills[i].issue + 3 >= cycle) fills_busy = 1'b1;
+      end
       model_fills();
-      model_promotions(queue_before);
+      model_promotions(queue_before, fills_busy);
       model_admissions();
       model_acks();
       model_end_of_cycle();
@@ -922,6 +956,7 @@ module tb_slice;
       entry = make_entry();
       entry.level = Level4K;
       entry.vpn[9:2] = 8'(set) ^ entry.vpn[17:10] ^ entry.vpn[25:18];
+      entry = settled_entry(entry);
       pool.push_back(entry);
       rec       = '0;
       rec.slice = slice_id_t'(SliceId);
@@ -970,6 +1005,7 @@ module tb_slice;
       entry.vmid = vmid_t'(guest);
       entry.asid = asid_t'(1);
       entry.g    = 1'b0;
+      entry      = settled_entry(entry);
       pool.push_back(entry);
       rec       = '0;
       rec.slice = slice_id_t'(SliceId);
@@ -1026,6 +1062,7 @@ module tb_slice;
       entry.asid  = asid_t'(2);
       entry.g     = 1'b0;
       entry.vpn[9:2] = 8'(set) ^ entry.vpn[17:10] ^ entry.vpn[25:18];
+      entry     = settled_entry(entry);
       rec       = '0;
       rec.slice = slice_id_t'(SliceId);
       rec.kind  = PromoFill;
@@ -1146,6 +1183,7 @@ module tb_slice;
       first.asid  = asid_t'(1);
       first.g     = 1'b0;
       first.core  = core_id_t'(round % NumCores);
+      first       = settled_entry(first);
       second      = first;
       second.ppn  = ~first.ppn;
       if (round % 2 == 0) second.core = core_id_t'((round + 1) % NumCores);
@@ -1202,6 +1240,9 @@ module tb_slice;
       high          = low;
       high.vpn[1:0] = low.vpn[1:0] ^ 2'b01;
       high.ppn      = ~low.ppn;
+      big           = settled_entry(big);
+      low           = settled_entry(low);
+      high          = settled_entry(high);
       set = set_2m_of(big.vpn);
       if (set_4k_of(low.vpn) != set || set_4k_of(high.vpn) != set) begin
         $fatal(1, "round %0d: 4 KiB pages not placed in set %0d", round, set);
@@ -1230,6 +1271,232 @@ module tb_slice;
       settle();
       push_lookup(int'(big.core), high.vpn, ctx, 1'b0);
       settle();
+    end
+  endtask
+
+  // one lookup, waited for until its answer
+  task automatic lookup_answer(input int core, input vpn_t vpn, input tlb_ctx_t ctx,
+                               output bit hit, output int answered);
+    int start;
+    start = cycle;
+    push_lookup(core, vpn, ctx, 1'b0);
+    while (last_answer_cycle[core] <= start) step();
+    hit      = last_answer_hit[core];
+    answered = last_answer_cycle[core];
+  endtask
+
+  function automatic int model_way(int set, tlb_entry_t entry);
+    for (int w = 0; w < Ways; w++) begin
+      if (m_valid[set][w] && m_entry[set][w] == entry) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit probed_set(vpn_t vpn, int set);
+    return set == set_4k_of(vpn) || set == set_2m_of(vpn) || set == set_1g_of(vpn);
+  endfunction
+
+  // A guest entry of page size level whose VS-stage leaf is vs_level, at a
+  // page of the leaf other than its base. A guest address scope at the
+  // leaf's base or at another page of it must remove the entry, and answer
+  // its lookups as misses from the cycle the scope is in the filter. Beside
+  // it sit a host 4 KiB entry at the scope's page and a guest entry of
+  // another VMID, which the scope must leave alone. The entry's set is kept
+  // apart from the sets a probe at the scope's page would read, so only a
+  // sweep can find it.
+  int guest_rounds;
+  int guest_filtered;
+
+  task automatic guest_scope_round(level_e level, level_e vs_level, scope_kind_e kind,
+                                   bit at_base);
+    tlb_entry_t guest;
+    tlb_entry_t other;
+    tlb_entry_t host;
+    scope_t     scope;
+    tlb_ctx_t   guest_ctx;
+    tlb_ctx_t   host_ctx;
+    vpn_t       base;
+    int         guest_set;
+    int         host_set;
+    int         other_set;
+    int         guest_way;
+    int         host_way;
+    int         other_way;
+    int         answered;
+    int         misses;
+    bit         hit;
+
+    do begin
+      guest          = make_entry();
+      guest.virt     = 1'b1;
+      guest.vs_bare  = 1'b0;
+      guest.level    = level;
+      guest.vs_level = vs_level;
+      guest.vmid     = vmid_t'(1);
+      guest.asid     = asid_t'(1);
+      guest.g        = 1'b0;
+      guest.core     = core_id_t'(0);
+      base           = guest.vpn & level_mask(vs_level);
+      guest.vpn      = (guest.vpn & level_mask(level)) | vpn_t'(1 << ((level == Level4K) ? 0 : 9));
+      guest.vpn      = base | (guest.vpn & ~level_mask(vs_level));
+      guest          = settled_entry(guest);
+      scope          = '0;
+      scope.kind     = kind;
+      scope.virt     = (kind != ScopeVmidAddr);
+      scope.asid     = asid_t'(1);
+      scope.vmid     = vmid_t'(1);
+      scope.vpn      = base;
+      if (!at_base) begin
+        scope.vpn = base | (vpn_t'({$urandom(), $urandom()}) & ~level_mask(vs_level));
+      end
+      guest_set = home_set(guest);
+    end while ((guest.vpn & level_mask(level)) == (scope.vpn & level_mask(level)) ||
+               scope.vpn == base && !at_base || probed_set(scope.vpn, guest_set));
+
+    other      = guest;
+    other.vmid = vmid_t'(2);
+    other.ppn  = ~guest.ppn;
+    host       = guest;
+    host.virt  = 1'b0;
+    host.vmid  = '0;
+    host.level = Level4K;
+    host.vpn   = scope.vpn;
+    host       = settled_entry(host);
+    host_set   = home_set(host);
+    other_set  = home_set(other);
+
+    push_fill(guest, 0);
+    push_fill(other, 1);
+    push_fill(host, 2);
+    settle();
+    guest_way = model_way(guest_set, guest);
+    other_way = model_way(other_set, other);
+    host_way  = model_way(host_set, host);
+    if (guest_way < 0 || other_way < 0 || host_way < 0) begin
+      fail("guest scope round: an entry was not filled");
+      return;
+    end
+
+    guest_ctx      = '0;
+    guest_ctx.virt = 1'b1;
+    guest_ctx.asid = asid_t'(1);
+    guest_ctx.vmid = vmid_t'(1);
+    host_ctx       = '0;
+    host_ctx.asid  = asid_t'(1);
+    lookup_answer(0, guest.vpn, guest_ctx, hit, answered);
+    if (!hit) fail("guest entry missed before its scope");
+
+    // lookups of the guest page from before the scope until the slot frees
+    send_scope(scope);
+    misses = 0;
+    while (flit_q.size() != 0 || m_slot_valid[0] || m_slot_valid[1]) begin
+      lookup_answer(0, guest.vpn | vpn_t'($urandom_range(511) & ~level_mask(level)), guest_ctx,
+                    hit, answered);
+      if (flit_q.size() == 0 && answered >= last_scope_cycle + 2) begin
+        if (hit) fail($sformatf("guest lookup hit %0d cycles after its scope",
+                                answered - last_scope_cycle));
+        else misses++;
+      end
+    end
+    settle();
+    if (misses == 0) fail("no guest lookup answered while the scope was in the filter");
+
+    if (dut.valid_q[guest_set][guest_way] !== 1'b0) begin
+      fail($sformatf("guest entry of set %0d kept after scope %p", guest_set, scope));
+    end
+    if (dut.valid_q[host_set][host_way] !== 1'b1 || dut_entry(host_set, host_way) !== host) begin
+      fail($sformatf("host entry of set %0d lost to guest scope %p", host_set, scope));
+    end
+    if (dut.valid_q[other_set][other_way] !== 1'b1 || dut_entry(other_set, other_way) !== other) begin
+      fail($sformatf("guest entry of VMID 2 in set %0d lost to scope %p", other_set, scope));
+    end
+    lookup_answer(0, guest.vpn, guest_ctx, hit, answered);
+    if (hit) fail("guest entry hit after its scope");
+    lookup_answer(0, host.vpn, host_ctx, hit, answered);
+    if (!hit) fail("host entry missed after a guest scope");
+    guest_filtered += misses;
+    guest_rounds++;
+  endtask
+
+  task automatic guest_scopes();
+    scope_kind_e kinds[3] = '{ScopeAddr, ScopeAddrAsid, ScopeVmidAddr};
+    for (int round = 0; round < 4; round++) begin
+      foreach (kinds[k]) begin
+        guest_scope_round(Level4K, Level2M, kinds[k], round % 2 == 0);
+        guest_scope_round(Level2M, Level1G, kinds[k], round % 2 == 0);
+      end
+    end
+  endtask
+
+  // A fill that finds its own entry in a full set must leave the set's
+  // PLRU bits as a touch of that way would, computed here from the tree
+  // rule. A touch record of the other half taken right after the fill must
+  // land after it.
+  int touch_rounds;
+
+  task automatic fill_touch(int rounds);
+    tlb_entry_t entries[Ways];
+    tlb_entry_t rows_before[Ways];
+    bit         valid_before[Ways];
+    promo_t     rec;
+    logic [2:0] expected;
+    int         set;
+    int         pick;
+    int         way;
+    int         copies;
+    for (int round = 0; round < rounds; round++) begin
+      set = hot_set[round % HotSets] ^ (round / HotSets);
+      for (int i = 0; i < Ways; i++) begin
+        entries[i]       = make_entry();
+        entries[i].level = Level4K;
+        entries[i].vpn[9:2] = 8'(set) ^ entries[i].vpn[17:10] ^ entries[i].vpn[25:18];
+        entries[i]       = settled_entry(entries[i]);
+        push_fill(entries[i], i % NumCores);
+        settle();
+      end
+      pick = $urandom_range(Ways - 1);
+      way  = model_way(set, entries[pick]);
+      if (way < 0 || dut.valid_q[set] !== 4'hf) begin
+        fail($sformatf("round %0d: set %0d not full with the new entries", round, set));
+        continue;
+      end
+      for (int w = 0; w < Ways; w++) begin
+        rows_before[w]  = dut_entry(set, w);
+        valid_before[w] = dut.valid_q[set][w];
+      end
+
+      // the fill alone, or followed by a touch of a way in the other half
+      expected = lru_touch(dut.plru_q[set], way);
+      push_fill(entries[pick], round % NumCores);
+      if (round % 2 == 1) begin
+        while (prm_q[round % NumCores].size() != 0) step();
+        rec       = '0;
+        rec.slice = slice_id_t'(SliceId);
+        rec.kind  = PromoTouch;
+        rec.set   = set_idx_t'(set);
+        rec.way   = way_t'(way ^ 2);
+        rec.epoch = tree_epoch;
+        rec.core  = core_id_t'((round + 1) % NumCores);
+        prm_q[(round + 1) % NumCores].push_back(rec);
+        prm_since[(round + 1) % NumCores] = cycle;
+        expected = lru_touch(expected, way ^ 2);
+      end
+      settle();
+
+      if (dut.plru_q[set] !== expected) begin
+        fail($sformatf("round %0d: set %0d PLRU %b after the fill, a touch gives %b", round, set,
+                       dut.plru_q[set], expected));
+      end
+      copies = 0;
+      for (int w = 0; w < Ways; w++) begin
+        if (dut.valid_q[set][w] && dut_entry(set, w) == entries[pick]) copies++;
+        if (dut.valid_q[set][w] !== valid_before[w] || dut_entry(set, w) !== rows_before[w]) begin
+          fail($sformatf("round %0d: set %0d way %0d changed by a fill of its own entry", round,
+                         set, w));
+        end
+      end
+      if (copies != 1) fail($sformatf("round %0d: %0d copies of the entry in set %0d", round, copies, set));
+      touch_rounds++;
     end
   endtask
 
@@ -1323,7 +1590,7 @@ module tb_slice;
         touch_pct = 5;
         stale_pct = 0;
       end
-      "double_1g", "dup_clear": begin
+      "double_1g", "dup_clear", "guest_scopes", "fill_touch": begin
         hot_pct = 0;
       end
       "stale": begin
@@ -1350,6 +1617,14 @@ module tb_slice;
     swept_starts  = '{0, 0};
     for (int c = 0; c < NumCores; c++) core_quiet[c] = 1'b0;
     dup_rounds    = 0;
+    guest_rounds  = 0;
+    guest_filtered = 0;
+    touch_rounds  = 0;
+    last_scope_cycle = -10;
+    for (int c = 0; c < NumCores; c++) begin
+      last_answer_hit[c]   = 1'b0;
+      last_answer_cycle[c] = -1;
+    end
     lk_valid  = '0;
     lk_req    = '0;
     prm_valid = '0;
@@ -1379,6 +1654,8 @@ module tb_slice;
         fills_to_one_set(hot_set[0]);
       end
       "double_1g": double_1g(16);
+      "guest_scopes": guest_scopes();
+      "fill_touch": fill_touch(32);
       "sweep_idle": idle_rounds(cycles / NumCores);
       "dup_clear": dup_clear(16);
       "scopes": begin
@@ -1443,7 +1720,9 @@ module tb_slice;
     $write("latency histogram (cycles from first presentation: count):");
     foreach (latency_hist[l]) $write(" %0d:%0d", l, latency_hist[l]);
     $write("\n");
-    if (hits_seen + misses_seen == 0 && test_name != "dr03") fail("no lookup answered");
+    if (hits_seen + misses_seen == 0 && test_name != "dr03" && test_name != "fill_touch") begin
+      fail("no lookup answered");
+    end
     if (test_name == "scopes" && slots_freed < 60) fail("too few scopes applied");
     if (test_name == "conflict" && !(latency_hist.exists(7))) fail("no lookup paid a conflict");
     if (test_name == "dr03" && fills_written < 24) fail("back-to-back fills missing");
@@ -1451,6 +1730,12 @@ module tb_slice;
     if (test_name == "stale" && stale_dropped == 0) fail("no stale record seen");
     if (test_name == "double_1g" && double_rounds < 16) fail("too few double 1 GiB matches set up");
     if (test_name == "dup_clear" && dup_rounds < 16) fail("too few overlapping fills set up");
+    if (test_name == "guest_scopes" && guest_rounds < 24) fail("too few guest scope rounds");
+    if (test_name == "guest_scopes") begin
+      $display("guest scopes: %0d rounds, %0d lookups answered as misses under a scope",
+               guest_rounds, guest_filtered);
+    end
+    if (test_name == "fill_touch" && touch_rounds < 32) fail("too few fills of a present entry");
     if (guest_sweeps && hits_seen == 0) fail("no hit during the sweeps");
     if (test_name == "sweep_idle") begin
       $display("lookups started in a sweep: %0d on even cycles, %0d on odd", swept_starts[0],
