@@ -295,6 +295,13 @@ bits. Each bank is one 64 x 512-bit one-port RAM made of two
 fakeram7_64x256 macros, so an entry has 128 bits. Valid bits and tree-PLRU
 bits are flops.
 
+A way holds the entry in the package's slice format (``slice_entry_t``),
+which fills write through ``slice_pack`` and every reader takes back
+through ``slice_unpack``. The format leaves out A, because every cached
+translation has it set, and keeps the size of a guest entry's VS-stage leaf
+in two bits whose fourth value stands for vsatp Bare. The translation entry
+itself has 130 bits, so a way is never cast to it directly.
+
 Each page size has its own set hash over the VPN bits above its page offset.
 The pipeline admits at most one lookup per cycle (P1), fairly among the
 cores, and reserves the three bank cycles it needs: the 4 KiB set at P2, the
@@ -319,6 +326,17 @@ whole row back, because the macros have no write mask. Its bank cycles are
 reserved in the same table as lookups and never take a cycle an admitted
 lookup holds. A second fill to one set waits while the first is between its
 read and its write. A touch changes only PLRU bits.
+
+A fill that finds its own entry in the set takes that way as its victim,
+writes the entry back in place and touches the way's PLRU bits, which is
+exactly what a touch record for the way would do. The core sends such fills
+whenever the slice of the retiring owner's page is not the slice the entry
+was found in, so the slice state ends up as the owner's own lookup would
+have left it. The fill touches in its write cycle, several cycles after the
+intake took it, and tree-PLRU updates do not commute. A touch record
+therefore waits in the intake while an earlier fill is queued or between
+its read and its write, and a set's PLRU bits take fills and touches in
+record order.
 
 Walks
 -----
@@ -700,12 +718,23 @@ Slice filters and sweeps
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Slices acknowledge a scope once it is in one of their two filter slots, and
-answer as a miss any lookup that matches a filled slot. An address scope then
-probes the three sets of the address, and a wider scope starts a sweep of
-all sets, four per cycle, which one pass shares between both slots. When both
-slots are busy, a new scope widens the younger slot and restarts its
-coverage, so a slice never refuses tree traffic. A sweep yields every bank for
-four cycles after every sixteen so lookups keep a bounded latency.
+answer as a miss any lookup that matches a filled slot. A host address scope
+then probes the three sets of the address, and every other scope starts a
+sweep of all sets, four per cycle, which one pass shares between both slots.
+When both slots are busy, a new scope widens the younger slot and restarts
+its coverage, so a slice never refuses tree traffic. A sweep yields every
+bank for four cycles after every sixteen so lookups keep a bounded latency.
+
+Guest address scopes (``ScopeAddr`` and ``ScopeAddrAsid`` with virt set, and
+``ScopeVmidAddr``) sweep because a guest entry is smaller than its VS-stage
+leaf whenever the G-stage leaf is smaller, and it sits in the set of its own
+page. Take a guest 2 MiB VS-stage leaf at GVA 0x4000_0000 over 4 KiB G-stage
+pages. A load at 0x4001_0000 leaves a 4 KiB entry in the 4 KiB set of
+0x4001_0000, which a probe for a fence at 0x4000_0000 never reads. The sweep
+and the filter compare every entry with ``scope_match``, which takes a guest
+entry at the size of its VS-stage leaf, so the fence removes every piece of
+the leaf and the filter answers their lookups as misses from the cycle the
+scope is in its slot.
 
 Answers in transit to the miss handler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -935,7 +964,8 @@ fixed, and a change to one of them must be made in the testbench too.
    * - ``g_slice[s].u_slice``
      - ``valid_q`` (set, way), ``plru_q`` (set), ``epoch``, and the bank RAMs
        ``g_bank[b].u_ram.mem_q``; way w of set s is bits w * 128 and up of
-       row s / 4 in bank s % 4
+       row s / 4 in bank s % 4, a ``slice_entry_t`` read with
+       ``slice_unpack``
    * - ``u_walk.u_walk_scheduler``
      - ``ctx_valid_q``
    * - ``u_walk.u_walk_scheduler.u_wc_vs``, ``.u_wc_g``, ``.u_wc_gpa``

@@ -531,6 +531,10 @@ form is pending, that core's other requests are refused.
      - nothing, they order the Svinval forms (see below)
 
 A host entry is one made with V = 0, and a guest entry one made with V = 1.
+A guest entry maps, for an address fence, every page of the VS-stage leaf it
+was built from. A guest 2 MiB VS-stage leaf over 4 KiB G-stage pages gives
+4 KiB entries, and an HFENCE.VVMA at any page of the 2 MiB range removes all
+of them.
 Entries are also tagged with the core, so a fence that names an ASID or VMID
 removes the entries of that ASID or VMID on every core. An HFENCE.GVMA with
 rs1 not x0 names a guest physical address (rs1 holds it shifted right by
@@ -616,17 +620,20 @@ A fence of a core that still has SINVAL forms queued ahead of it waits for
 them, one group each. Remote requests from the fabric add one scope to a
 group each, and at most one is applied per group.
 
-Slices acknowledge a wide fence when its scope is in their filter and sweep
-afterwards. A sweep takes the banks for sixteen cycles out of every twenty,
-so a sweeping slice admits one lookup per twenty-cycle window, shared fairly
-among the cores. A lookup to a sweeping slice loses the window it arrives
-in, then waits for at most four windows (one per core) for each lookup of
-its own core that is ahead of it, and for itself. A core presents its
-waiting lookups in the order it accepted them, whatever their program
-order, so an earlier lookup refused by any sweeping slice holds the later
-ones back, whichever slice they go to. A request whose miss goes back to its
-lookup after a walk (a dropped walk result or a held one that a scope
-covered) counts as accepted at its T below, for this order and for n.
+Slices acknowledge every fence when its scope is in their filter. A host
+address fence then probes the sets of its page. Every other fence sweeps
+afterwards, and this includes the guest address fences (HFENCE.VVMA, and
+SFENCE.VMA with V = 1, with rs1 not x0). A sweep takes the banks for sixteen
+cycles out of every twenty, so a sweeping slice admits one lookup per
+twenty-cycle window, shared fairly among the cores. A lookup to a sweeping
+slice loses the window it arrives in, then waits for at most four windows
+(one per core) for each lookup of its own core that is ahead of it, and for
+itself. A core presents its waiting lookups in the order it accepted them,
+whatever their program order, so an earlier lookup refused by any sweeping
+slice holds the later ones back, whichever slice they go to. A request whose
+miss goes back to its lookup after a walk (a dropped walk result or a held
+one that a scope covered) counts as accepted at its T below, for this order
+and for n.
 
 L2 answers under fences
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -694,7 +701,9 @@ cycle in which its answer was due, as if the request had been accepted two
 cycles before, so each such scope adds at most W and the six cycles of the
 lost pipeline. Earlier requests that one scope sends back to their lookups
 present once more each ahead of this one, which costs at most four windows
-each, less than W together.
+each, less than W together. Guest address fences make every slice sweep,
+and W already counts every presentation as one at a sweeping slice, so they
+change no term of the bound.
 
 A request that went back to its lookup after a walk has, from its
 acceptance, the latency of a walk answer, and only the part from the T above

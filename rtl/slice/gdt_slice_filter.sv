@@ -78,8 +78,8 @@ module gdt_slice_filter
   // A guest entry may be a piece of a larger VS-stage leaf, and its set is
   // hashed from its own page, so a guest address scope cannot find it by
   // probing the sets of one page and sweeps instead.
-  function automatic logic swept(scope_t scope);
-    return !(scope.kind inside {ScopeAddr, ScopeAddrAsid}) || scope.virt;
+  function automatic logic swept(scope_kind_e kind, logic virt);
+    return !(kind inside {ScopeAddr, ScopeAddrAsid}) || virt;
   endfunction
 
   // scope covers guest entries only
@@ -111,7 +111,7 @@ module gdt_slice_filter
   endfunction
 
   assign scope_in      = inv_valid_i && (inv_flit_i.kind == FlitScope);
-  assign scope_in_swept = swept(inv_flit_i.scope);
+  assign scope_in_swept = swept(inv_flit_i.scope.kind, inv_flit_i.scope.virt);
 
   // Coverage and completion. A clear counts for a slot only when its compare
   // saw the slot's scope, so counting starts two cycles after the scope is
