@@ -1306,9 +1306,11 @@ module tb_slice;
   // sweep can find it.
   int guest_rounds;
   int guest_filtered;
+  int guest_edge_hits;
+  int guest_edge_misses;
 
   task automatic guest_scope_round(level_e level, level_e vs_level, scope_kind_e kind,
-                                   bit at_base);
+                                   bit at_base, int lead);
     tlb_entry_t guest;
     tlb_entry_t other;
     tlb_entry_t host;
@@ -1324,6 +1326,8 @@ module tb_slice;
     int         other_way;
     int         answered;
     int         misses;
+    int         start;
+    int         sent;
     bit         hit;
 
     do begin
@@ -1386,8 +1390,27 @@ module tb_slice;
     lookup_answer(0, guest.vpn, guest_ctx, hit, answered);
     if (!hit) fail("guest entry missed before its scope");
 
-    // lookups of the guest page from before the scope until the slot frees
+    // The scope lands lead cycles after a lookup is presented, so over the
+    // rounds it meets every stage of the lookup. An answer from two cycles
+    // after the scope is taken on must be a miss, and an earlier one the
+    // entry itself.
+    push_lookup(0, guest.vpn, guest_ctx, 1'b0);
+    start = cycle;
+    step(lead);
     send_scope(scope);
+    sent = cycle;
+    while (last_answer_cycle[0] <= start) step();
+    if (flit_q.size() == 0 && last_scope_cycle >= sent &&
+        last_answer_cycle[0] >= last_scope_cycle + 2) begin
+      if (last_answer_hit[0]) fail("guest lookup hit two cycles after its scope");
+      else guest_edge_misses++;
+    end else if (!last_answer_hit[0]) begin
+      fail("guest lookup missed before its scope was in the filter");
+    end else begin
+      guest_edge_hits++;
+    end
+
+    // lookups of the guest page until the slot frees
     misses = 0;
     while (flit_q.size() != 0 || m_slot_valid[0] || m_slot_valid[1]) begin
       lookup_answer(0, guest.vpn | vpn_t'($urandom_range(511) & ~level_mask(level)), guest_ctx,
@@ -1420,10 +1443,13 @@ module tb_slice;
 
   task automatic guest_scopes();
     scope_kind_e kinds[3] = '{ScopeAddr, ScopeAddrAsid, ScopeVmidAddr};
+    int lead;
+    lead = 0;
     for (int round = 0; round < 4; round++) begin
       foreach (kinds[k]) begin
-        guest_scope_round(Level4K, Level2M, kinds[k], round % 2 == 0);
-        guest_scope_round(Level2M, Level1G, kinds[k], round % 2 == 0);
+        guest_scope_round(Level4K, Level2M, kinds[k], round % 2 == 0, lead % 8);
+        guest_scope_round(Level2M, Level1G, kinds[k], round % 2 == 0, (lead + 3) % 8);
+        lead++;
       end
     end
   endtask
@@ -1619,6 +1645,8 @@ module tb_slice;
     dup_rounds    = 0;
     guest_rounds  = 0;
     guest_filtered = 0;
+    guest_edge_hits = 0;
+    guest_edge_misses = 0;
     touch_rounds  = 0;
     last_scope_cycle = -10;
     for (int c = 0; c < NumCores; c++) begin
@@ -1734,6 +1762,11 @@ module tb_slice;
     if (test_name == "guest_scopes") begin
       $display("guest scopes: %0d rounds, %0d lookups answered as misses under a scope",
                guest_rounds, guest_filtered);
+      $display("guest scopes: lookups met by their scope: %0d hits, %0d misses", guest_edge_hits,
+               guest_edge_misses);
+    end
+    if (test_name == "guest_scopes" && (guest_edge_hits == 0 || guest_edge_misses == 0)) begin
+      fail("guest scopes never met a lookup on both sides of the filter");
     end
     if (test_name == "fill_touch" && touch_rounds < 32) fail("too few fills of a present entry");
     if (guest_sweeps && hits_seen == 0) fail("no hit during the sweeps");
