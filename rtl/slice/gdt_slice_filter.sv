@@ -110,7 +110,7 @@ module gdt_slice_filter
     return merged;
   endfunction
 
-  assign scope_in      = inv_valid_i && (inv_flit_i.kind == FlitScope);
+  assign scope_in       = inv_valid_i && (inv_flit_i.kind == FlitScope);
   assign scope_in_swept = swept(inv_flit_i.scope.kind, inv_flit_i.scope.virt);
 
   // Coverage and completion. A clear counts for a slot only when its compare
@@ -180,7 +180,7 @@ module gdt_slice_filter
     if (!rst_ni) begin
       valid_q        <= '0;
       scope_q        <= '0;
-      swept_q         <= '0;
+      swept_q        <= '0;
       settled_q      <= '0;
       probe_issued_q <= '0;
       probe_timer_q  <= '0;
@@ -201,14 +201,14 @@ module gdt_slice_filter
       end
 
       if (scope_in && fill_any) begin
-        swept_q[fill_slot]         <= scope_in_swept;
+        swept_q[fill_slot]        <= scope_in_swept;
         probe_issued_q[fill_slot] <= 1'b0;
         probe_timer_q[fill_slot]  <= '0;
         cover_q[fill_slot]        <= '0;
         settled_q[fill_slot]      <= 1'b0;
         young_q                   <= fill_slot;
       end else if (scope_in) begin
-        swept_q[young_q]         <= 1'b1;
+        swept_q[young_q]        <= 1'b1;
         probe_issued_q[young_q] <= 1'b0;
         probe_timer_q[young_q]  <= '0;
         cover_q[young_q]        <= '0;
