@@ -2,6 +2,7 @@
 
 module tb_cluster_state;
   import gdt_pkg::*;
+  import gdt_xlate_pkg::*;
 
   localparam int unsigned Cores    = ReleaseCfg.NumCores;
   localparam int unsigned Itlb     = ReleaseCfg.ItlbEntries;
@@ -218,7 +219,7 @@ module tb_cluster_state;
     for (int s = 0; s < Slices; s++)
       for (int set = 0; set < Sets; set++)
         for (int w = 0; w < Ways; w++) begin
-          tlb_entry_t entry = tlb_entry_t'(slice_way[run][s][set][w]);
+          tlb_entry_t entry = slice_unpack(slice_entry_t'(slice_way[run][s][set][w]));
           count += slice_valid[run][s][set][w] === 1'b1 && entry.virt === 1'b1;
         end
     return count;
