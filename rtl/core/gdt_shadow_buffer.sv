@@ -66,9 +66,11 @@ module gdt_shadow_buffer
     OwnerDone    = 2'd3
   } owner_state_e;
 
+  // slice is where the 4 KiB page of the owner's own access hashes
   typedef struct packed {
     owner_state_e state;
     rob_idx_t     rob;
+    slice_id_t    slice;
   } owner_t;
 
   // Spec and Retired owners still need the entry
@@ -95,13 +97,16 @@ module gdt_shadow_buffer
   logic [Entries-1:0]                slice_done_q;
   logic [Entries-1:0]                from_walk_q;
   slice_id_t                         slice_q      [Entries];
+  slice_id_t                         record_slice_q [Entries];
   set_idx_t                          set_q        [Entries];
   way_t                              way_q        [Entries];
   logic [Entries-1:0][WalkFills-1:0] fill_valid_q;
   wc_entry_t [WalkFills-1:0]         fill_entry_q [Entries];
 
   logic               lookup_fetch;
+  slice_id_t          lookup_slice;
   assign lookup_fetch = is_fetch(lookup_access_i);
+  assign lookup_slice = slice_hash(lookup_vpn_i);
 
   // T+1 compare
   logic [Entries-1:0]                inv_hit;
@@ -154,6 +159,8 @@ module gdt_shadow_buffer
 
     ins_itlb.rob   = ins_i.itlb_owner;
     ins_dtlb.rob   = ins_i.dtlb_owner;
+    ins_itlb.slice = ins_i.slice;
+    ins_dtlb.slice = ins_i.slice;
     ins_itlb.state = ins_itlb_retired ? OwnerRetired :
                      (ins_itlb_spec && !ins_itlb_squashed) ? OwnerSpec : OwnerNone;
     ins_dtlb.state = ins_dtlb_retired ? OwnerRetired :
@@ -395,12 +402,12 @@ module gdt_shadow_buffer
       if (match[i] && lookup_fetch &&
           ((itlb.state == OwnerNone) ||
            ((itlb.state == OwnerSpec) && lookup_before_itlb[i]))) begin
-        itlb = '{state: OwnerSpec, rob: lookup_rob_i};
+        itlb = '{state: OwnerSpec, rob: lookup_rob_i, slice: lookup_slice};
       end
       if (match[i] && !lookup_fetch &&
           ((dtlb.state == OwnerNone) ||
            ((dtlb.state == OwnerSpec) && lookup_before_dtlb[i]))) begin
-        dtlb = '{state: OwnerSpec, rob: lookup_rob_i};
+        dtlb = '{state: OwnerSpec, rob: lookup_rob_i, slice: lookup_slice};
       end
 
       if (squash_valid_i && itlb.state == OwnerSpec && rob_squashed(
@@ -484,6 +491,7 @@ module gdt_shadow_buffer
   key_source_e [Entries-1:0]                         itlb_key;
   key_source_e [Entries-1:0]                         dtlb_key;
   key_source_e [Entries-1:0]                         slice_key;
+  logic        [Entries-1:0]                         slice_by_itlb;
   key_source_e                                       ins_slice_key;
   logic        [Entries-1:0][Entries-1:0][3:0][3:0] key_first;
   logic        [Entries-1:0][Entries-1:0]           itlb_order;
@@ -518,12 +526,11 @@ module gdt_shadow_buffer
                      (!ins_dtlb_retired || rob_first[InsItlbSlot][InsDtlbSlot])) ?
                     KeyInsItlb : KeyInsDtlb;
     for (int i = 0; i < Entries; i++) begin
-      logic itlb_first;
-      itlb_first   = itlb_retires[i] && (!dtlb_retires[i] || rob_first[i][Entries + i]);
-      itlb_key[i]  = (valid_q[i] && itlb_retires[i]) ? KeyItlb : KeyInsItlb;
-      dtlb_key[i]  = (valid_q[i] && dtlb_retires[i]) ? KeyDtlb : KeyInsDtlb;
-      slice_key[i] = !held_push[i] ? ins_slice_key :
-                     itlb_first    ? KeyItlb : KeyDtlb;
+      slice_by_itlb[i] = itlb_retires[i] && (!dtlb_retires[i] || rob_first[i][Entries + i]);
+      itlb_key[i]      = (valid_q[i] && itlb_retires[i]) ? KeyItlb : KeyInsItlb;
+      dtlb_key[i]      = (valid_q[i] && dtlb_retires[i]) ? KeyDtlb : KeyInsDtlb;
+      slice_key[i]     = !held_push[i]    ? ins_slice_key :
+                         slice_by_itlb[i] ? KeyItlb : KeyDtlb;
     end
     for (int i = 0; i < Entries; i++) begin
       for (int j = 0; j < Entries; j++) begin
@@ -531,6 +538,26 @@ module gdt_shadow_buffer
         dtlb_order[i][j]  = key_first[i][j][dtlb_key[i]][dtlb_key[j]];
         slice_order[i][j] = key_first[i][j][slice_key[i]][slice_key[j]];
       end
+    end
+  end
+
+  // Slice of the slice record. The record goes where the owner that sends it
+  // would have looked its own page up. That is the owner whose retirement
+  // pushes the record: the older of two owners that retire together, the
+  // DTLB owner when both carry one ROB index, and for a new translation its
+  // own page, which both its owners share.
+  slice_id_t record_slice_next[Entries];
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      record_slice_next[i] = !held_push[i]    ? ins_i.slice :
+                             slice_by_itlb[i] ? itlb_owner_q[i].slice : dtlb_owner_q[i].slice;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Entries; i++) begin
+      if (slice_push[i]) record_slice_q[i] <= record_slice_next[i];
     end
   end
 
@@ -562,6 +589,7 @@ module gdt_shadow_buffer
     .epoch_i         (epoch_q),
     .from_walk_i     (from_walk_q),
     .slice_i         (slice_q),
+    .record_slice_i  (record_slice_q),
     .set_i           (set_q),
     .way_i           (way_q),
     .fill_valid_i    (fill_valid_q),
@@ -589,8 +617,8 @@ module gdt_shadow_buffer
       slice_done_q <= '0;
       fill_valid_q <= '0;
       for (int i = 0; i < Entries; i++) begin
-        itlb_owner_q[i] <= '{state: OwnerNone, rob: '0};
-        dtlb_owner_q[i] <= '{state: OwnerNone, rob: '0};
+        itlb_owner_q[i] <= '{state: OwnerNone, rob: '0, slice: '0};
+        dtlb_owner_q[i] <= '{state: OwnerNone, rob: '0, slice: '0};
       end
     end else begin
       valid_q      <= valid_d;
@@ -712,6 +740,26 @@ module gdt_shadow_buffer
 
   a_push_by_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_wrong == '0);
+
+  // Exactly one retired owner means it sent the record, so its page decides.
+  logic [Entries-1:0] record_slice_wrong;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic itlb_done;
+      logic dtlb_done;
+      itlb_done             = owner_retired(itlb_owner_q[i].state);
+      dtlb_done             = owner_retired(dtlb_owner_q[i].state);
+      record_slice_wrong[i] = slice_head[i] && prm_load &&
+                              ((itlb_done && !dtlb_done &&
+                                (record_slice_q[i] != itlb_owner_q[i].slice)) ||
+                               (dtlb_done && !itlb_done &&
+                                (record_slice_q[i] != dtlb_owner_q[i].slice)));
+    end
+  end
+
+  a_record_slice_of_retired_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_slice_wrong == '0);
 
   a_victim_after_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) youngest == youngest_now);

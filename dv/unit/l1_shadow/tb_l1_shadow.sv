@@ -181,6 +181,8 @@ module tb_l1_shadow;
   epoch_t     m_sep     [ShadowEntries];
   int         m_own     [2][ShadowEntries];
   rob_idx_t   m_own_rob [2][ShadowEntries];
+  slice_id_t  m_own_slice [2][ShadowEntries];  // slice of the owner's own page
+  slice_id_t  m_srec    [ShadowEntries];       // slice of the slice record
   bit         m_sdone   [ShadowEntries];
   bit         m_swalk   [ShadowEntries];
   slice_id_t  m_sslice  [ShadowEntries];
@@ -215,6 +217,8 @@ module tb_l1_shadow;
   int n_same_slot;
   int n_fill_sent;
   int n_fill_clean;
+  int n_moved;
+  int n_touch;
 
   function automatic bit owner_retired(int state);
     return (state == OwnerRetired) || (state == OwnerDone);
@@ -433,10 +437,13 @@ module tb_l1_shadow;
     end
     prm_load = (head_slice >= 0) && !sinv[head_slice] && (!m_prm_valid || prm_ready);
     prm_next = '0;
+    // A record goes to the slice of the page of the owner that sent it, and
+    // is a touch only for an L2 hit found in that slice.
     if (head_slice >= 0) begin
-      prm_next.slice = m_sslice[head_slice];
+      prm_next.slice = m_srec[head_slice];
       prm_next.core  = core_id_t'(CoreId);
-      prm_next.kind  = m_swalk[head_slice] ? PromoFill : PromoTouch;
+      prm_next.kind  = (m_swalk[head_slice] || m_srec[head_slice] != m_sslice[head_slice]) ?
+                       PromoFill : PromoTouch;
       prm_next.entry = m_se[head_slice];
       prm_next.set   = m_sset[head_slice];
       prm_next.way   = m_sway[head_slice];
@@ -464,8 +471,9 @@ module tb_l1_shadow;
           if (smatch[i] && (fetch == (o == 0)) &&
               (m_own[o][i] == OwnerNone ||
                (m_own[o][i] == OwnerSpec && rob_older(lk_rob, m_own_rob[o][i], ptr)))) begin
-            m_own[o][i]     = OwnerSpec;
-            m_own_rob[o][i] = lk_rob;
+            m_own[o][i]       = OwnerSpec;
+            m_own_rob[o][i]   = lk_rob;
+            m_own_slice[o][i] = slice_hash(lk_vpn);
           end
           if (squash_valid && m_own[o][i] == OwnerSpec &&
               rob_squashed(m_own_rob[o][i], squash_idx, ptr))
@@ -501,6 +509,8 @@ module tb_l1_shadow;
       m_own[1][ins_slot]     = ins_own[1];
       m_own_rob[0][ins_slot] = ins.itlb_owner;
       m_own_rob[1][ins_slot] = ins.dtlb_owner;
+      m_own_slice[0][ins_slot] = ins.slice;
+      m_own_slice[1][ins_slot] = ins.slice;
       m_sdone[ins_slot]      = 1'b0;
       m_swalk[ins_slot]      = ins.from_walk;
       m_sslice[ins_slot]     = ins.slice;
@@ -549,11 +559,17 @@ module tb_l1_shadow;
         if (!m_sdone[i] && !was_slice &&
             (owner_retired(m_own[0][i]) || owner_retired(m_own[1][i]))) begin
           int age;
-          age = 1000;
-          for (int o = 0; o < 2; o++) begin
-            if (owner_retired(m_own[o][i]) && rob_age(m_own_rob[o][i], m_prev_ptr) < age)
-              age = rob_age(m_own_rob[o][i], m_prev_ptr);
+          int sender;
+          // the older owner sends the record, the DTLB owner on one index
+          age    = 1000;
+          sender = -1;
+          for (int o = 1; o >= 0; o--) begin
+            if (owner_retired(m_own[o][i]) && rob_age(m_own_rob[o][i], m_prev_ptr) < age) begin
+              age    = rob_age(m_own_rob[o][i], m_prev_ptr);
+              sender = o;
+            end
           end
+          m_srec[i] = m_own_slice[sender][i];
           pushes[2].push_back('{slot: i, age: age});
           if (any_fill(i)) pushes[3].push_back('{slot: i, age: age});
         end
@@ -570,6 +586,8 @@ module tb_l1_shadow;
 
     // slice record register
     if (prm_load) begin
+      n_moved    += !m_swalk[head_slice] && prm_next.kind == PromoFill;
+      n_touch    += prm_next.kind == PromoTouch;
       m_prm_valid = 1'b1;
       m_prm       = prm_next;
     end else if (prm_ready) begin
@@ -705,6 +723,13 @@ module tb_l1_shadow;
           fail($sformatf("shadow DTLB owner[%0d] %0d/%0d, model %0d/%0d", i,
                          u_shadow.dtlb_owner_q[i].state, u_shadow.dtlb_owner_q[i].rob,
                          m_own[1][i], m_own_rob[1][i]));
+        for (int o = 0; o < 2; o++) begin
+          slice_id_t got;
+          got = (o == 0) ? u_shadow.itlb_owner_q[i].slice : u_shadow.dtlb_owner_q[i].slice;
+          if (m_own[o][i] != OwnerNone && got !== m_own_slice[o][i])
+            fail($sformatf("shadow %s owner[%0d] slice %0d, model %0d", o ? "DTLB" : "ITLB", i,
+                           got, m_own_slice[o][i]));
+        end
       end
     end
   endfunction
@@ -796,6 +821,7 @@ module tb_l1_shadow;
     entry        = '0;
     entry.vpn    = vpn & level_mask(level);
     entry.level  = level;
+    entry.vs_level = level;
     entry.virt   = virt;
     entry.asid   = asid;
     entry.vmid   = virt ? vmid : '0;
@@ -825,6 +851,8 @@ module tb_l1_shadow;
     if (entry.virt) begin
       entry.gperm   = gperm_t'($urandom_range(0, 7));
       entry.vs_bare = $urandom_range(0, 3) == 0;
+      // a guest page is the smaller of its two stages' leaves
+      if (!entry.vs_bare) entry.vs_level = level_e'($urandom_range(int'(level), 2));
     end
     entry.perm = '{r: $urandom_range(0, 3) != 0, w: $urandom_range(0, 1), x: $urandom_range(0, 1),
                    u: $urandom_range(0, 1), a: $urandom_range(0, 9) != 0, d: $urandom_range(0, 1)};
@@ -961,6 +989,8 @@ module tb_l1_shadow;
     n_same_slot = 0;
     n_fill_sent = 0;
     n_fill_clean = 0;
+    n_moved      = 0;
+    n_touch      = 0;
     retire_ptr = rob_idx_t'($urandom);
     head       = retire_ptr;
     idle_inputs();
@@ -987,6 +1017,8 @@ module tb_l1_shadow;
       "random":    test_random();
       "reset":     test_reset();
       "fills":     test_fills();
+      "rv2":       test_rv2();
+      "rv2_tie":   test_rv2_tie();
       default:     $fatal(1, "unknown test %s", test);
     endcase
     repeat (4) step();

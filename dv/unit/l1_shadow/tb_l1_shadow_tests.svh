@@ -495,6 +495,8 @@ task automatic random_cycles(int count, output int hits, output int promotions);
     if ($urandom_range(0, 9) < (wide ? 5 : 3)) begin
       drive_insert(random_entry(), $urandom_range(0, 1), live_rob(), $urandom_range(0, 4) != 0,
                    live_rob());
+      // the miss came from some 4 KiB page of the translation
+      ins.slice = slice_hash(ins.entry.vpn | (random_vpn() & ~level_mask(ins.entry.level)));
       if (ins.from_walk) ins.fills = random_fills(ins.entry);
       if ($urandom_range(0, 19) == 0) ins.epoch = epoch - 1'b1;
     end
@@ -520,8 +522,11 @@ task automatic test_random();
            n_victim, n_refused, n_rr);
   $display("random: %0d writes to a slot matched in the same cycle", n_same_slot);
   $display("random: %0d walk-cache fills sent, %0d dropped by a fence", n_fill_sent, n_fill_clean);
+  $display("random: %0d slice touches, %0d L2 hits sent as fills to another slice",
+           n_touch, n_moved);
   expect_true(hits > Cycles / 20 && promotions > Cycles / 50, "random traffic too thin");
   expect_true(n_fill_sent > Cycles / 50 && n_fill_clean > 0, "walk-cache fills too thin");
+  expect_true(n_touch > 0 && n_moved > 0, "no slice touch or no L2 hit moved to another slice");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -683,4 +688,168 @@ task automatic test_fills();
   expect_true(fills_seen.size() == 2, "fill of the fenced ASID inserted");
   expect_true(fills_seen.size() == 2 && fills_seen[0].entry == fills[5].entry[0] &&
               fills_seen[1].entry == fills[5].entry[2], "fills around the fenced one");
+endtask
+
+// ---------------------------------------------------------------------------
+// RV-2: an older access hits a younger owner's 2 MiB or 1 GiB entry at
+// another page and the younger one is squashed. The slice record must go to
+// the slice of the older access's own page, as a touch only when the entry
+// is an L2 hit found in that slice, and as a fill otherwise.
+function automatic vpn_t page_inside(vpn_t base, level_e level);
+  return base | (vpn_t'({$urandom, $urandom}) & ~level_mask(level));
+endfunction
+
+// Waits for the next slice record and checks its slice and kind, computed
+// from the page of the owner that retired.
+task automatic expect_record(vpn_t owner_page, slice_id_t found, bit from_walk,
+                             tlb_entry_t entry, set_idx_t set, way_t way, string what);
+  bit          seen;
+  promo_t      record;
+  slice_id_t   want_slice;
+  promo_kind_e want_kind;
+  seen = 1'b0;
+  for (int c = 0; c < 8 && !seen; c++) begin
+    step();
+    if (prm_valid) begin
+      seen   = 1'b1;
+      record = prm;
+    end
+  end
+  want_slice = slice_hash(owner_page);
+  want_kind  = (from_walk || want_slice != found) ? PromoFill : PromoTouch;
+  if (!seen) begin
+    fail($sformatf("%s: no slice record", what));
+  end else begin
+    if (record.slice !== want_slice)
+      fail($sformatf("%s: record for slice %0d, expected %0d", what, record.slice, want_slice));
+    if (record.kind !== want_kind)
+      fail($sformatf("%s: record kind %s, expected %s", what, record.kind.name(),
+                     want_kind.name()));
+    if (record.entry !== entry) fail($sformatf("%s: record entry differs", what));
+    if (want_kind == PromoTouch && (record.set !== set || record.way !== way))
+      fail($sformatf("%s: touch at set %0d way %0d, expected %0d %0d", what, record.set,
+                     record.way, set, way));
+  end
+endtask
+
+task automatic test_rv2();
+  tlb_ctx_t ctx;
+  int       cases;
+  int       touches;
+  ctx     = make_ctx(1, 1'b0, '0);
+  cases   = 0;
+  touches = 0;
+  for (int size = 0; size < 2; size++) begin
+    for (int from_walk = 0; from_walk < 2; from_walk++) begin
+      for (int unit = UnitItlb; unit <= UnitDtlb; unit++) begin
+        for (int same_slice = 0; same_slice < 2; same_slice++) begin
+          level_e     level;
+          vpn_t       base;
+          vpn_t       young_page;
+          vpn_t       old_page;
+          tlb_entry_t page;
+          rob_idx_t   older;
+          rob_idx_t   younger;
+          slice_id_t  found;
+          set_idx_t   set;
+          way_t       way;
+          string      what;
+          level      = size ? Level1G : Level2M;
+          base       = vpn_t'({$urandom, $urandom}) & level_mask(Level1G);
+          young_page = page_inside(base, level);
+          do old_page = page_inside(base, level);
+          while (old_page == young_page ||
+                 ((slice_hash(old_page) == slice_hash(young_page)) != same_slice));
+          what = $sformatf("%s %s entry, %s owner, %s slice", size ? "1 GiB" : "2 MiB",
+                           from_walk ? "walk" : "L2-hit", unit == UnitItlb ? "ITLB" : "DTLB",
+                           same_slice ? "same" : "other");
+
+          // the younger owner's miss brings the entry in from its own page
+          page    = make_entry(young_page, level, 1, 1'b0, 1'b0, '0);
+          older   = retire_ptr + 3;
+          younger = retire_ptr + 9;
+          head    = retire_ptr + 12;
+          drive_insert(page, unit == UnitItlb, younger, unit == UnitDtlb, younger);
+          ins.from_walk = from_walk;
+          ins.slice     = slice_hash(young_page);
+          if (from_walk) ins.fills = random_fills(page);
+          found = ins.slice;
+          set   = ins.set;
+          way   = ins.way;
+          step();
+
+          // the older access claims it at T+1, the squash comes then or a cycle later
+          drive_lookup(old_page, ctx, unit == UnitItlb ? AccFetch : AccLoad, older);
+          if (cases % 2 == 0) begin
+            squash_valid = 1'b1;
+            squash_idx   = retire_ptr + 5;
+          end
+          step();
+          if (cases % 2 == 1) begin
+            squash_valid = 1'b1;
+            squash_idx   = retire_ptr + 5;
+          end
+          step();
+          head = retire_ptr + 6;
+          expect_true(count_valid(UnitShadow) == 1, {what, ": entry lost to the squash"});
+
+          retire_to(older + 1'b1);
+          expect_record(old_page, found, from_walk, page, set, way, what);
+          touches += !from_walk && same_slice;
+          repeat (6) step();
+          expect_true(count_valid(UnitShadow) == 0, {what, ": entry not freed"});
+          expect_true(!prm_valid, {what, ": second slice record"});
+          cases++;
+        end
+      end
+    end
+  end
+  $display("rv2: %0d cases, %0d of them touches", cases, touches);
+endtask
+
+// Both owners at different pages retire in one cycle. The older one sends
+// the slice record, and the DTLB owner when both have one ROB index.
+task automatic test_rv2_tie();
+  tlb_ctx_t ctx;
+  ctx = make_ctx(1, 1'b0, '0);
+  for (int variant = 0; variant < 6; variant++) begin
+    vpn_t       base;
+    vpn_t       data_page;
+    vpn_t       fetch_page;
+    tlb_entry_t page;
+    rob_idx_t   fetch_rob;
+    rob_idx_t   data_rob;
+    slice_id_t  found;
+    set_idx_t   set;
+    way_t       way;
+    bit         from_walk;
+    string      what;
+    base       = vpn_t'({$urandom, $urandom}) & level_mask(Level1G);
+    data_page  = page_inside(base, Level2M);
+    do fetch_page = page_inside(base, Level2M);
+    while (slice_hash(fetch_page) == slice_hash(data_page));
+    from_walk  = variant >= 3;
+    fetch_rob  = retire_ptr + ((variant % 3 == 0) ? 2 : (variant % 3 == 1) ? 4 : 3);
+    data_rob   = retire_ptr + ((variant % 3 == 0) ? 4 : (variant % 3 == 1) ? 2 : 3);
+    head       = retire_ptr + 8;
+    what       = $sformatf("fetch at %0d, load at %0d, %s", fetch_rob - retire_ptr,
+                           data_rob - retire_ptr, from_walk ? "walk" : "L2 hit");
+
+    page = make_entry(data_page, Level2M, 1, 1'b0, 1'b0, '0);
+    drive_insert(page, 1'b0, '0, 1'b1, data_rob);
+    ins.from_walk = from_walk;
+    ins.slice     = slice_hash(data_page);
+    found         = ins.slice;
+    set           = ins.set;
+    way           = ins.way;
+    step();
+    drive_lookup(fetch_page, ctx, AccFetch, fetch_rob);
+    step();
+    step();
+    retire_to(retire_ptr + 5);
+    expect_record((rob_age(fetch_rob, retire_ptr - 5) < rob_age(data_rob, retire_ptr - 5)) ?
+                  fetch_page : data_page, found, from_walk, page, set, way, what);
+    repeat (6) step();
+    expect_true(count_valid(UnitShadow) == 0, {what, ": entry not freed"});
+  end
 endtask
