@@ -217,12 +217,13 @@ Shadow buffer and promotion
 ---------------------------
 
 A shadow entry holds a translation, its epoch, two owners (one per L1, each a
-ROB index with a retired flag, or empty), and where it came from: a slice
-position for the LRU touch, or a walk for a slice fill. An entry from a walk
-also keeps the walk's walk-cache fills, up to three complete walk-cache
-entries, each with its own valid bit. The miss handler inserts every
-translation it receives, owned by the oldest live fetch waiter for the ITLB
-and the oldest live data waiter for the DTLB. An L2 hit brings no fills.
+ROB index with a retired flag and the slice of its own page, or empty), and
+where it came from: a slice position for the LRU touch, or a walk for a
+slice fill. An entry from a walk also keeps the walk's walk-cache fills, up
+to three complete walk-cache entries, each with its own valid bit. The miss
+handler inserts every translation it receives, owned by the oldest live
+fetch waiter for the ITLB and the oldest live data waiter for the DTLB. An
+L2 hit brings no fills.
 
 A hit moves the owner of its L1 to the older of the two instructions, at the
 T+1 match, so a squash in the same cycle already sees the older owner. A
@@ -232,6 +233,20 @@ remove it. Promotion runs in retire order, one entry per cycle. It inserts
 the translation only into an L1 whose owner retired, and sends the slice
 fill or LRU touch when the first owner retires. A wrong-path hit therefore
 cannot add an L1 to an entry's promotion.
+
+The slice record is sent as the retiring owner's own lookup would have found
+or placed the translation. Each owner records the slice that the 4 KiB page
+of its own access hashes to when it takes the entry, at the insert or at its
+T+1 claim, and the record goes to the slice of the owner whose retirement
+sends it. Only an L2 hit whose sending owner hashes to the slice it was found
+in is sent as a touch at its set and way. A walk result, and an L2 hit sent
+to another slice, go as fills, and a fill that finds its entry already in the
+slice touches it there. Take a younger load that walks page P of a 2 MiB
+page, an older load to page R of the same 2 MiB page that hits the shadow
+entry, and a squash of the younger load. The record goes to the slice of R,
+as it would without the wrong-path load, and not to the slice that P chose.
+When both owners retire in one cycle, the older one sends the record, and
+the DTLB owner does when both hold the same ROB index.
 
 Promotion runs as four streams, each in retire order: ITLB inserts, DTLB
 inserts, slice records and walk-cache fills. An entry whose ITLB and DTLB
