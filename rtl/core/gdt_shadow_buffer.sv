@@ -90,18 +90,18 @@ module gdt_shadow_buffer
 
   // state
   logic [Entries-1:0]                valid_q;
-  tlb_entry_t                        entry_q      [Entries];
-  epoch_t                            epoch_q      [Entries];
-  owner_t                            itlb_owner_q [Entries];
-  owner_t                            dtlb_owner_q [Entries];
+  tlb_entry_t                        entry_q        [Entries];
+  epoch_t                            epoch_q        [Entries];
+  owner_t                            itlb_owner_q   [Entries];
+  owner_t                            dtlb_owner_q   [Entries];
   logic [Entries-1:0]                slice_done_q;
   logic [Entries-1:0]                from_walk_q;
-  slice_id_t                         slice_q      [Entries];
+  slice_id_t                         slice_q        [Entries];
   slice_id_t                         record_slice_q [Entries];
-  set_idx_t                          set_q        [Entries];
-  way_t                              way_q        [Entries];
+  set_idx_t                          set_q          [Entries];
+  way_t                              way_q          [Entries];
   logic [Entries-1:0][WalkFills-1:0] fill_valid_q;
-  wc_entry_t [WalkFills-1:0]         fill_entry_q [Entries];
+  wc_entry_t [WalkFills-1:0]         fill_entry_q   [Entries];
 
   logic               lookup_fetch;
   slice_id_t          lookup_slice;
@@ -541,11 +541,11 @@ module gdt_shadow_buffer
     end
   end
 
-  // Slice of the slice record. The record goes where the owner that sends it
-  // would have looked its own page up. That is the owner whose retirement
-  // pushes the record: the older of two owners that retire together, the
-  // DTLB owner when both carry one ROB index, and for a new translation its
-  // own page, which both its owners share.
+  // Slice of each entry's slice record, latched when the record is pushed.
+  // The record goes to the slice of the page of the owner whose retirement
+  // pushes it. Of two owners that retire together the older one pushes, and
+  // the DTLB owner when both hold one ROB index. A new translation brings the
+  // page of its miss, which both of its owners share.
   slice_id_t record_slice_next[Entries];
 
   always_comb begin
