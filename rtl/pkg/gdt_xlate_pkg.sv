@@ -136,6 +136,7 @@ package gdt_xlate_pkg;
       result.fault   = 1'b0;
       result.cause   = CauseNone;
       result.level   = Level1G;
+      result.vs_level = Level1G;
       result.ppn     = ppn_t'(info.vpn) & ~level_low_ppn(2'd2);
       result.perm    = '1;
       result.gperm   = '1;

@@ -50,7 +50,11 @@ module gdt_walk_fence
 
   // A walk at a level can end in a leaf that covers every VPN sharing the
   // bits above that level, so an address fence anywhere in that range hits
-  // it. A walk not yet at its leaf is taken as non-global.
+  // it. The level is the VS-stage one, which a nested walk keeps through its
+  // final G-stage part and a finished walk keeps with its result, so a guest
+  // scope at any page of the VS-stage leaf hits the walk even where the
+  // G-stage leaf is smaller. A walk not yet at its leaf is taken as
+  // non-global.
   function automatic logic walk_in_scope(scope_t scope, vpn_t vpn, tlb_ctx_t ctx,
                                          logic [LevelWidth-1:0] level, logic any_global);
     tlb_entry_t probe;
@@ -59,6 +63,7 @@ module gdt_walk_fence
     probe       = '0;
     probe.vpn   = (vpn & mask) | (scope.vpn & ~mask);
     probe.level = Level4K;
+    probe.vs_level = Level4K;
     probe.virt  = ctx.virt;
     probe.asid  = ctx.asid;
     probe.vmid  = ctx.vmid;

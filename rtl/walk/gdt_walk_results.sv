@@ -155,6 +155,7 @@ module gdt_walk_results
                              fill_valid_q[send_idx];
     send_rsp.fills.entry   = fill_q[send_idx];
     send_rsp.entry.level   = result.level;
+    send_rsp.entry.vs_level = result.vs_level;
     send_rsp.entry.vpn     = ctx_vpn_i[send_idx] & level_mask(send_rsp.entry.level);
     send_rsp.entry.virt    = ctx_tags_i[send_idx].virt;
     send_rsp.entry.asid    = ctx_tags_i[send_idx].asid;

@@ -162,6 +162,13 @@ module gdt_walker
   assign final_gpa = {page_ppn, {PageOffWidth{1'b0}}};
   assign combined_level = (state.vs_level < state.g_level) ? state.vs_level : state.g_level;
 
+  // Guest fences by VA compare the entry by its VS-stage leaf. A VS-stage
+  // leaf of 512 GiB has no entry size to be fenced by, so such a walk is
+  // answered but never cached, whatever the G-stage leaf.
+  logic [LevelWidth-1:0] vs_leaf_level;
+
+  assign vs_leaf_level = (info.mode == SatpBare) ? combined_level : state.vs_level;
+
   // The leaf translation, which a finished walk and an update outcome share.
   // A G-stage leaf ends a nested walk and combines both leaves, and a
   // VS-stage or single-stage leaf ends the others.
@@ -172,6 +179,7 @@ module gdt_walker
     leaf.cause = CauseNone;
     if (state.g_stage) begin
       leaf.level   = entry_level(combined_level);
+      leaf.vs_level = entry_level(vs_leaf_level);
       leaf.ppn     = page_ppn & ~level_low_ppn(entry_level(combined_level));
       leaf.perm    = state.vs_perm;
       leaf.perm.a  = 1'b1;
@@ -180,9 +188,10 @@ module gdt_walker
       leaf.vs_bare = info.mode == SatpBare;
       leaf.g       = state.any_global;
       leaf.gpa     = state.gpa;
-      leaf.huge_leaf    = combined_level == 2'd3;
+      leaf.huge_leaf    = vs_leaf_level == 2'd3;
     end else begin
       leaf.level = entry_level(state.vs_level);
+      leaf.vs_level = entry_level(state.vs_level);
       leaf.ppn   = page_ppn & ~level_low_ppn(entry_level(state.vs_level));
       leaf.perm  = '{r: pte_r, w: pte_w, x: pte_x, u: pte_u, a: 1'b1, d: pte_d};
       leaf.gperm = info.virt ? '1 : '0;

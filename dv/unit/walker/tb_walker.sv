@@ -157,6 +157,7 @@ module tb_walker;
     longint unsigned page;
     longint unsigned table_addr;
     int              entry_lvl;
+    int              vs_lvl;
     bit              need_d;
     bit              ad_missing;
     ad_kind_e        ad_kind;
@@ -254,9 +255,11 @@ module tb_walker;
       page             = ppn + (g_stage ? gpa_page : va_page) % pages_of(level);
       if (g_stage && st.g_final) begin
         entry_lvl        = (st.vs_level < level) ? st.vs_level : level;
-        e.result.huge_leaf = entry_lvl == 3;
+        vs_lvl           = (info.mode == SatpBare) ? entry_lvl : st.vs_level;
+        e.result.huge_leaf = vs_lvl == 3;
         if (entry_lvl > 2) entry_lvl = 2;
         e.result.level   = level_e'(entry_lvl);
+        e.result.vs_level = level_e'((vs_lvl > 2) ? 2 : vs_lvl);
         e.result.ppn     = page >> (9 * entry_lvl) << (9 * entry_lvl);
         e.result.perm.d  = st.vs_perm.d && pte[7];
         e.result.gperm   = '{r: pte[1], w: pte[2], x: pte[3]};
@@ -266,6 +269,7 @@ module tb_walker;
         e.result.huge_leaf = level == 3;
         entry_lvl        = (level > 2) ? 2 : level;
         e.result.level   = level_e'(entry_lvl);
+        e.result.vs_level = level_e'(entry_lvl);
         e.result.ppn     = page >> (9 * entry_lvl) << (9 * entry_lvl);
         e.result.perm    = leaf_perm;
         e.result.perm.a  = 1;
@@ -314,11 +318,15 @@ module tb_walker;
         e.next.addr    = page * 4096 + st.gpa % 4096;
         return e;
       end
+      // a guest entry is the smaller of the two leaves, and keeps the size of
+      // its VS-stage leaf for fences (the G-stage leaf's under vsatp Bare)
       entry_lvl              = (st.vs_level < level) ? st.vs_level : level;
-      e.result.huge_leaf = entry_lvl == 3;
+      vs_lvl                 = (info.mode == SatpBare) ? entry_lvl : st.vs_level;
+      e.result.huge_leaf     = vs_lvl == 3;
       if (entry_lvl > 2) entry_lvl = 2;
       e.walk_end             = 1;
       e.result.level         = level_e'(entry_lvl);
+      e.result.vs_level      = level_e'((vs_lvl > 2) ? 2 : vs_lvl);
       e.result.ppn           = page >> (9 * entry_lvl) << (9 * entry_lvl);
       e.result.perm          = st.vs_perm;
       e.result.perm.a        = 1;
@@ -382,6 +390,7 @@ module tb_walker;
     entry_lvl        = (level > 2) ? 2 : level;
     e.walk_end       = 1;
     e.result.level   = level_e'(entry_lvl);
+    e.result.vs_level = level_e'(entry_lvl);
     e.result.ppn     = page >> (9 * entry_lvl) << (9 * entry_lvl);
     e.result.perm    = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
     e.result.gperm   = info.virt ? 3'b111 : 3'b000;
@@ -747,6 +756,225 @@ module tb_walker;
     step_valid <= 1'b0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Whole nested walks over page tables the bench builds
+  // ---------------------------------------------------------------------------
+  // The VS-stage tables live in the first 512 GiB of guest physical space,
+  // each table page mapped by its own 4 KiB G-stage leaf, and the data
+  // region lies above it, so the two never share a G-stage leaf.
+  localparam longint GRootPpn = 64'h400;
+  localparam longint GuestTableBase = 64'h1000;
+  localparam logic [63:0] PtePointer = 64'h1;
+  localparam logic [63:0] PteLeafRwxuad = 64'hdf;
+
+  logic [63:0] host_mem      [longint];
+  longint      next_host_table;
+  longint      next_host_data;
+  longint      next_guest_table;
+
+  function automatic longint g_slot(longint table_ppn, longint gpa_page, int level);
+    if (level == 3) return table_ppn * 4096 + ((gpa_page >> 27) & 2047) * 8;
+    return table_ppn * 4096 + ((gpa_page >> (9 * level)) & 511) * 8;
+  endfunction
+
+  // A fresh host region for a leaf of the given level, aligned to its size
+  function automatic longint host_region(int level);
+    longint ppn;
+    ppn            = (next_host_data + pages_of(level) - 1) / pages_of(level) * pages_of(level);
+    next_host_data = ppn + pages_of(level);
+    return ppn;
+  endfunction
+
+  // G-stage leaf at a level for a guest physical page, tables made on the way
+  function automatic void g_map_leaf(longint gpa_page, int level, longint host_ppn,
+                                     logic [63:0] flags);
+    longint table_ppn;
+    longint slot;
+    table_ppn = GRootPpn;
+    for (int l = 3; l > level; l--) begin
+      slot = g_slot(table_ppn, gpa_page, l);
+      if (!host_mem.exists(slot)) host_mem[slot] = (next_host_table++ << 10) | PtePointer;
+      table_ppn = host_mem[slot][53:10];
+    end
+    host_mem[g_slot(table_ppn, gpa_page, level)] = (host_ppn << 10) | flags;
+  endfunction
+
+  // Host address of a guest physical address through the bench's G-stage
+  // tables, -1 when nothing maps it
+  function automatic longint g_host(longint gpa);
+    longint      table_ppn;
+    logic [63:0] pte;
+    table_ppn = GRootPpn;
+    for (int l = 3; l >= 0; l--) begin
+      longint slot;
+      slot = g_slot(table_ppn, gpa >> 12, l);
+      if (!host_mem.exists(slot)) return -1;
+      pte = host_mem[slot];
+      if (pte[1] || pte[3]) return (pte[53:10] + (gpa >> 12) % pages_of(l)) * 4096 + gpa % 4096;
+      table_ppn = pte[53:10];
+    end
+    return -1;
+  endfunction
+
+  function automatic longint new_guest_table();
+    longint page;
+    page = next_guest_table++;
+    g_map_leaf(page, 0, next_host_table++, PteLeafRwxuad);
+    return page;
+  endfunction
+
+  // VS-stage leaf at a level for a VPN, tables made on the way
+  function automatic void vs_map_leaf(longint root, int top, vpn_t vpn, int level, longint gpa_ppn,
+                                      logic [63:0] flags);
+    longint table_page;
+    longint host;
+    table_page = root;
+    for (int l = top; l > level; l--) begin
+      host = g_host(table_page * 4096 + ((vpn >> (9 * l)) & 511) * 8);
+      if (!host_mem.exists(host)) host_mem[host] = (new_guest_table() << 10) | PtePointer;
+      table_page = host_mem[host][53:10];
+    end
+    host = g_host(table_page * 4096 + ((vpn >> (9 * level)) & 511) * 8);
+    host_mem[host] = (gpa_ppn << 10) | flags;
+  endfunction
+
+  function automatic walk_state_t nested_start(walk_info_t info, int top);
+    walk_state_t st;
+    st          = '0;
+    st.vs_perm  = '1;
+    st.vs_level = top;
+    st.g_stage  = 1'b1;
+    st.g_level  = 3;
+    st.g_final  = info.mode == SatpBare;
+    st.gpa      = st.g_final ? pa_t'(longint'(info.vpn) * 4096) :
+                  pa_t'(info.root_ppn * 4096 + ((info.vpn >> (9 * top)) & 511) * 8);
+    st.addr     = pa_t'(g_slot(info.g_root_ppn >> 2 << 2, st.gpa >> 12, 3));
+    return st;
+  endfunction
+
+  // One walk, step by step, each step also checked by the reference above
+  task automatic nested_walk(walk_info_t info, int top, output walk_end_t result, output int reads);
+    walk_state_t st;
+    st     = nested_start(info, top);
+    result = '0;
+    for (reads = 1; reads <= NestedReadLimit; reads++) begin
+      logic [63:0] pte;
+      pte = host_mem.exists(st.addr) ? host_mem[st.addr] : '0;
+      step_valid    <= 1'b1;
+      step_ctx      <= ctx_id_t'(reads);
+      step_error    <= 1'b0;
+      step_state    <= st;
+      step_pte      <= pte;
+      step_info     <= info;
+      pending_want  <= "";
+      pending_stage <= !st.g_stage ? StageVsNested : st.g_final ? StageGFinal : StageGTable;
+      pending_kind  <= (pte[1] || pte[3]) ? KindLeaf : KindPointer;
+      pending_level <= st.g_stage ? st.g_level : st.vs_level;
+      pending_sv39  <= info.mode == SatpSv39;
+      @(posedge clk);
+      step_valid <= 1'b0;
+      @(negedge clk);
+      if (done_end) begin
+        result = done_result;
+        return;
+      end
+      st = done_state;
+    end
+    $error("nested walk of VPN %h did not end in %0d reads", info.vpn, NestedReadLimit);
+  endtask
+
+  // A VS-stage leaf at vs_level over G-stage leaves at g_level (vs_level -1
+  // for vsatp Bare). Each walk goes to a random page of the VS-stage leaf,
+  // and the result must be the smaller of the two leaves with the VS-stage
+  // leaf's size beside it.
+  int leaf_walks;
+
+  task automatic directed_vs_leaf(int vs_level, int g_level, int rounds);
+    next_host_table  = GRootPpn + 4;
+    next_host_data   = 64'h100_0000;
+    next_guest_table = GuestTableBase;
+    for (int round = 0; round < rounds; round++) begin
+      walk_info_t  info;
+      walk_end_t   result;
+      int          reads;
+      int          top;
+      bit          bare;
+      longint      region;
+      longint      gpa_page;
+      longint      host;
+      logic [63:0] vs_flags;
+      logic [63:0] g_flags;
+      int          want_level;
+      int          want_vs_level;
+      bit          want_huge;
+
+      host_mem.delete();
+      bare = vs_level < 0;
+      top  = (!bare && vs_level < 3 && round % 2) ? 2 : 3;
+      info            = '0;
+      info.virt       = 1'b1;
+      info.mode       = bare ? SatpBare : (top == 2) ? SatpSv39 : SatpSv48;
+      info.g_mode     = HgatpSv48x4;
+      info.g_root_ppn = GRootPpn;
+      info.root_ppn   = bare ? '0 : ppn_t'(new_guest_table());
+      info.vpn        = vpn_t'({$urandom(), $urandom()});
+      if (top == 2) info.vpn[37:26] = '0;
+      else info.vpn[37:35] = '0;
+
+      // the data region starts above the table region's 512 GiB
+      vs_flags = PteLeafRwxuad;
+      vs_flags[7] = $urandom_range(0, 1);
+      vs_flags[5] = $urandom_range(0, 1);
+      g_flags  = PteLeafRwxuad;
+      g_flags[7] = $urandom_range(0, 1);
+      g_flags[2] = $urandom_range(0, 1);
+      if (bare) begin
+        gpa_page = longint'(info.vpn);
+      end else begin
+        region   = longint'($urandom_range(1, 1023)) << 27;
+        region  += longint'($urandom()) % (64'd1 << 27) >> (9 * vs_level) << (9 * vs_level);
+        gpa_page = region + longint'(info.vpn) % pages_of(vs_level);
+        vs_map_leaf(info.root_ppn, top, info.vpn, vs_level, region, vs_flags);
+      end
+      host = host_region(g_level);
+      g_map_leaf(gpa_page >> (9 * g_level) << (9 * g_level), g_level, host, g_flags);
+
+      nested_walk(info, top, result, reads);
+      leaf_walks++;
+
+      want_level    = bare ? g_level : (vs_level < g_level) ? vs_level : g_level;
+      want_vs_level = bare ? g_level : vs_level;
+      want_huge     = want_vs_level == 3;
+      if (result.fault || result.update) begin
+        $error("VS leaf %0d over G leaf %0d: fault %0d cause %0d update %0d", vs_level, g_level,
+               result.fault, result.cause, result.update);
+        continue;
+      end
+      if (result.level != level_e'((want_level > 2) ? 2 : want_level) ||
+          result.vs_level != level_e'((want_vs_level > 2) ? 2 : want_vs_level) ||
+          result.huge_leaf != want_huge) begin
+        $error("VS leaf %0d over G leaf %0d: level %0d vs_level %0d huge %0d, expected %0d %0d %0d",
+               vs_level, g_level, result.level, result.vs_level, result.huge_leaf, want_level,
+               want_vs_level, want_huge);
+      end
+      if (want_level > 2) want_level = 2;
+      if (longint'(result.ppn) != (host + gpa_page % pages_of(g_level)) >> (9 * want_level) <<
+          (9 * want_level)) begin
+        $error("VS leaf %0d over G leaf %0d: ppn %h, expected the page of host %h", vs_level,
+               g_level, result.ppn, host + gpa_page % pages_of(g_level));
+      end
+      if (longint'(result.gpa) != gpa_page * 4096 || result.vs_bare != bare ||
+          result.perm.d != ((bare || vs_flags[7]) && g_flags[7]) ||
+          result.gperm != gperm_t'{r: g_flags[1], w: g_flags[2], x: g_flags[3]}) begin
+        $error("VS leaf %0d over G leaf %0d: gpa %h vs_bare %0d d %0d gperm %b", vs_level, g_level,
+               result.gpa, result.vs_bare, result.perm.d, result.gperm);
+      end
+      if (reads != (bare ? 4 - g_level : (top - vs_level + 1) * 5 + 4 - g_level)) begin
+        $error("VS leaf %0d over G leaf %0d: %0d reads", vs_level, g_level, reads);
+      end
+    end
+  endtask
+
   initial begin
     int    steps;
     string test_name;
@@ -757,6 +985,20 @@ module tb_walker;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    if (test_name == "vs_leaf") begin
+      int vs_level;
+      int g_level;
+      if (!$value$plusargs("VS_LEVEL=%d", vs_level)) vs_level = 1;
+      if (!$value$plusargs("G_LEVEL=%d", g_level)) g_level = 0;
+      directed_vs_leaf(vs_level, g_level, 24);
+      repeat (4) @(posedge clk);
+      if (expected.size() != 0) $error("%0d steps never came back", expected.size());
+      $display("%0d walks of a VS leaf at level %0d over G leaves at level %0d, %0d steps checked",
+               leaf_walks, vs_level, g_level, checked);
+      if (leaf_walks != 24) $error("%0d walks made", leaf_walks);
+      $display("TEST PASSED");
+      $finish;
+    end
     if (test_name == "ad") begin
       for (int i = 0; i < 4; i++) begin
         directed_ad();
