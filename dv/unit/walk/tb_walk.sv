@@ -301,6 +301,7 @@ module tb_walk;
     tlb_entry_t entry;
     int         reads;
     int         fault_level;  // VS level, or G level for a guest-page fault
+    bit         huge;         // a 512 GiB leaf, answered but never cached
     bit         update;
     ad_kind_e   ad_kind;
     // G-stage PTEs read, for fences by guest physical address
@@ -761,6 +762,7 @@ module tb_walk;
     // vsatp and hgatp Bare: the guest VA is the host address
     if (spaces[space].mode == SatpBare && !nested) begin
       res.entry.level   = Level1G;
+      res.entry.vs_level = Level1G;
       res.entry.vpn     = vpn & level_mask(Level1G);
       res.entry.ppn     = longint'(vpn) >> 18 << 18;
       res.entry.perm    = '1;
@@ -792,6 +794,8 @@ module tb_walk;
       end
       entry_lvl          = (g.level > 2) ? 2 : g.level;
       res.entry.level    = level_e'(entry_lvl);
+      res.entry.vs_level = level_e'(entry_lvl);
+      res.huge           = g.level == 3;
       res.entry.vpn      = vpn & level_mask(res.entry.level);
       res.entry.ppn      = (g.hpa >> 12) >> (9 * entry_lvl) << (9 * entry_lvl);
       res.entry.perm     = '{r: 1, w: 1, x: 1, u: 1, a: 1, d: g.pte[7]};
@@ -851,7 +855,11 @@ module tb_walk;
           res.ad_kind = AdVsLeaf;
           return res;
         end
-        entry_lvl       = (level > 2) ? 2 : level;
+        // A guest entry keeps the size of its VS-stage leaf, which has none
+        // to keep at 512 GiB, so such a leaf is never cached.
+        entry_lvl          = (level > 2) ? 2 : level;
+        res.entry.vs_level = level_e'(entry_lvl);
+        res.huge           = level == 3;
         res.entry.perm  = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], a: pte[6], d: pte[7]};
         res.entry.g     = path_global;
         res.entry.gperm = spaces[space].virt ? 3'b111 : 3'b000;
@@ -953,6 +961,7 @@ module tb_walk;
     if (rsp.cause != CauseNone) return 0;
     if (check_core && rsp.entry.core != exp.entry.core) return 0;
     return rsp.entry.vpn == exp.entry.vpn && rsp.entry.level == exp.entry.level &&
+           rsp.entry.vs_level == exp.entry.vs_level && rsp.huge_leaf == exp.huge &&
            rsp.entry.ppn == exp.entry.ppn && rsp.entry.perm == exp.entry.perm &&
            rsp.entry.g == exp.entry.g && rsp.entry.asid == exp.entry.asid &&
            rsp.entry.virt == exp.entry.virt && rsp.entry.vmid == exp.entry.vmid &&
@@ -1051,6 +1060,19 @@ module tb_walk;
       vpn = map.base |
           vpn_t'($urandom_range(0, (1 << (9 * ((map.level > 1) ? 1 : map.level))) - 1));
       if (map.level >= 2) vpn |= vpn_t'($urandom_range(0, 511)) << 9;
+      // Only the G-stage leaf at the base of a guest leaf is mapped, so half
+      // the walks of a guest superpage go to a page of that G-stage leaf,
+      // which may be smaller than the VS-stage leaf.
+      if (two_stage(map.space) && map.level > 0 && $urandom_range(0, 1)) begin
+        ref_t walk;
+        int   g_level;
+        walk = reference(map.space, map.base, 0, 0, 0);
+        if (!walk.fault && walk.gleaves != 0) begin
+          g_level = walk.gleaf_level[walk.gleaves-1];
+          if (g_level > map.level) g_level = map.level;
+          vpn = map.base | vpn_t'({$urandom(), $urandom()} % level_pages(g_level));
+        end
+      end
     end
     space = map.space;
     if ($urandom_range(0, 19) == 0) begin
@@ -1170,7 +1192,8 @@ module tb_walk;
     if (level == m.level) mem[slot] = make_leaf(level, 1, two_stage(m.space));
     else mem[slot] = mem[slot] ^ PteV;
     change_open = 1;
-    sc.vpn = m.base | vpn_t'($urandom_range(0, (1 << (9 * ((m.level > 1) ? 1 : m.level))) - 1));
+    // any page of the VS-stage leaf, which may be larger than the G-stage leaf
+    sc.vpn = m.base | vpn_t'(longint'({$urandom(), $urandom()}) % level_pages(m.level));
     if (level != m.level) sc.kind = $urandom_range(0, 1) ? ScopeAll : ScopeVmid;
     else if (walk.entry.g || walk.fault) sc.kind = $urandom_range(0, 1) ? ScopeVmid : ScopeAddr;
     else sc.kind = scope_kind_e'($urandom_range(0, 5));
@@ -2097,6 +2120,126 @@ module tb_walk;
       drain(3000);
     end
     if (stale_results == 0) $error("no fence landed on a finished walk");
+  endtask
+
+  // A fresh VS-stage leaf in a nested space at vs_level, whose page at
+  // offset is mapped by a G-stage leaf at g_level. Returns the leaf's slot.
+  function automatic longint fresh_vs_leaf(int space, int vs_level, int g_level, longint offset,
+                                           output vpn_t base);
+    for (int tries = 0; tries < 1000; tries++) begin
+      longint      slot;
+      logic [63:0] leaf;
+      ref_t        exp;
+      base = random_vpn(space) >> (9 * vs_level) << (9 * vs_level);
+      slot = pte_slot(space, base, vs_level, 1);
+      if (slot < 0 || mem.exists(slot)) continue;
+      leaf = make_leaf(vs_level, 0, 1);
+      if (g_map(space, leaf[53:10] + offset, 0, 0) >= 0) continue;
+      mem[slot] = leaf;
+      if (g_map(space, leaf[53:10] + offset, 1, g_level) < 0) continue;
+      exp = reference(space, base | vpn_t'(offset), 0, 0, 0);
+      if (!exp.fault && exp.entry.level == level_e'(g_level) &&
+          exp.entry.vs_level == level_e'(vs_level)) begin
+        return slot;
+      end
+    end
+    $fatal(1, "no fresh VS-stage leaf at level %0d over a G-stage leaf at level %0d", vs_level,
+           g_level);
+    return -1;
+  endfunction
+
+  // A guest scope by VA at another page of a VS-stage leaf than the one a
+  // walk translates, sent while the walk is in its final G-stage part. The
+  // G-stage leaf, and so the walk's own entry, is smaller than the VS-stage
+  // leaf and does not hold the scope's page, yet the scope must restart the
+  // walk. The leaf is changed under the scope, so a walk that went on would
+  // answer the old translation, which the result check refuses. Scopes
+  // outside the VS-stage leaf leave the walk alone.
+  task automatic test_vs_leaf_fence();
+    localparam int Kinds = 10;
+    int restarts;
+    lat_min = 80;
+    lat_max = 80;
+    restarts = 0;
+    for (int kind = 0; kind < Kinds; kind++) begin
+      int          vs_level;
+      int          g_level;
+      bit          covers;
+      longint      offset;
+      longint      other;
+      longint      slot;
+      longint      trigger;
+      vpn_t        base;
+      logic [63:0] new_leaf;
+      ref_t        exp;
+      int          reads_before;
+      int          reads;
+      int          stale_before;
+      scope_t      sc;
+
+      vs_level = (kind % 4 < 2) ? 1 : 2;
+      g_level  = vs_level - 1;
+      covers   = kind < 8;
+      offset   = longint'($urandom()) % level_pages(vs_level);
+      do other = longint'($urandom()) % level_pages(vs_level);
+      while (other >> (9 * g_level) == offset >> (9 * g_level));
+      slot = fresh_vs_leaf(NestedSpace, vs_level, g_level, offset, base);
+      exp  = reference(NestedSpace, base | vpn_t'(offset), 0, 0, 0);
+
+      // the new leaf, mapped at the G-stage before the walk starts
+      do begin
+        new_leaf = make_leaf(vs_level, 0, 1);
+      end while (g_map(NestedSpace, new_leaf[53:10] + offset, 0, 0) >= 0 ||
+                 g_map(NestedSpace, new_leaf[53:10] + offset, 1, g_level) < 0);
+
+      // first or last G-stage read of the final page
+      trigger = -1;
+      for (int t = 0; t < exp.traced; t++) begin
+        if (exp.trace_gpa[t] == exp.gpa >> 12 && (trigger < 0 || kind % 2)) begin
+          trigger = exp.trace_slot[t];
+        end
+      end
+      if (trigger < 0) $fatal(1, "kind %0d: the walk has no final G-stage read", kind);
+
+      sc      = '0;
+      sc.virt = 1;
+      sc.vmid = spaces[NestedSpace].vmid;
+      sc.asid = spaces[NestedSpace].asid;
+      sc.kind = (kind < 4 || kind >= 8) ? ScopeVmidAddr : (kind < 6) ? ScopeAddr : ScopeAddrAsid;
+      sc.vpn  = covers ? base | vpn_t'(other) : base ^ (vpn_t'(1) << (9 * vs_level));
+      if (sc.kind == ScopeAddrAsid) mem[slot][5] = 1'b0;
+
+      reads_before = ar_count;
+      stale_before = stale_results;
+      @(negedge clk);
+      present(0, kind % Entries, NestedSpace, base | vpn_t'(offset), 0, 8'd1, 0);
+      while (!(ar_valid && ar_ready && longint'(ar.addr) == trigger)) @(negedge clk);
+      @(negedge clk);
+      if (covers) begin
+        old_mem[slot] = mem[slot];
+        mem[slot]     = new_leaf;
+        change_open   = 1;
+        cover_epoch   = next_epoch + 1;
+      end
+      flits.push_back('{kind: FlitScope, leaf: '0, last: 1, epoch: next_epoch + 1, scope: sc});
+      next_epoch++;
+      groups++;
+      wait_result(0, kind % Entries, 5000);
+      reads = ar_count - reads_before;
+      $display("kind %0d: VS leaf %0d over G leaf %0d, walk at %h, scope %0d at %h, %0d reads for %0d",
+               kind, vs_level, g_level, base | vpn_t'(offset), sc.kind, sc.vpn, reads, exp.reads);
+      if (change_open) $error("kind %0d: the change is still open at the result", kind);
+      if (covers && reads <= exp.reads && stale_results == stale_before) begin
+        $error("kind %0d: the walk went on past a scope at another page of its VS-stage leaf", kind);
+      end
+      if (!covers && (reads != exp.reads || stale_results != stale_before)) begin
+        $error("kind %0d: a scope outside the VS-stage leaf restarted the walk (%0d reads)", kind,
+               reads);
+      end
+      if (covers) restarts++;
+      drain(3000);
+    end
+    if (restarts != 8 || walks_done < Kinds) $error("%0d walks checked", walks_done);
   endtask
 
   // A scope by guest physical address restarts exactly the guest walks of
@@ -3307,6 +3450,7 @@ module tb_walk;
       "fence":   test_fence_directed();
       "rate":    test_rate();
       "gpa":     test_gpa();
+      "vs_leaf_fence": test_vs_leaf_fence();
       "mode_range": test_mode_range();
       "fill_fence": test_fill_fence();
       "held_result": test_held_result();

@@ -473,6 +473,70 @@ module tb_walk_cache;
     if (fills_slot_dropped == 0) fail("no fill dropped in its slot");
   endtask
 
+  // Directed: a GPA entry is cleaned by a scope by guest physical address at
+  // any 4 KiB page of the G-stage leaf it came from, and kept by one at the
+  // next page past that leaf
+  task automatic test_gpa_scope();
+    int cleaned_here;
+    int kept_here;
+    cleaned_here = 0;
+    kept_here    = 0;
+    for (int round = 0; round < 24; round++) begin
+      wc_entry_t e;
+      wc_entry_t probe;
+      scope_t    sc;
+      int        level;
+      bit        in_leaf;
+      longint    other;
+      level  = round % 3;
+      in_leaf = (round / 3) % 2 == 0;
+      e       = '0;
+      e.kind  = WcGpa;
+      e.level = level;
+      e.page  = vpn_t'({$urandom(), $urandom()});
+      e.virt  = 1'b1;
+      e.vmid  = vmid_t'(1);
+      e.ppn   = ppn_t'({$urandom(), $urandom()});
+      e.gperm = 3'b100;
+      // another 4 KiB page under the same leaf, or the first page past it
+      if (in_leaf && level > 0) begin
+        do other = longint'($urandom()) % (64'd1 << (9 * level));
+        while (other == longint'(e.page) % (64'd1 << (9 * level)));
+      end
+      sc      = '0;
+      sc.kind = ScopeGpa;
+      sc.virt = 1'b1;
+      sc.vmid = vmid_t'(1);
+      if (in_leaf && level > 0) begin
+        sc.vpn = vpn_t'((longint'(e.page) >> (9 * level) << (9 * level)) | other);
+      end else begin
+        sc.vpn = vpn_t'(((longint'(e.page) >> (9 * level)) ^ 1) << (9 * level));
+        in_leaf = 0;
+      end
+      idle();
+      drive_fill(e, 0);
+      step();
+      idle();
+      drive_scope(sc);
+      step();
+      probe       = e;
+      probe.level = 2'd3;
+      probe.gperm = '0;
+      idle();
+      drive_lookup(probe, 0);
+      step();
+      if (hit == in_leaf) begin
+        fail($sformatf("GPA entry of a level %0d leaf at %h, scope at %h: hit %0d", level, e.page,
+                       sc.vpn, hit));
+      end
+      if (in_leaf) cleaned_here++;
+      else kept_here++;
+    end
+    idle();
+    step();
+    if (cleaned_here != 8 || kept_here != 16) fail("not every case was made");
+  endtask
+
   task automatic test_random(int cycles);
     for (int i = 0; i < cycles; i++) begin
       if (i % 2000 == 0) shared_ids <= $urandom_range(0, 1);
@@ -545,6 +609,7 @@ module tb_walk_cache;
       "levels":     test_levels();
       "duplicates": test_duplicates();
       "scopes":     test_scopes();
+      "gpa_scope":  test_gpa_scope();
       "random":     test_random(cycles);
       "reset":      test_reset();
       default:      $fatal(1, "unknown test %s", test_name);
