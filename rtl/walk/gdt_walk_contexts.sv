@@ -541,6 +541,14 @@ module gdt_walk_contexts
       data_q[c].result.perm.a &&
       (data_q[c].key.ctx.virt ? (data_q[c].result.gperm.r || data_q[c].result.gperm.x)
                               : (data_q[c].result.gperm == '0) && !data_q[c].result.vs_bare));
+    // only a guest walk with a VS stage can end in an entry smaller than its
+    // VS-stage leaf
+    a_vs_level :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].result.fault |->
+      ((data_q[c].key.ctx.virt && !data_q[c].result.vs_bare) ?
+       (data_q[c].result.vs_level >= data_q[c].result.level) :
+       (data_q[c].result.vs_level == data_q[c].result.level)));
     a_looking :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_q[c].state == CtxLookup |-> ctrl_q[c].look_vs || ctrl_q[c].look_g);

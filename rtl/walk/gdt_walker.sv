@@ -391,6 +391,11 @@ module gdt_walker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_valid_o && done_end_o && !done_result_o.fault && !done_result_o.update |->
     done_result_o.perm.a && (done_result_o.vs_bare || done_result_o.perm.r || done_result_o.perm.x));
+  // a guest entry is never larger than its VS-stage leaf
+  a_vs_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_end_o && !done_result_o.fault |->
+    done_result_o.vs_level >= done_result_o.level);
   // a G leaf is readable or executable, so gperm is never empty for a guest
   a_gperm_leaf :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
