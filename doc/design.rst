@@ -883,8 +883,11 @@ a lookup or a walk result back.
 512 GiB pages
 ~~~~~~~~~~~~~
 
-A 512 GiB leaf (an Sv48 leaf at level 3, or a guest walk whose combined
-page is at level 3) is never cached. The arrays hold pages of at most
+A 512 GiB leaf (an Sv48 leaf at level 3, a guest walk whose VS-stage leaf
+is at level 3, or a guest walk under vsatp Bare whose G-stage leaf is at
+level 3) is never cached. A guest entry under a level-3 VS-stage leaf would
+have to keep that size for fences, which the entry's size field cannot
+hold, so it is answered like the others. The arrays hold pages of at most
 1 GiB and match fences at that size, so a 1 GiB part of such a page held in
 any array would survive an address fence at another part of the same page.
 For example, under ASID 3 a level-3 leaf maps VA 0 to

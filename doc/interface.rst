@@ -235,8 +235,9 @@ or HSV, is a page fault while ``CTRL.AD_HARDWARE`` is clear and is updated
 while it is set (see A/D update below). A 512 GiB leaf is legal. Its
 translation is never held in a TLB or the shadow buffer, so every request to
 a 512 GiB page waits for a walk and is answered as a walk answer. This holds
-for a guest page when both stages end at level 3, or when vsatp is Bare and
-the G-stage leaf is at level 3.
+for a guest page whose VS-stage leaf is at level 3, whatever its G-stage
+leaf, and for a guest page under vsatp Bare whose G-stage leaf is at
+level 3.
 
 A nested walk (V = 1) runs the VS-stage in guest physical space. Every
 VS-stage table address (the vsatp root and each non-leaf PPN) and finally the
