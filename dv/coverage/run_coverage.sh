@@ -226,7 +226,11 @@ dats=$(ls "$out"/dat/*.dat 2>/dev/null)
   (cd "$SRC" && "$VERILATOR_COVERAGE" --annotate "$OUT/annotated" --annotate-min 1 \
     "$OUT/merged.dat" >/dev/null); } ||
   { echo "coverage: FAILED, the results could not be merged"; exit 1; }
-(cd "$SRC" && python3 dv/coverage/summary.py "$OUT/merged.dat" dv/coverage/README.rst) \
+# Every point of a cover-point file (dv/**/*_cover.sv, *_cover.svh) that a
+# model read must be in the results, so a point cannot drop out unseen
+covers=$(cat "$out"/obj/*/V*__ver.d 2>/dev/null | tr ' ' '\n' |
+  grep -E '^dv/.*_cover\.svh?$' | sort -u)
+(cd "$SRC" && python3 dv/coverage/summary.py "$OUT/merged.dat" dv/coverage/README.rst $covers) \
   >"$out/summary.txt"
 rc=$?
 awk '/^excluded:$/ { skip = 1 } !skip || /^coverage:/' "$out/summary.txt"

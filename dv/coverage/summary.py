@@ -89,6 +89,17 @@ def checker_lines(source):
     return lines
 
 
+def declared_points(paths):
+    # Every labelled cover property of a cover-point file, by file and label
+    points = []
+    for path in paths:
+        for number, text in enumerate(open(path, encoding="utf-8"), 1):
+            match = re.match(r"\s*(\w+)\s*:\s*cover\s+property\b", text)
+            if match:
+                points.append((path, number, match.group(1)))
+    return points
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -181,6 +192,11 @@ def main():
     for name in unreached:
         print("  " + name)
 
+    # A declared point that no model reported counts as never hit
+    reported = {(name, comment.split(".")[-1]) for _, name, _, comment in user}
+    for name, line, label in declared_points(sys.argv[3:]):
+        if (name, label) not in reported:
+            user.append((0, name, line, f"{label} (not in the results)"))
     missed = [item for item in user if not item[0]]
     print(f"\ncover points: {len(user) - len(missed)} of {len(user)} hit")
     for hits, name, line, comment in user:
@@ -188,9 +204,10 @@ def main():
 
     print(f"\nexcluded: {len(excluded)} lines and branches,"
           f" {checker_rule[2]} of them assertion code under `ifndef SYNTHESIS")
-    for row in exclusions:
-        if not row[2]:
-            print(f"  exclusion matches nothing: {row[0]} ``{row[1]}``")
+    unmatched = [row for row in exclusions if not row[2]]
+    for row in unmatched:
+        reason = "" if row[0] in sources else ", and its file has no points in this run"
+        print(f"  exclusion matches nothing: {row[0]} ``{row[1]}``{reason}")
     print(f"\nuncovered points: {len(uncovered)}")
     for item in uncovered:
         print("  " + item)
@@ -206,6 +223,9 @@ def main():
         return 1
     if missed:
         print("\ncoverage: FAILED, cover points never hit")
+        return 1
+    if unmatched:
+        print("\ncoverage: FAILED, exclusions that match nothing")
         return 1
     return 0
 

@@ -473,4 +473,6 @@ module tb_cluster;
   end
 `endif
 
+`include "tb_cluster_cover.svh"
+
 endmodule
