@@ -96,13 +96,15 @@
 
     // Per ROB index: found in the L1 or shadow buffer at acceptance, decided
     // at the port, last PTE address of its walk, refill answer that owns a
-    // shadow entry until it retires, and a fence that came after its last
-    // PTE read but before its shadow insert
+    // shadow entry until it retires, a fence that came after its last PTE
+    // read but before its shadow insert, and a lookup of a page that a
+    // younger request brought in and lost to a squash
     bit         resident_at [256];
     bit         decided_at [256];
     paddr_t     last_read [256];
     tb_instr    owner [256];
     bit         fence_after [256];
+    bit         claimed [256];
     int         read_back [$];
     longint     walk_taken [vpn_t];
     tb_instr    clean_wait [$];
@@ -187,6 +189,7 @@
         for (int r = 0; r < 256; r++) begin
           owner[r]       = null;
           fence_after[r] = 0;
+          claimed[r]     = 0;
         end
         read_back.delete();
         walk_taken.delete();
@@ -218,6 +221,7 @@
           end
           owner[req.rob]       = null;
           fence_after[req.rob] = 0;
+          claimed[req.rob]     = 0;
         end
 
         // hit lane
@@ -227,6 +231,7 @@
               in.rsp.cause == CauseNone && !decided_at[hit.rob]) begin
             level = cover_answer_level(in);
             if (level >= 0) size_seen[level] = 1;
+            if (claimed[hit.rob]) older_hit_seen = 1;
           end
         end
 
@@ -269,15 +274,19 @@
               else if (!decided_at[rob] && !resident_at[rob] && age <= 8)
                 squash_l2_seen[age] = 1;
             end else if (gone.rsp.cause == CauseNone && gone.path inside {PathL2, PathWalk}) begin
-              // an older request hit the translation this one brought in
+              // an older request that looks up the translation this one
+              // brought in, and hits on the hit lane by now or at its T+2
               foreach (core.rob_q[i]) begin
                 automatic tb_instr older = core.rob_q[i];
-                if (older.kind == KindMem && older.answered && older.path == PathHit &&
-                    older.rsp.cause == CauseNone && older.accept_cycle > gone.answer_cycle &&
+                if (older.kind == KindMem && older.accepted &&
+                    older.accept_cycle > gone.answer_cycle &&
                     older.req.va[63:12] == gone.req.va[63:12] &&
                     older.req.virt == gone.req.virt &&
-                    (older.req.access == AccFetch) == (gone.req.access == AccFetch))
-                  older_hit_seen = 1;
+                    (older.req.access == AccFetch) == (gone.req.access == AccFetch)) begin
+                  if (!older.answered) claimed[older.rob] = 1;
+                  else if (older.path == PathHit && older.rsp.cause == CauseNone)
+                    older_hit_seen = 1;
+                end
               end
             end
           end

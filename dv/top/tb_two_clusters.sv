@@ -618,4 +618,6 @@ module tb_two_clusters;
     finish_test();
   end
 
+`include "tb_two_clusters_cover.svh"
+
 endmodule
