@@ -216,18 +216,21 @@ def main():
         for item in excluded:
             print("  " + item)
 
+    # Every reason is given, so a narrowed run shows all that it misses
+    failures = []
     line_hit, line_all, branch_hit, branch_all = areas["total"]
     if not line_all or percent(line_hit, line_all) < LIMIT or \
             percent(branch_hit, branch_all) < LIMIT:
-        print(f"\ncoverage: FAILED, lines or branches below {LIMIT:.0f}%")
-        return 1
+        failures.append(f"lines or branches below {LIMIT:.0f}%")
     if missed:
-        print("\ncoverage: FAILED, cover points never hit")
-        return 1
+        failures.append(f"{len(missed)} cover points never hit")
     if unmatched:
-        print("\ncoverage: FAILED, exclusions that match nothing")
-        return 1
-    return 0
+        failures.append(f"{len(unmatched)} exclusions that match nothing")
+    if failures:
+        print()
+    for failure in failures:
+        print(f"coverage: FAILED, {failure}")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
