@@ -189,6 +189,7 @@ module gdt_fence_miss_fv
     .retire_ptr_i      (retire_ptr),
     .squash_valid_i    (squash_valid_i),
     .squash_idx_i      (squash_idx),
+    .head_squash_i     (squash_valid_i && (rob_idx_t'(squash_idx + 1'b1) == retire_ptr)),
     .refill_valid_o    (refill_valid),
     .refill_o          (refill),
     .fence_ack_valid_i (fence_ack_valid_i),

@@ -99,6 +99,38 @@ module gdt_core_tlb
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Retire and squash
+  // ---------------------------------------------------------------------------
+  // The shadow buffer, the miss handler and the fence slot work from copies
+  // registered at the port, because the port values arrive too late for the
+  // age compares behind them. The port values still gate both answer lanes,
+  // the reserve in ready and every action allowed only at the ROB head. A
+  // request accepted in the cycle after a squash may reuse a squashed index,
+  // and it first meets the registered copies one cycle after they have moved
+  // on, so the old squash never reaches it.
+  rob_idx_t retire_q;
+  logic     squash_valid_q;
+  rob_idx_t squash_idx_q;
+  logic     head_squash;
+  logic     head_squash_q;
+
+  assign head_squash = squash_valid_i && (rob_idx_t'(squash_idx_i + 1'b1) == retire_ptr_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q       <= '0;
+      squash_valid_q <= 1'b0;
+      squash_idx_q   <= '0;
+      head_squash_q  <= 1'b0;
+    end else begin
+      retire_q       <= retire_ptr_i;
+      squash_valid_q <= squash_valid_i;
+      squash_idx_q   <= squash_idx_i;
+      head_squash_q  <= head_squash;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // T: accept and decode
   // ---------------------------------------------------------------------------
   logic    room;
@@ -294,9 +326,9 @@ module gdt_core_tlb
     .hit_o           (shadow_hit),
     .hit_perm_ok_o   (shadow_perm_ok),
     .hit_entry_o     (shadow_entry),
-    .retire_ptr_i    (retire_ptr_i),
-    .squash_valid_i  (squash_valid_i),
-    .squash_idx_i    (squash_idx_i),
+    .retire_ptr_i    (retire_q),
+    .squash_valid_i  (squash_valid_q),
+    .squash_idx_i    (squash_idx_q),
     .ins_valid_i     (shadow_ins_valid),
     .ins_i           (shadow_ins),
     .epoch_i         (epoch_q),
@@ -347,9 +379,12 @@ module gdt_core_tlb
   logic       miss_valid;
   rsp_t       answer;
 
-  // A squash presented in the T+2 cycle removes both the answer and the miss.
+  // A squash presented in the T+2 cycle removes the answer. The registered
+  // squash is checked as well, as on the refill lane, although the T+1
+  // stage has already dropped what it covers.
   assign s2_live     = s2_valid_q &&
-                       !squashed_now(s2_req_q.rob, squash_valid_i, squash_idx_i, retire_ptr_i);
+                       !squashed_now(s2_req_q.rob, squash_valid_i, squash_idx_i, retire_ptr_i) &&
+                       !squashed_now(s2_req_q.rob, squash_valid_q, squash_idx_q, retire_q);
 
   // The L1 answers first. Each unit only offers hits that the access can
   // use (A set, D set for a store, and the G-stage allows a guest access),
@@ -387,8 +422,9 @@ module gdt_core_tlb
   assign hit_o       = answer;
 
   // A miss goes to the miss handler even when this cycle's squash covers it.
-  // The handler gives it no waiter, and its slice lookup, which changes no
-  // state, keeps the late squash off the slice admission path.
+  // The handler sees that squash in its registered copy one cycle later and
+  // frees the new waiter then. The slice lookup of the miss changes no
+  // state.
   assign miss_valid  = s2_valid_q && (s2_decode_q.kind == KindLookup) && !any_hit;
 
   // requests in T+1 and T+2 that may still reach the miss handler
@@ -405,6 +441,9 @@ module gdt_core_tlb
   logic     l2_hit_event;
   logic [ConflictCountWidth-1:0] conflict_count;
   logic     walk_event;
+  logic     miss_refill_valid;
+  logic [MaxMissEntries-1:0] miss_live;
+  logic [MaxMissEntries-1:0] miss_nonspec;
 
   gdt_miss_handler #(
     .Cfg   (Cfg),
@@ -425,10 +464,11 @@ module gdt_core_tlb
     .room_o            (room),
     .room_head_o       (room_head),
     .hold_o            (hold),
-    .retire_ptr_i      (retire_ptr_i),
-    .squash_valid_i    (squash_valid_i),
-    .squash_idx_i      (squash_idx_i),
-    .refill_valid_o    (refill_valid_o),
+    .retire_ptr_i      (retire_q),
+    .squash_valid_i    (squash_valid_q),
+    .squash_idx_i      (squash_idx_q),
+    .head_squash_i     (head_squash),
+    .refill_valid_o    (miss_refill_valid),
     .refill_o          (refill_o),
     .fence_ack_valid_i (fence_ack_valid),
     .fence_ack_rob_i   (fence_ack_rob),
@@ -445,8 +485,8 @@ module gdt_core_tlb
     .walk_req_o        (walk_req_o),
     .walk_rsp_valid_i  (walk_rsp_valid_i),
     .walk_rsp_i        (walk_rsp_i),
-    .miss_live_o       (miss_live_o),
-    .miss_nonspec_o    (miss_nonspec_o),
+    .miss_live_o       (miss_live),
+    .miss_nonspec_o    (miss_nonspec),
     .epoch_i           (epoch_q),
     .inv_apply_i       (inv_apply),
     .inv_scope_i       (inv_flit_i.scope),
@@ -454,6 +494,18 @@ module gdt_core_tlb
     .conflict_count_o  (conflict_count),
     .walk_event_o      (walk_event)
   );
+
+  // The refill register was loaded from state that has not seen this
+  // cycle's port squash.
+  assign refill_valid_o = miss_refill_valid &&
+                          !squashed_now(refill_o.rob, squash_valid_i, squash_idx_i, retire_ptr_i);
+
+  // A squash of the head covers every waiter, and the miss handler's own
+  // state shows it only two cycles later. Until then no walk of the core
+  // counts as live or as non-speculative, so the walk scheduler abandons the
+  // core's walks before any AtomicCompare or read for the squashed head.
+  assign miss_live_o    = (head_squash || head_squash_q) ? '0 : miss_live;
+  assign miss_nonspec_o = (head_squash || head_squash_q) ? '0 : miss_nonspec;
 
   // ---------------------------------------------------------------------------
   // Fences
@@ -473,9 +525,10 @@ module gdt_core_tlb
     .rob_i         (req_i.rob),
     .vmid_i        (csr_i.hgatp_vmid),
     .busy_o        (fence_busy),
-    .retire_ptr_i  (retire_ptr_i),
-    .squash_valid_i(squash_valid_i),
-    .squash_idx_i  (squash_idx_i),
+    .retire_ptr_i  (retire_q),
+    .squash_valid_i(squash_valid_q),
+    .squash_idx_i  (squash_idx_q),
+    .head_squash_i (head_squash),
     .fence_valid_o (fence_valid_o),
     .fence_ready_i (fence_ready_i),
     .fence_o       (fence_o),

@@ -26,9 +26,11 @@ module gdt_fence_slot
   input  vmid_t                                             vmid_i,
   output logic                                              busy_o,
 
+  // retire pointer and squash as registered at the core port
   input rob_idx_t retire_ptr_i,
   input logic     squash_valid_i,
   input rob_idx_t squash_idx_i,
+  input logic     head_squash_i,   // this cycle's port squash covers the ROB head
 
   // shootdown engine
   output logic       fence_valid_o,
@@ -131,24 +133,29 @@ module gdt_fence_slot
     return ptr_t'(position % QueueDepth);
   endfunction
 
-  assign tail = wrap(int'(head_q) + int'(count_q));
   assign full = count_q == count_t'(QueueDepth);
   assign push = accept_i;
 
   // Squash and retirement
   // An entry starts when its ROB index is at the retire pointer or behind
   // it. The flag is sticky because a queued entry can outlive a lap of the
-  // ROB. Squashed entries form the young end of the queue, so dropping them
-  // only pulls the tail back.
+  // ROB. No entry starts while the port squash of this cycle takes the head,
+  // because the registered pointer and squash still show the head live.
+  // Squashed entries form the young end of the queue, so dropping them only
+  // pulls the tail back.
   always_comb begin
     for (int unsigned i = 0; i < QueueDepth; i++) begin
-      reach[i]      = valid_q[i] && ((req_q[i].rob == retire_ptr_i) ||
-                                     rob_retired(req_q[i].rob, retire_ptr_i));
+      reach[i]      = valid_q[i] && !head_squash_i &&
+                      ((req_q[i].rob == retire_ptr_i) || rob_retired(req_q[i].rob, retire_ptr_i));
       squash_hit[i] = valid_q[i] && squash_valid_i &&
                       rob_squashed(req_q[i].rob, squash_idx_i, retire_ptr_i);
       kept[i]       = valid_q[i] && !(squash_hit[i] && !started_q[i]);
     end
   end
+
+  // The registered squash can drop entries in the cycle a younger fence is
+  // pushed, so the tail follows the entries kept.
+  assign tail = wrap(int'(head_q) + $countones(kept));
 
   // Engine handshake
   assign send          = valid_q[head_q] && !sent_q && (started_q[head_q] || reach[head_q]) &&
@@ -277,7 +284,7 @@ module gdt_fence_slot
   for (genvar i = 0; i < QueueDepth; i++) begin : g_assert_order
     a_push_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push && valid_q[i] && !started_q[i] && !reach[i] |-> rob_older(
+      push && kept[i] && !started_q[i] && !reach[i] |-> rob_older(
       req_q[i].rob, rob_i, retire_ptr_i
     ));
   end

@@ -42,9 +42,12 @@ module gdt_miss_handler
   output logic       room_head_o,
   output logic       hold_o,
 
+  // Retire pointer and squash as registered at the core port, and whether
+  // the port squash of this cycle covers the ROB head.
   input rob_idx_t retire_ptr_i,
   input logic     squash_valid_i,
   input rob_idx_t squash_idx_i,
+  input logic     head_squash_i,
 
   // refill lane, owned here. L2-hit answers take their fixed cycle; fence
   // acknowledgments go first in free cycles, then walk answers.
@@ -548,6 +551,7 @@ module gdt_miss_handler
     .ctrl_i          (ctrl_i),
     .csr_i           (csr_i),
     .retire_ptr_i    (retire_ptr_i),
+    .head_squash_i   (head_squash_i),
     .ready_i         (ent_walk_req),
     .park_i          (ent_park),
     .vpn_i           (ent_vpn),

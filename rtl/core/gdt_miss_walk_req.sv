@@ -20,6 +20,7 @@ module gdt_miss_walk_req
   input ctrl_t    ctrl_i,
   input csr_t     csr_i,
   input rob_idx_t retire_ptr_i,
+  input logic     head_squash_i, // this cycle's port squash covers the ROB head
 
   // entries that missed the slice, and their keys
   input logic     [Entries-1:0] ready_i,
@@ -97,7 +98,10 @@ module gdt_miss_walk_req
   assign pick_found   = oldest_found && !squash_i[oldest_index];
   assign pick_index   = entry_i[oldest_index];
   assign pick_commit  = park_i[pick_index];
-  assign load_o        = pick_found && (!walk_req_valid_q || walk_req_ready_i);
+  // The waiters here see the squash one cycle late, so a commit pick is
+  // held off while the port squash of this cycle takes the head.
+  assign load_o        = pick_found && !(pick_commit && head_squash_i) &&
+                         (!walk_req_valid_q || walk_req_ready_i);
   assign load_index_o  = pick_index;
   assign load_commit_o = pick_commit;
   assign load_waiter_o = oldest_index;

@@ -65,6 +65,7 @@ gdt_miss_handler #(
   .retire_ptr_i       (retire_ptr),
   .squash_valid_i     (squash_valid),
   .squash_idx_i       (squash_idx),
+  .head_squash_i      (squash_valid && (rob_idx_t'(squash_idx + 1'b1) == retire_ptr)),
   .refill_valid_o     (refill_valid),
   .refill_o           (refill),
   .fence_ack_valid_i  (fence_ack_valid),
