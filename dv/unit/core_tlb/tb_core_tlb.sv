@@ -40,6 +40,8 @@ module tb_core_tlb;
   int    topup_cycles   = 4000; // directed requests after the random phase, at most
   bit    fence_virt     = 0;    // a fence of a guest page is issued with V = 1
   bit    fence_wanted;
+  int    squash_at      = -1;   // directed: squash a lookup this many cycles after T
+  bit    squash_turns   = 0;    // directed: squash the head as a fence or an A/D turn starts
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -405,13 +407,23 @@ module tb_core_tlb;
         p    = find_page(va[49:12]);
         gmxr = r.csr.mstatus_mxr;
         if (p >= 0) pg = page_at(p, cycle - 1);
-        ok = (p >= 0) && pg.valid && pg.perm.a && (!ref_is_write(r.req.access) || pg.perm.d);
+        ok = (p >= 0) && pg.valid && (ctrl.ad_hardware ||
+             (pg.perm.a && (!ref_is_write(r.req.access) || pg.perm.d)));
         if (ok && r.req.priv == PrivU && !pg.perm.u) ok = 0;
         if (ok && r.req.priv == PrivS && pg.perm.u && (r.req.access == AccFetch || !r.sum)) ok = 0;
         if (ok) begin
           if (r.req.access == AccFetch || r.req.access == AccHlvx) ok = pg.perm.x;
           else if (ref_is_write(r.req.access)) ok = pg.perm.w && pg.perm.r;
           else                                 ok = pg.perm.r || (r.mxr && pg.perm.x);
+        end
+        if (ok && ctrl.ad_hardware && !pg.guest &&
+            (!pg.perm.a || (ref_is_write(r.req.access) && !pg.perm.d))) begin
+          // With hardware A/D the access waits for its turn, which the
+          // driver always squashes, so it gets no answer at all.
+          $error("cycle %0d: %s answer to request %0d (rob %0d), which waits for an A/D update",
+                 cycle, lane, id, r.req.rob);
+          errors++;
+          return;
         end
         if (!ok) begin
           exp_cause = ref_page_fault(r.req.access);
@@ -471,6 +483,7 @@ module tb_core_tlb;
     tlb_entry_t entry;
     pa_t        gpa;
     bit         fault;
+    bit         update;
     epoch_t     epoch;
   } walk_job_t;
 
@@ -604,6 +617,77 @@ module tb_core_tlb;
           errors++;
         end
       end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed squashes. A lookup is squashed a fixed number of cycles after its
+  // acceptance, or the head is squashed in the cycle its fence or A/D turn
+  // would start, and the first squashed index is presented again in the next
+  // cycle. The DUT is probed only to time the squash and to count what was
+  // reached, never for an expected value.
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int   accept;
+    vpn_t vpn;
+    bit   write;
+  } probe_t;
+
+  int       target_id = -1;
+  probe_t   probes [$];
+  int       reuse_due = -1;
+  rob_idx_t reuse_rob;
+  int       reuse_accepted;
+  int       refused_squashed;
+  int       targets_squashed;
+  int       targets_hit;
+  int       targets_l2;
+  int       fence_turns;
+  int       ad_turns;
+  int       head_squash_cycle = -100;
+
+  task automatic directed_squash();
+    bit fire;
+    fire = 1'b0;
+    if (squash_valid) return;
+    if (squash_at == 0 && !stop_requests && req_valid && !is_fence(req.access) && cycle != reuse_due &&
+        $urandom_range(0, 3) == 0) begin
+      squash_valid = 1'b1;
+      squash_idx   = req.rob - 1'b1;
+      targets_squashed++;
+      fire = 1'b1;
+    end
+    if (squash_at > 0 && target_id >= 0 && cycle == requests[target_id].accept + squash_at) begin
+      squash_valid = 1'b1;
+      squash_idx   = ($urandom_range(0, 2) == 0) ? retire_ptr - 1'b1 :
+                                                   requests[target_id].req.rob - 1'b1;
+      targets_squashed++;
+      probes.push_back('{accept: requests[target_id].accept,
+                         vpn: requests[target_id].req.va[PageOffWidth+:VpnWidth],
+                         write: ref_is_write(requests[target_id].req.access)});
+      target_id    = -1;
+      fire         = 1'b1;
+    end
+    if (squash_turns) begin
+      bit turn;
+      turn = dut.u_miss.u_walk_req.load_o && dut.u_miss.u_walk_req.load_commit_o;
+      if (turn) ad_turns++;
+      if (fence_phase && fence_state == 0 && dut.u_fence.reach[dut.u_fence.head_q] &&
+          !dut.u_fence.started_q[dut.u_fence.head_q] && $urandom_range(0, 1) == 0) begin
+        turn = 1'b1;
+        fence_turns++;
+      end
+      if (turn) begin
+        squash_valid = 1'b1;
+        squash_idx   = retire_ptr - 1'b1;
+        fire         = 1'b1;
+      end
+    end
+    if (fire) begin
+      if (squash_at != 0) req_valid = 1'b0;
+      reuse_due = cycle + 1;
+      reuse_rob = squash_idx + 1'b1;
+      #1;
     end
   endtask
 
@@ -778,7 +862,8 @@ module tb_core_tlb;
     new_retire = retire_q;
     head       = rob_id[retire_q];
     retire_now = 1'b0;
-    if (head >= 0 && requests[head].answered && $urandom_range(0, 99) < p_retire) begin
+    if (head >= 0 && head != target_id && requests[head].answered &&
+        $urandom_range(0, 99) < p_retire) begin
       retire_now = 1'b1;
       new_retire = retire_q + 1'b1;
     end
@@ -842,7 +927,7 @@ module tb_core_tlb;
           offer = directed_request(offer_req);
           topup_requests += offer;
         end
-      end else if (!fence_wanted && $urandom_range(0, 99) < p_request) begin
+      end else if (!fence_wanted && (cycle == reuse_due || $urandom_range(0, 99) < p_request)) begin
         int k;
         int p;
         k = $urandom_range(0, 99);
@@ -906,7 +991,10 @@ module tb_core_tlb;
       walk_rsp.dropped = walk_jobs[i].abandoned || ($urandom_range(0, 99) < p_drop);
       walk_rsp.entry   = walk_jobs[i].entry;
       walk_rsp.gpa     = walk_jobs[i].gpa;
-      if (walk_jobs[i].fault) begin
+      if (walk_jobs[i].update && !walk_rsp.dropped) begin
+        walk_rsp.update  = 1'b1;
+        walk_rsp.ad_kind = AdVsLeaf;
+      end else if (walk_jobs[i].fault) begin
         walk_rsp.fault = 1'b1;
         walk_rsp.cause = CauseLoadPage;
       end else if ($urandom_range(0, 99) < p_axi_error) begin
@@ -919,6 +1007,7 @@ module tb_core_tlb;
         walk_rsp.entry.ppn = walk_rsp.entry.ppn ^ ppn_t'(44'h777000);
       end
       walk_rsp.fills = make_fills(walk_jobs[i].vpn, walk_rsp.entry.virt);
+      if (walk_rsp.update) walk_rsp.fills = '0;
       walk_jobs.delete(i);
       break;
     end
@@ -989,7 +1078,7 @@ module tb_core_tlb;
   task automatic update_model();
     // walk results this core takes, and the fences that reach it
     if (walk_rsp_valid && (|walk_rsp.targets[CoreId]) && !walk_rsp.dropped && !walk_rsp.fault &&
-        walk_rsp.epoch == walk_epoch && !inv_valid) begin
+        !walk_rsp.update && walk_rsp.epoch == walk_epoch && !inv_valid) begin
       fill_walks[fill_serial] = '{cycle: cycle, page: find_page(walk_rsp.entry.vpn),
                                   fills: walk_rsp.fills};
       fill_results++;
@@ -1018,6 +1107,36 @@ module tb_core_tlb;
         end
       end
       tail_q = squash_idx + 1'b1;
+      if (squash_idx == retire_q - 1'b1) head_squash_cycle = cycle;
+      if (fence_phase && fence_state == 0 && requests[fence_id].squashed) fence_phase = 1'b0;
+    end
+
+    // A squash of the head leaves no walk of the core live or non-speculative
+    // from its own cycle on, so no read or AtomicCompare can go out for it.
+    if (cycle - head_squash_cycle <= 2 && (miss_live != '0 || miss_nonspec != '0)) begin
+      $error("cycle %0d: miss entries %h live, %h non-speculative after a squash of the head",
+             cycle, miss_live, miss_nonspec);
+      errors++;
+    end
+    if (fence_valid && requests[fence_id].squashed && fence_state == 0) begin
+      $error("cycle %0d: fence of rob %0d started after its squash", cycle,
+             requests[fence_id].req.rob);
+      errors++;
+    end
+
+    // what a squashed target would have been: the L1s and the shadow buffer
+    // compare at T+1 whatever the squash, and the slice model says the rest
+    while (probes.size() > 0 && probes[0].accept + 2 <= cycle) begin
+      probe_t pr;
+      int     p;
+      pr = probes.pop_front();
+      p  = find_page(pr.vpn);
+      if (dut.itlb_hit || dut.dtlb_hit || dut.shadow_hit) begin
+        targets_hit++;
+      end else if (p >= 0 && in_l2[p] && pages[p].valid && pages[p].perm.a &&
+                   (!pr.write || pages[p].perm.d)) begin
+        targets_l2++;
+      end
     end
 
     // hit lane: exactly two cycles after acceptance
@@ -1131,6 +1250,13 @@ module tb_core_tlb;
       wj.gpa       = (p >= 0 && pages[p].guest) ? page_gpa(pages[p], walk_req.vpn) : '0;
       wj.fault     = (p < 0) || !pages[p].valid || !pages[p].perm.a ||
                      (wj.needs_d && !pages[p].perm.d);
+      wj.update    = ctrl.ad_hardware && (p >= 0) && pages[p].valid && wj.fault;
+      if (walk_req.commit) begin
+        // every A/D turn of this bench is squashed as it starts
+        $error("cycle %0d: commit walk for miss entry %0d after the squash of its turn", cycle,
+               walk_req.miss);
+        errors++;
+      end
       if (walk_req.core != core_id_t'(CoreId) || walk_req.ctx.asid != asid_t'(Asid)) begin
         $error("cycle %0d: malformed walk request", cycle);
         errors++;
@@ -1179,7 +1305,12 @@ module tb_core_tlb;
     end
 
     // acceptance
-    if (req_valid && req_ready) begin
+    if (req_valid && req_ready && squash_valid && ref_squashed(req.rob, squash_idx, retire_q)) begin
+      refused_squashed++;
+    end
+    if (req_valid && req_ready && cycle == reuse_due && req.rob == reuse_rob) reuse_accepted++;
+    if (req_valid && req_ready && !(squash_valid && ref_squashed(req.rob, squash_idx, retire_q)))
+    begin
       request_t r;
       r.req         = req;
       r.csr         = csr;
@@ -1193,6 +1324,10 @@ module tb_core_tlb;
       requests.push_back(r);
       rob_id[req.rob] = requests.size() - 1;
       tail_q          = req.rob + 1'b1;
+      if (squash_at > 0 && target_id < 0 && !r.fence && !stop_requests && cycle != reuse_due &&
+          $urandom_range(0, 3) == 0) begin
+        target_id = requests.size() - 1;
+      end
       if (r.fence) begin
         fence_phase = 1'b1;
         fence_id    = requests.size() - 1;
@@ -1226,6 +1361,18 @@ module tb_core_tlb;
       "squash": begin
         p_squash = 8; p_squash_all = 60; p_abandon = 60;
       end
+      "squash_at": begin
+        // no bank conflicts, so an L2 hit answers at exactly T+8
+        if (!$value$plusargs("SQUASH_AT=%d", squash_at)) squash_at = 0;
+        num_active_pages = 40; p_in_l2 = 70; p_squash = 0; p_refuse = 0; p_drop = 0;
+        p_axi_error = 0; p_special = 0; p_request = 70;
+      end
+      "turn_fence": begin
+        squash_turns = 1; p_fence = 25; p_squash = 0; num_cycles = 8000;
+      end
+      "turn_ad": begin
+        squash_turns = 1; p_squash = 1; p_store = 50; p_special = 0;
+      end
       "fills": begin
         num_active_pages = NumPages; p_in_l2 = 20; p_guest = 30; p_wc_ready = 30;
         p_squash = 4; p_remote = 10;
@@ -1251,6 +1398,7 @@ module tb_core_tlb;
     end
 
     ctrl = '0;
+    ctrl.ad_hardware = (test_name == "turn_ad");
     csr  = '0;
     csr.satp_mode = SatpSv48;
     csr.satp_asid = asid_t'(Asid);
@@ -1294,6 +1442,7 @@ module tb_core_tlb;
       end
       drive_inputs();
       #1;
+      directed_squash();
       if ($test$plusargs("TRACE")) begin
         $display("%0d: req %0d/%0d rob %0d va %h | hit %0d rob %0d c%0d | refill %0d rob %0d f%0d | retire %0d squash %0d/%0d | fence %0d/%0d done %0d inv %0d ack %0d/%0d | room %0d/%0d hold %0d",
           cycle, req_valid, req_ready, req.rob, req.va, hit_valid, hit.rob, hit.cause,
@@ -1328,6 +1477,25 @@ module tb_core_tlb;
     if (p_remote > 0 && remote_fences < 20) begin
       $error("only %0d remote fences", remote_fences);
       errors++;
+    end
+    if (squash_at >= 0) begin
+      $display("directed squash at T+%0d: %0d targets, %0d would hit, %0d would hit L2, %0d refused in the squash cycle, %0d reused indices accepted",
+               squash_at, targets_squashed, targets_hit, targets_l2, refused_squashed,
+               reuse_accepted);
+      if (targets_squashed < 50 || reuse_accepted < 20 ||
+          (squash_at == 0 && refused_squashed < 20) ||
+          (squash_at > 0 && squash_at <= 2 && targets_hit < 20) ||
+          (squash_at > 0 && targets_l2 < 10)) begin
+        $error("directed squashes did not reach their cases");
+        errors++;
+      end
+    end
+    if (squash_turns) begin
+      $display("squashed turns: %0d fence starts, %0d A/D turns", fence_turns, ad_turns);
+      if ((p_fence > 0 && fence_turns < 5) || (ctrl.ad_hardware && ad_turns < 5)) begin
+        $error("too few squashed turns");
+        errors++;
+      end
     end
     if (p_fence > 0 && fences_done < 5) begin
       $error("only %0d fences completed", fences_done);
