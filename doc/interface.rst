@@ -298,7 +298,8 @@ While ``CTRL.AD_HARDWARE`` is set, the cluster sets A, and D for a store,
 AMO or HSV, in the page tables instead of faulting. The updates are exact.
 A PTE is written only for an access that needs the update, and only once
 that access's ROB index is at its core's retire pointer, so a wrong-path
-access never writes a PTE.
+access never writes a PTE. The turn of an access starts at the earliest in
+the cycle after the retire pointer reaches it (see Retire and squash).
 
 An access walks as usual first. When its walk finds a PTE that needs an
 update, the access waits without holding a walk context until it reaches
@@ -335,7 +336,8 @@ A nested walk makes its updates in the order it needs them:
 
 An AXI error response to an AtomicCompare gives the access an access fault
 of its type. A squash that covers the access before its AtomicCompare is
-sent writes nothing. A squash can still take the access at the retire
+sent writes nothing, and no AtomicCompare of the access is sent in the cycle
+of that squash or in the cycle after it. A squash can still take the access at the retire
 pointer after an AtomicCompare was sent (a squash index of the retire
 pointer minus one). That write stands, because the access was the oldest
 instruction, and the access is not answered. A fence that covers a walk in
@@ -453,11 +455,12 @@ replacement state bit end as if it had never been issued.
 A walk is started only for requests that are still live. When every request
 waiting on a walk is squashed before the walk gets a walk context (for
 example while all eight contexts are busy), the walk is dropped and sends no
-read on AXI. A squash in the cycle in which the context is granted comes too
-late for that. A walk that already has its context when its last request is
-squashed is abandoned, and a read it has already sent still completes and is
-discarded. A request that merged into such a walk at the last moment is
-looked up in L2 again and answered as usual.
+read on AXI. A squash in the cycle in which the context is granted, or in
+the cycle before, comes too late for that. A walk that already has its
+context when its last request is squashed is abandoned, and a read it has
+already sent still completes and is discarded. A request that merged into
+such a walk at the last moment is looked up in L2 again and answered as
+usual.
 
 A shadow entry is promoted only for an owner that has retired, and a squash
 never covers an index that retires in the same cycle, so a promotion always
@@ -466,14 +469,44 @@ shadow entry owned by a younger instruction, the older one becomes the owner
 at the hit. A squash of the younger one, in the same cycle or later, leaves
 the entry, and it is promoted when the older one retires.
 
+Each core port registers the retire pointer and the squash, and everything
+behind the port acts on the registered values. The rules above are unchanged
+by this, and a retire and a squash of one cycle still meet in that order.
+What follows the retire pointer acts one cycle after the port shows it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - action
+     - earliest cycle, for a retire pointer that reaches index X in cycle R
+   * - promotion of a shadow entry whose owner X retires (the pointer passes
+       X in cycle R)
+     - R + 1
+   * - start of a fence at X, or of a SINVAL form at X leaving the queue
+     - R + 1, and T + 1 for a fence accepted at the pointer in cycle T
+   * - A/D turn of an access at X (its walk from the root)
+     - R + 1
+   * - walk read marked non-speculative because its oldest request is X
+     - R + 1
+
+The hit lane, the refill lane, request ready and the squash rule of a
+request in its own cycle use the port values directly. A squash whose index
+is the retire pointer minus one covers the ROB head. In the cycle it is
+presented and in the cycle after, the core starts no fence, no A/D turn and
+no AtomicCompare of the head, and sends no walk read as non-speculative on
+behalf of any of its requests. A core may present a squashed ROB index again
+in the cycle after the squash, and that request is handled as any other.
+
 Fences
 ------
 
 A fence is a request with a fence access kind. Its ``va`` is rs1 and its
 ``operand`` is rs2. The core presents its fences in program order, so a
 fence is never older than one already queued for its core. The cluster
-starts a fence once its ROB index equals the retire pointer and answers it
-on the refill lane with ``fence_ack`` set. While a fence other than a SINVAL
+starts a fence once its ROB index equals the retire pointer, in the cycle
+after the pointer reaches it and never in a cycle whose squash covers it
+(Retire and squash), and answers it on the refill lane with ``fence_ack``
+set. While a fence other than a SINVAL
 form is pending, that core's other requests are refused.
 
 .. list-table::
@@ -721,8 +754,11 @@ for that beat and then starts again from the root.
 
 ``aruser[0]`` is set for a speculative walk read. It is clear only when, for
 some core the walk serves, the oldest live request waiting on it is at that
-core's retire pointer or has its speculative flag clear, as judged when the
-read is issued. ``arprot`` is 3'b001 (privileged data). ``arcache`` is
+core's retire pointer or has its speculative flag clear. The core judges
+this one cycle late: it takes the retire pointer of the cycle before the
+read, and a request squashed in that cycle may still count as live. A squash
+of the ROB head makes every read for that core speculative in its own cycle
+and the next (Retire and squash). ``arprot`` is 3'b001 (privileged data). ``arcache`` is
 4'b1111 for a non-speculative read and 4'b1011 (no allocate) for a
 speculative one, so the cluster cache serves a speculative read without
 allocating. An R beat whose ID is not outstanding is dropped and sets the
