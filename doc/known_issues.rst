@@ -25,6 +25,17 @@ Missed targets
   estimate. The core TLB has had its two attempts. Each unit meets
   1.876 ns at both corners once laid out (``make pnr``), but the cluster as
   a whole is timed only by synthesis.
+- The core TLB now registers the retire pointer and the squash at its port
+  (interface specification, Retire and squash), which takes those ports off
+  the paths into the miss handler. The path from the invalidation tree
+  through the scope input into the key match is not cut. Registering the
+  tree flit at the core's leaf cost no cycle in the shootdown rows (19 and
+  22 cycles as before), but ``top_epoch_window`` then answered translations
+  read before a fence. A slice answer in transit reached the miss handler
+  while the scope still waited in the leaf's register, and neither its epoch
+  nor a scope in place caught it. The miss handler would have to treat the
+  registered scope as applied for what arrives in that cycle, and that
+  change was not made.
 
 Layout
 ------
@@ -84,6 +95,10 @@ Weaknesses
   (doc/design_review.rst, RR-4). No test builds the case that showed the
   need, a request held behind such an entry by a stream of fences that
   touch only the other entry's page.
+- The proofs of the core TLB harness (hit, answer, bound, squash, epoch,
+  scopes) and of the miss handler's fence tasks have not been run on the
+  registered retire pointer and squash. The simulation rows of both
+  harnesses pass.
 - Unbounded proofs: the switches, the engine (its part of the fence
   property, and an answer to every fence within 35 cycles), the walk
   cache's squash property, and the refill lane's wait bound at the formal
