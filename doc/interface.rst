@@ -336,8 +336,8 @@ A nested walk makes its updates in the order it needs them:
 
 An AXI error response to an AtomicCompare gives the access an access fault
 of its type. A squash that covers the access before its AtomicCompare is
-sent writes nothing, and no AtomicCompare of the access is sent in the cycle
-of that squash or in the cycle after it. A squash can still take the access at the retire
+sent writes nothing, and no AtomicCompare of the access is sent after the
+cycle of that squash. A squash can still take the access at the retire
 pointer after an AtomicCompare was sent (a squash index of the retire
 pointer minus one). That write stands, because the access was the oldest
 instruction, and the access is not answered. A fence that covers a walk in
@@ -492,9 +492,8 @@ What follows the retire pointer acts one cycle after the port shows it:
 The hit lane, the refill lane, request ready and the squash rule of a
 request in its own cycle use the port values directly. A squash whose index
 is the retire pointer minus one covers the ROB head. In the cycle it is
-presented and in the cycle after, the core starts no fence, no A/D turn and
-no AtomicCompare of the head, and sends no walk read as non-speculative on
-behalf of any of its requests. A core may present a squashed ROB index again
+presented and in the cycle after, the core starts no fence and no A/D turn,
+and sends no walk read as non-speculative on behalf of any of its requests. A core may present a squashed ROB index again
 in the cycle after the squash, and that request is handled as any other.
 
 Fences

@@ -501,10 +501,13 @@ module gdt_core_tlb
                           !squashed_now(refill_o.rob, squash_valid_i, squash_idx_i, retire_ptr_i);
 
   // A squash of the head covers every waiter, and the miss handler's own
-  // state shows it only two cycles later. Until then no walk of the core
-  // counts as live or as non-speculative, so the walk scheduler abandons the
-  // core's walks before any AtomicCompare or read for the squashed head.
-  assign miss_live_o    = (head_squash || head_squash_q) ? '0 : miss_live;
+  // state shows it only two cycles later. No read goes out as
+  // non-speculative for the core from the squash cycle on. The walks count
+  // as live in the squash cycle, as they did with the port values, and from
+  // the next cycle on the walk scheduler abandons them before any further
+  // AtomicCompare. The port squash stays off the abandon path, which is long
+  // in the walk scheduler.
+  assign miss_live_o    = head_squash_q ? '0 : miss_live;
   assign miss_nonspec_o = (head_squash || head_squash_q) ? '0 : miss_nonspec;
 
   // ---------------------------------------------------------------------------

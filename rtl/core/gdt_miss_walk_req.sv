@@ -98,10 +98,7 @@ module gdt_miss_walk_req
   assign pick_found   = oldest_found && !squash_i[oldest_index];
   assign pick_index   = entry_i[oldest_index];
   assign pick_commit  = park_i[pick_index];
-  // The waiters here see the squash one cycle late, so a commit pick is
-  // held off while the port squash of this cycle takes the head.
-  assign load_o        = pick_found && !(pick_commit && head_squash_i) &&
-                         (!walk_req_valid_q || walk_req_ready_i);
+  assign load_o        = pick_found && (!walk_req_valid_q || walk_req_ready_i);
   assign load_index_o  = pick_index;
   assign load_commit_o = pick_commit;
   assign load_waiter_o = oldest_index;
@@ -146,7 +143,23 @@ module gdt_miss_walk_req
   assign held_live = walk_req_q.commit ?
                      member_i[held_entry_q][held_waiter_q] && !squash_i[held_waiter_q] :
                      |live_next_of_i[held_entry_q];
-  assign withdraw  = walk_req_valid_q && !walk_req_ready_i && !held_live;
+
+  // The waiters see the squash one cycle late, so a commit walk may be
+  // loaded in the cycle in which the port squash takes the head. We hide it
+  // from the scheduler in the next cycle and withdraw it then, when the
+  // registered squash has reached its waiter. The port squash only sets a
+  // flag, which keeps it off the enables of the request register.
+  logic turn_squashed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_squashed_q <= 1'b0;
+    end else begin
+      turn_squashed_q <= load_o && pick_commit && head_squash_i;
+    end
+  end
+
+  assign withdraw = walk_req_valid_q && (!walk_req_ready_i || turn_squashed_q) && !held_live;
 
   assign withdraw_o       = withdraw;
   assign withdraw_index_o = held_entry_q;
@@ -206,7 +219,7 @@ module gdt_miss_walk_req
     end
   end
 
-  assign walk_req_valid_o = walk_req_valid_q;
+  assign walk_req_valid_o = walk_req_valid_q && !turn_squashed_q;
   assign walk_req_o       = walk_req_q;
 
   // only the modes, roots and MXR of the sideband and one control bit matter
@@ -230,8 +243,10 @@ module gdt_miss_walk_req
   ));
   a_withdraw_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    withdraw |-> walk_req_valid_o && !walk_req_ready_i &&
+    withdraw |-> walk_req_valid_q && (!walk_req_ready_i || turn_squashed_q) &&
                  live_next_of_i[held_entry_q] == '0);
+  a_turn_squashed_withdrawn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) turn_squashed_q |-> withdraw);
   a_withdrawn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) withdraw |=> !walk_req_valid_o);
   a_held_commit_live :

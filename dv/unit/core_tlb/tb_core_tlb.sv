@@ -649,7 +649,23 @@ module tb_core_tlb;
   task automatic directed_squash();
     bit fire;
     fire = 1'b0;
-    if (squash_valid) return;
+    if (squash_turns) begin
+      bit turn;
+      turn = dut.u_miss.u_walk_req.load_o && dut.u_miss.u_walk_req.load_commit_o;
+      if (turn) ad_turns++;
+      if (fence_phase && fence_state == 0 && dut.u_fence.reach[dut.u_fence.head_q] &&
+          !dut.u_fence.started_q[dut.u_fence.head_q] && $urandom_range(0, 1) == 0) begin
+        turn = 1'b1;
+        fence_turns++;
+      end
+      // a random squash of the same cycle is widened to the head
+      if (turn) begin
+        squash_valid = 1'b1;
+        squash_idx   = retire_ptr - 1'b1;
+        fire         = 1'b1;
+      end
+    end
+    if (squash_valid && !fire) return;
     if (squash_at == 0 && !stop_requests && req_valid && !is_fence(req.access) && cycle != reuse_due &&
         $urandom_range(0, 3) == 0) begin
       squash_valid = 1'b1;
@@ -667,21 +683,6 @@ module tb_core_tlb;
                          write: ref_is_write(requests[target_id].req.access)});
       target_id    = -1;
       fire         = 1'b1;
-    end
-    if (squash_turns) begin
-      bit turn;
-      turn = dut.u_miss.u_walk_req.load_o && dut.u_miss.u_walk_req.load_commit_o;
-      if (turn) ad_turns++;
-      if (fence_phase && fence_state == 0 && dut.u_fence.reach[dut.u_fence.head_q] &&
-          !dut.u_fence.started_q[dut.u_fence.head_q] && $urandom_range(0, 1) == 0) begin
-        turn = 1'b1;
-        fence_turns++;
-      end
-      if (turn) begin
-        squash_valid = 1'b1;
-        squash_idx   = retire_ptr - 1'b1;
-        fire         = 1'b1;
-      end
     end
     if (fire) begin
       if (squash_at != 0) req_valid = 1'b0;
@@ -1111,9 +1112,12 @@ module tb_core_tlb;
       if (fence_phase && fence_state == 0 && requests[fence_id].squashed) fence_phase = 1'b0;
     end
 
-    // A squash of the head leaves no walk of the core live or non-speculative
-    // from its own cycle on, so no read or AtomicCompare can go out for it.
-    if (cycle - head_squash_cycle <= 2 && (miss_live != '0 || miss_nonspec != '0)) begin
+    // A squash of the head leaves no walk of the core non-speculative from
+    // its own cycle on, and none live from the next, so no read goes out as
+    // non-speculative and no AtomicCompare after the squash cycle.
+    if ((cycle - head_squash_cycle <= 2 && miss_nonspec != '0) ||
+        (cycle - head_squash_cycle >= 1 && cycle - head_squash_cycle <= 2 && miss_live != '0))
+    begin
       $error("cycle %0d: miss entries %h live, %h non-speculative after a squash of the head",
              cycle, miss_live, miss_nonspec);
       errors++;
