@@ -26,16 +26,12 @@ Missed targets
   1.876 ns at both corners once laid out (``make pnr``), but the cluster as
   a whole is timed only by synthesis.
 - The core TLB now registers the retire pointer and the squash at its port
-  (interface specification, Retire and squash), which takes those ports off
-  the paths into the miss handler. The path from the invalidation tree
-  through the scope input into the key match is not cut. Registering the
-  tree flit at the core's leaf cost no cycle in the shootdown rows (19 and
-  22 cycles as before), but ``top_epoch_window`` then answered translations
-  read before a fence. A slice answer in transit reached the miss handler
-  while the scope still waited in the leaf's register, and neither its epoch
-  nor a scope in place caught it. The miss handler would have to treat the
-  registered scope as applied for what arrives in that cycle, and that
-  change was not made.
+  (interface specification, Retire and squash), and its tree leaf registers
+  the scope flit, so neither the core port nor the tree reaches the miss
+  handler's entry states, refill register or key match in the cycle it
+  changes. The leaf applies and acknowledges a scope one cycle after it
+  arrives. Synthesis has been run on the registered port but not on the
+  registered leaf (README, Measured results).
 
 Layout
 ------

@@ -328,6 +328,14 @@ module gdt_core_tlb_fv
     else if (inv_valid_i) epoch_q <= inv_flit.epoch;
   end
 
+  // last scope of a group in the leaf's input register
+  logic scope_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scope_last_q <= 1'b0;
+    else scope_last_q <= inv_valid_i && inv_flit.last;
+  end
+
   // Symbolic ROB index
   rob_idx_t track_q;
 
@@ -376,14 +384,16 @@ module gdt_core_tlb_fv
     !rst_ni || !fence_done_i || fences_open_q != '0);
 
   // Scopes only, numbered in order, and a new group's last scope only once
-  // the previous acknowledgment has gone
+  // the previous acknowledgment has gone. The leaf holds a scope for one
+  // cycle before it applies it, so a last scope in that register counts as
+  // an acknowledgment still owed.
   f_inv_scope : assume property (@(posedge clk_i)
     !rst_ni || !inv_valid_i || inv_flit.kind == FlitScope);
   f_inv_epoch : assume property (@(posedge clk_i)
     !rst_ni || !inv_valid_i || inv_flit.epoch == epoch_q ||
     inv_flit.epoch == epoch_t'(epoch_q + 1));
   f_inv_acked : assume property (@(posedge clk_i)
-    !rst_ni || !inv_valid_i || !inv_flit.last || !ack_valid || ack_ready_i);
+    !rst_ni || !inv_valid_i || !inv_flit.last || (!scope_last_q && (!ack_valid || ack_ready_i)));
 
   // Fences come in program order (interface specification, Fences), and the
   // fence queue relies on it, because a squash may then only drop its young
@@ -941,7 +951,7 @@ module tb_core_tlb_fv
     inv_flit    = '0;
     inv_flit.kind        = FlitScope;
     inv_flit.epoch       = epoch_t'(u_harness.epoch_q + 1);
-    inv_flit.last        = !u_harness.ack_valid || ack_ready;
+    inv_flit.last        = !u_harness.scope_last_q && (!u_harness.ack_valid || ack_ready);
     inv_flit.scope.kind  = chance(50) ? ScopeAll : ScopeAddr;
     inv_flit.scope.vpn   = vpn_t'($urandom_range(Pages - 1));
 
@@ -1084,7 +1094,9 @@ module tb_core_tlb_fv
         walk_rsp.targets[0][e] = 1'b1;
       end
     end
-    if (u_harness.u_dut.u_miss.u_insert.spare_valid_q) begin
+    // The leaf applies a scope one cycle after it arrives, so the scope comes
+    // with the walk result and is applied while the insert waits.
+    if (walk_rsp_valid && u_harness.slc_rsp_valid && slc_rsp.hit) begin
       inv_valid           = 1'b1;
       inv_flit.scope.kind = ScopeAddr;
       inv_flit.scope.vpn  = vpn_t'(3'(stale_page_a + 3));

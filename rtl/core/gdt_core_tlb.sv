@@ -236,10 +236,31 @@ module gdt_core_tlb
   assign s1_vpn      = s1_req_q.va[PageOffWidth+:VpnWidth];
   assign s1_squashed = squashed_now(s1_req_q.rob, squash_valid_i, squash_idx_i, retire_ptr_i);
 
-  // leaf scope of this cycle
-  logic inv_apply;
+  // Leaf scope
+  // The tree's flit is registered at the leaf, because the scope compares of
+  // every structure in the core sit behind it. The leaf therefore applies
+  // and acknowledges each scope one cycle after it arrives, as a leaf one
+  // switch deeper would, which the shootdown bounds leave room for.
+  logic   inv_apply;
+  scope_t inv_scope_q;
+  epoch_t inv_epoch_q;
+  logic   inv_last_q;
 
-  assign inv_apply = inv_valid_i && (inv_flit_i.kind == FlitScope);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_apply <= 1'b0;
+    end else begin
+      inv_apply <= inv_valid_i && (inv_flit_i.kind == FlitScope);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inv_valid_i) begin
+      inv_scope_q <= inv_flit_i.scope;
+      inv_epoch_q <= inv_flit_i.epoch;
+      inv_last_q  <= inv_flit_i.last;
+    end
+  end
 
   // promotion into the L1s
   logic       itlb_ins_valid;
@@ -276,7 +297,7 @@ module gdt_core_tlb
     .hit_perm_ok_o  (itlb_perm_ok),
     .hit_entry_o    (itlb_entry),
     .inv_valid_i    (inv_apply),
-    .inv_scope_i    (inv_flit_i.scope),
+    .inv_scope_i    (inv_scope_q),
     .insert_valid_i (itlb_ins_valid),
     .insert_entry_i (itlb_ins_entry)
   );
@@ -299,7 +320,7 @@ module gdt_core_tlb
     .hit_perm_ok_o  (dtlb_perm_ok),
     .hit_entry_o    (dtlb_entry),
     .inv_valid_i    (inv_apply),
-    .inv_scope_i    (inv_flit_i.scope),
+    .inv_scope_i    (inv_scope_q),
     .insert_valid_i (dtlb_ins_valid),
     .insert_entry_i (dtlb_ins_entry)
   );
@@ -333,8 +354,8 @@ module gdt_core_tlb
     .ins_i           (shadow_ins),
     .epoch_i         (epoch_q),
     .inv_valid_i     (inv_apply),
-    .inv_scope_i     (inv_flit_i.scope),
-    .inv_epoch_i     (inv_flit_i.epoch),
+    .inv_scope_i     (inv_scope_q),
+    .inv_epoch_i     (inv_epoch_q),
     .itlb_ins_valid_o(itlb_ins_valid),
     .itlb_ins_entry_o(itlb_ins_entry),
     .dtlb_ins_valid_o(dtlb_ins_valid),
@@ -489,7 +510,7 @@ module gdt_core_tlb
     .miss_nonspec_o    (miss_nonspec),
     .epoch_i           (epoch_q),
     .inv_apply_i       (inv_apply),
-    .inv_scope_i       (inv_flit_i.scope),
+    .inv_scope_i       (inv_scope_q),
     .l2_hit_event_o    (l2_hit_event),
     .conflict_count_o  (conflict_count),
     .walk_event_o      (walk_event)
@@ -553,10 +574,10 @@ module gdt_core_tlb
       ack_pending_q <= 1'b0;
       ack_epoch_q   <= '0;
     end else begin
-      if (inv_apply) epoch_q <= inv_flit_i.epoch;
-      if (inv_apply && inv_flit_i.last) begin
+      if (inv_apply) epoch_q <= inv_epoch_q;
+      if (inv_apply && inv_last_q) begin
         ack_pending_q <= 1'b1;
-        ack_epoch_q   <= inv_flit_i.epoch;
+        ack_epoch_q   <= inv_epoch_q;
       end else if (ack_ready_i) begin
         ack_pending_q <= 1'b0;
       end
@@ -596,7 +617,7 @@ module gdt_core_tlb
     inv_valid_i |-> inv_flit_i.kind == FlitScope || inv_flit_i.leaf != leaf_id_t'(CoreId));
   a_one_group_acked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inv_apply && inv_flit_i.last |-> !ack_pending_q || ack_ready_i);
+    inv_apply && inv_last_q |-> !ack_pending_q || ack_ready_i);
   a_ack_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(

@@ -144,7 +144,8 @@ module tb_core_tlb;
 
   // ---------------------------------------------------------------------------
   // Reference page table. A page changes when its scope reaches the leaves,
-  // so an answer in cycle c is judged against the page as it was in c - 1.
+  // and the core applies a scope in the cycle after it arrives, so an answer
+  // in cycle c is judged against the page as it was in c - 2.
   // ---------------------------------------------------------------------------
   typedef struct {
     bit     valid;
@@ -302,6 +303,8 @@ module tb_core_tlb;
   wc_fill_t   wc_stalled_fill;
   wc_fills_t  walk_fills;
   epoch_t     walk_epoch;
+  epoch_t     walk_epoch_prev;   // the core's epoch, one cycle behind the flits it took
+  bit         scope_prev;        // the core applies a scope in this cycle
   bit       stop_requests;
   int       cov_guest_hit_fault;    // VS-stage refusal of a guest entry at T+2
   int       cov_guest_walk_fault;   // G-stage refusal answered after a walk
@@ -406,7 +409,7 @@ module tb_core_tlb;
         page_t pg;
         p    = find_page(va[49:12]);
         gmxr = r.csr.mstatus_mxr;
-        if (p >= 0) pg = page_at(p, cycle - 1);
+        if (p >= 0) pg = page_at(p, cycle - 2);
         ok = (p >= 0) && pg.valid && (ctrl.ad_hardware ||
              (pg.perm.a && (!ref_is_write(r.req.access) || pg.perm.d)));
         if (ok && r.req.priv == PrivU && !pg.perm.u) ok = 0;
@@ -1079,13 +1082,13 @@ module tb_core_tlb;
   task automatic update_model();
     // walk results this core takes, and the fences that reach it
     if (walk_rsp_valid && (|walk_rsp.targets[CoreId]) && !walk_rsp.dropped && !walk_rsp.fault &&
-        !walk_rsp.update && walk_rsp.epoch == walk_epoch && !inv_valid) begin
+        !walk_rsp.update && walk_rsp.epoch == walk_epoch_prev && !scope_prev) begin
       fill_walks[fill_serial] = '{cycle: cycle, page: find_page(walk_rsp.entry.vpn),
                                   fills: walk_rsp.fills};
       fill_results++;
     end
     if (inv_valid && inv_flit.kind == FlitScope) begin
-      fence_cycles.push_back(cycle);
+      fence_cycles.push_back(cycle + 1);
       fence_scopes.push_back(inv_flit.scope);
     end
     check_fill();
@@ -1337,6 +1340,9 @@ module tb_core_tlb;
         fence_id    = requests.size() - 1;
       end
     end
+
+    walk_epoch_prev = walk_epoch;
+    scope_prev      = inv_valid && inv_flit.kind == FlitScope;
   endtask
 
   initial begin
@@ -1419,6 +1425,7 @@ module tb_core_tlb;
     walk_req_ready = 0; walk_rsp_valid = 0; walk_rsp = '0; fence_ready = 0; fence_done = 0;
     inv_valid = 0; inv_flit = '0; ack_ready = 0;
     retire_q = '0; tail_q = '0; epoch_q = '0; errors = 0; fence_state = 0;
+    walk_epoch_prev = '0; scope_prev = 1'b0;
     wc_ready = 0; fill_serial = 0; fill_last_serial = -1; fill_last_index = -1;
     fills_accepted = 0; fill_results = 0; wc_stalled = 1'b0;
     foreach (page_retired[p]) page_retired[p] = -1;
