@@ -27,11 +27,22 @@ Missed targets
   a whole is timed only by synthesis.
 - The core TLB now registers the retire pointer and the squash at its port
   (interface specification, Retire and squash), and its tree leaf registers
-  the scope flit, so neither the core port nor the tree reaches the miss
-  handler's entry states, refill register or key match in the cycle it
-  changes. The leaf applies and acknowledges a scope one cycle after it
-  arrives. Synthesis has been run on the registered port but not on the
-  registered leaf (README, Measured results).
+  the scope flit, which it applies and acknowledges one cycle after it
+  arrives. ``make synth`` on these sources met 533 MHz by 27 ps by the
+  layout estimate, and no failing path before repair starts at a core port
+  or in the tree. The worst paths before repair are now the slice answers
+  into the miss handler's waiters and entry states (-389 ps), the DTLB's
+  promotion stage (-214 ps), the fabric port's transmit register (-109 ps)
+  and the walk-cache fills of the walk scheduler (-80 ps). A run on the
+  registered port alone, before the head-squash gates were moved off the
+  walk request enables and the walk scheduler's abandon path, met the clock
+  by 45 ps, and one after that move missed it by 6 ps. Its worst paths
+  (-399 and -379 ps) came from the tree, which the registered leaf then
+  removed. These sources also hold the package change of guest leaf sizes
+  without the units that use it, so ``core_tlb_fence_guest_1``,
+  ``formal_fence_slice_13``, ``formal_fence_slice_meet_28``,
+  ``top_epoch_window`` and ``top_fence_stream_l2_1`` fail here as they do on
+  the package change alone.
 
 Layout
 ------
