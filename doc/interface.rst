@@ -493,8 +493,9 @@ The hit lane, the refill lane, request ready and the squash rule of a
 request in its own cycle use the port values directly. A squash whose index
 is the retire pointer minus one covers the ROB head. In the cycle it is
 presented and in the cycle after, the core starts no fence and no A/D turn,
-and sends no walk read as non-speculative on behalf of any of its requests. A core may present a squashed ROB index again
-in the cycle after the squash, and that request is handled as any other.
+and sends no walk read as non-speculative on behalf of any of its requests.
+A core may present a squashed ROB index again in the cycle after the
+squash, and that request is handled as any other.
 
 Fences
 ------
@@ -505,8 +506,8 @@ fence is never older than one already queued for its core. The cluster
 starts a fence once its ROB index equals the retire pointer, in the cycle
 after the pointer reaches it and never in a cycle whose squash covers it
 (Retire and squash), and answers it on the refill lane with ``fence_ack``
-set. While a fence other than a SINVAL
-form is pending, that core's other requests are refused.
+set. While a fence other than a SINVAL form is pending, that core's other
+requests are refused.
 
 .. list-table::
    :header-rows: 1
@@ -757,8 +758,8 @@ core's retire pointer or has its speculative flag clear. The core judges
 this one cycle late: it takes the retire pointer of the cycle before the
 read, and a request squashed in that cycle may still count as live. A squash
 of the ROB head makes every read for that core speculative in its own cycle
-and the next (Retire and squash). ``arprot`` is 3'b001 (privileged data). ``arcache`` is
-4'b1111 for a non-speculative read and 4'b1011 (no allocate) for a
+and the next (Retire and squash). ``arprot`` is 3'b001 (privileged data).
+``arcache`` is 4'b1111 for a non-speculative read and 4'b1011 (no allocate) for a
 speculative one, so the cluster cache serves a speculative read without
 allocating. An R beat whose ID is not outstanding is dropped and sets the
 sticky error bit. An error response (SLVERR or DECERR) gives an access fault
