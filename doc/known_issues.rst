@@ -102,10 +102,10 @@ Weaknesses
   (doc/design_review.rst, RR-4). No test builds the case that showed the
   need, a request held behind such an entry by a stream of fences that
   touch only the other entry's page.
-- The proofs of the core TLB harness (hit, answer, bound, squash, epoch,
-  scopes) and of the miss handler's fence tasks have not been run on the
-  registered retire pointer and squash. The simulation rows of both
-  harnesses pass.
+- On the registered core port and tree leaf, the core TLB's hit, answer,
+  bound, scopes, squash and epoch tasks and the miss handler's ``fence_miss``
+  bmc task pass. Its cover tasks and the other ``fence_miss`` tasks have not
+  been run on them.
 - Unbounded proofs: the switches, the engine (its part of the fence
   property, and an answer to every fence within 35 cycles), the walk
   cache's squash property, and the refill lane's wait bound at the formal
