@@ -186,11 +186,53 @@ cycles later with k one higher.
 The bank-conflict count of a cycle is registered as the candidates and the
 admission, and it reaches the event counter one cycle later.
 
-A miss that a squash covers in T+2 still takes its entry and presents its
-lookup, but gets no waiter, so the entry frees when the slice answers. We
-keep the squash off the admission path this way, because the squash index
-arrives late in the cycle. A lookup changes no slice state, so nothing of
-the squashed request stays behind.
+A miss that a squash covers in T+2 still takes its entry and a waiter and
+presents its lookup. The miss handler sees that squash in its registered
+copy one cycle later and frees the waiter then, and the entry frees when the
+slice answers. We keep the squash off the admission path this way, because
+the squash index arrives late in the cycle. A lookup changes no slice state,
+so nothing of the squashed request stays behind.
+
+Port registers
+--------------
+
+The retire pointer and the squash arrive late in the cycle, and in release
+1.0 they fed the age compares of every structure in the core directly. The
+core TLB therefore registers both at its port, and the shadow buffer, the
+miss handler and the fence slot work from the registered copies. Retire and
+squash are registered together, so they still meet in the order of the port
+rules. Promotion, the start of a fence, the A/D turn and the non-speculative
+mark of a walk read follow the retire pointer one cycle later.
+
+The port values keep three jobs, each a short path. Both answer lanes drop
+an answer that the port squash or the registered squash covers, because an
+answer loaded in the squash cycle from state that had not seen the squash
+leaves one cycle later. Request ready compares the request's ROB index with
+the port's retire pointer for the reserve. A squash of the ROB head (index
+retire pointer minus one) holds off, in its own cycle, the start of a fence,
+the A/D turn of a commit walk and the non-speculative mark of every walk
+read of the core, because the registered copies still show the head as live
+then. The head squash is registered as one bit, and the non-speculative
+mark stays off in the next cycle too, until the miss handler's own state has
+caught up. A commit walk that the miss handler loaded in the squash cycle is
+hidden from the walk scheduler and withdrawn in the next cycle, and the
+walks of the core stop counting as live from that cycle on, so the walk
+scheduler abandons them before any further AtomicCompare. We keep the port
+squash off the walk request enables and the walk scheduler's abandon path,
+which were long.
+
+A core may present a squashed ROB index again in the cycle after the squash.
+That request meets the registered copies two cycles later at the earliest,
+when they have moved on, so the old squash never reaches it. The one place
+where a request of the next cycle meets the registered squash is the push
+into the fence queue. The queue finds its tail from the entries it keeps, so
+a SINVAL form squashed in the cycle before a push leaves no hole.
+
+The tree leaf registers the scope flit as well, because the scope compares
+of every structure in the core sit behind it. The core applies and
+acknowledges each scope one cycle after it arrives, as a leaf one switch
+deeper would. The core leaves are not the slowest of the tree, so fence
+answers keep their figures (interface specification, Bounds).
 
 Refill lane
 -----------
