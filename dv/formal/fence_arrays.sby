@@ -34,3 +34,4 @@ opt -fast
 ../../rtl/core/gdt_shadow_promote.sv
 ../../rtl/core/gdt_shadow_buffer.sv
 gdt_fence_arrays_fv.sv
+gdt_fv_entry.svh

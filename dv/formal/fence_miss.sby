@@ -58,3 +58,4 @@ gdt_fence_miss_fv.sv
 gdt_fv_reset.svh
 gdt_fv_driver.svh
 gdt_fv_fence.svh
+gdt_fv_entry.svh

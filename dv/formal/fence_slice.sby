@@ -51,3 +51,4 @@ gdt_fence_slice_fv.sv
 gdt_fv_reset.svh
 gdt_fv_driver.svh
 gdt_fv_fence.svh
+gdt_fv_entry.svh

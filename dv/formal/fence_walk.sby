@@ -65,3 +65,4 @@ gdt_fence_walk_fv.sv
 gdt_fv_reset.svh
 gdt_fv_driver.svh
 gdt_fv_fence.svh
+gdt_fv_entry.svh

@@ -56,13 +56,14 @@ module gdt_core_tlb_fv
 
   function automatic tlb_entry_t narrow_entry(tlb_entry_t entry);
     tlb_entry_t result;
-    result       = '0;
-    result.vpn   = vpn_t'(entry.vpn[PageBits-1:0]);
-    result.level = (entry.level == Level1G) ? Level2M : entry.level;
-    result.asid  = asid_t'(entry.asid[0]);
-    result.g     = entry.g;
-    result.ppn   = ppn_t'(entry.ppn[3:0]);
-    result.perm  = entry.perm;
+    result          = '0;
+    result.vpn      = vpn_t'(entry.vpn[PageBits-1:0]);
+    result.level    = (entry.level == Level1G) ? Level2M : entry.level;
+    result.vs_level = result.level;
+    result.asid     = asid_t'(entry.asid[0]);
+    result.g        = entry.g;
+    result.ppn      = ppn_t'(entry.ppn[3:0]);
+    result.perm     = entry.perm;
     return result;
   endfunction
 

@@ -25,6 +25,8 @@ module gdt_fence_arrays_fv
   input  logic [2:0]  ins_page_i,
   input  level_e      ins_level_i,
   input  logic [2:0]  ins_tags_i,          // virt, asid[0] or vmid[0], g
+  input  level_e      ins_vs_level_i,      // VS-stage leaf of a guest entry
+  input  logic        ins_vs_bare_i,
   input  logic [1:0]  ins_ppn_i,
   input  perm_t       ins_perm_i,
   input  gperm_t      ins_gperm_i,
@@ -97,6 +99,8 @@ module gdt_fence_arrays_fv
     return scope;
   endfunction
 
+  `include "gdt_fv_entry.svh"
+
   assign flit_epoch  = epoch_t'(epoch_q + 1);
   assign fence_scope = make_scope(fence_kind_i, fence_page_i, fence_tags_i);
   assign inv_scope   = (flit_epoch == fence_epoch_i) ? fence_scope :
@@ -136,6 +140,9 @@ module gdt_fence_arrays_fv
     ins_entry.ppn   = ppn_t'(ins_ppn_i);
     ins_entry.perm  = ins_perm_i;
     ins_entry.gperm = ins_gperm_i;
+    ins_entry.vs_bare  = ins_tags_i[2] && ins_vs_bare_i;
+    ins_entry.vs_level = vs_leaf_level(ins_level_i, ins_vs_level_i, ins_entry.virt,
+                                       ins_entry.vs_bare);
     ins_entry.ppn[Mark] = scope_match(fence_scope, ins_entry) &&
                           epoch_stale(ins_epoch, fence_epoch_i);
 
@@ -377,6 +384,35 @@ module gdt_fence_arrays_fv
     prm_valid && marked(prm.entry) |-> epoch_stale(prm.epoch, fence_epoch_i));
 `endif
 
+  // An entry that S reaches only through another page of its VS-stage leaf
+  // is held when S is applied and gone in the next cycle
+  logic                       apply_fence;
+  logic [Cfg.ItlbEntries-1:0] itlb_wide_q;
+  logic [Cfg.DtlbEntries-1:0] dtlb_wide_q;
+  logic [Entries-1:0]         shadow_wide_q;
+
+  assign apply_fence = inv_valid_i && flit_epoch == fence_epoch_i;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Cfg.ItlbEntries; i++) begin
+      itlb_wide_q[i] <= apply_fence && itlb_marked[i] &&
+                        beyond_own_page(fence_scope, u_itlb.entry_q[i]);
+    end
+    for (int i = 0; i < Cfg.DtlbEntries; i++) begin
+      dtlb_wide_q[i] <= apply_fence && dtlb_marked[i] &&
+                        beyond_own_page(fence_scope, u_dtlb.entry_q[i]);
+    end
+    for (int i = 0; i < Entries; i++) begin
+      shadow_wide_q[i] <= apply_fence && shadow_marked[i] &&
+                          beyond_own_page(fence_scope, u_shadow.entry_q[i]);
+    end
+  end
+
+  c_wide_l1_removed : cover property (@(posedge clk_i)
+    rst_ni && ((itlb_wide_q & ~u_itlb.valid_q) != '0 || (dtlb_wide_q & ~u_dtlb.valid_q) != '0));
+  c_wide_shadow_removed : cover property (@(posedge clk_i)
+    rst_ni && (shadow_wide_q & ~u_shadow.valid_q) != '0);
+
   c_marked_held : cover property (@(posedge clk_i)
     rst_ni && !applied_q && (itlb_marked != '0 || dtlb_marked != '0) && shadow_marked != '0);
   c_marked_hit_before : cover property (@(posedge clk_i)
@@ -413,6 +449,8 @@ module tb_fence_arrays_fv;
   logic [2:0]  ins_page;
   level_e      ins_level;
   logic [2:0]  ins_tags;
+  level_e      ins_vs_level;
+  logic        ins_vs_bare;
   logic [1:0]  ins_ppn;
   perm_t       ins_perm;
   gperm_t      ins_gperm;
@@ -446,6 +484,8 @@ module tb_fence_arrays_fv;
     .ins_page_i        (ins_page),
     .ins_level_i       (ins_level),
     .ins_tags_i        (ins_tags),
+    .ins_vs_level_i    (ins_vs_level),
+    .ins_vs_bare_i     (ins_vs_bare),
     .ins_ppn_i         (ins_ppn),
     .ins_perm_i        (ins_perm),
     .ins_gperm_i       (ins_gperm),
@@ -493,6 +533,8 @@ module tb_fence_arrays_fv;
     ins_page         = 3'($urandom);
     ins_level        = chance(70) ? Level4K : (chance(50) ? Level2M : Level1G);
     ins_tags         = 3'($urandom);
+    ins_vs_level     = chance(50) ? Level2M : (chance(50) ? Level1G : ins_level);
+    ins_vs_bare      = chance(10);
     ins_ppn          = 2'($urandom);
     ins_perm         = '{r: 1'b1, w: chance(50), x: chance(50), u: 1'b0, a: 1'b1, d: chance(70)};
     ins_gperm        = '{r: 1'b1, w: chance(70), x: chance(70)};

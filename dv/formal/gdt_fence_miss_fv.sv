@@ -70,6 +70,7 @@ module gdt_fence_miss_fv
 
   // Leaf epoch and the symbolic fence
   `include "gdt_fv_fence.svh"
+  `include "gdt_fv_entry.svh"
 
   scope_t inv_scope;
   logic   inv_apply;
@@ -78,8 +79,9 @@ module gdt_fence_miss_fv
   assign inv_scope = (flit_epoch == fence_epoch_i) ? fence_scope :
                      make_scope(inv_kind_i, inv_page_i, inv_tags_i);
 
-  // Narrowed translations: eight pages, two contexts, small PPNs, and the
-  // mark when S covers the translation and its epoch is older than E
+  // Narrowed translations: eight pages, two contexts, small PPNs, a guest
+  // VS-stage leaf of any size from the entry's own up, and the mark when S
+  // covers the translation and its epoch is older than E
   function automatic tlb_entry_t narrow_entry(tlb_entry_t entry, epoch_t epoch,
                                               scope_t fence, epoch_t fence_epoch);
     tlb_entry_t result;
@@ -94,6 +96,7 @@ module gdt_fence_miss_fv
     result.perm     = entry.perm;
     result.gperm    = entry.gperm;
     result.vs_bare  = entry.vs_bare;
+    result.vs_level = vs_leaf_level(entry.level, entry.vs_level, entry.virt, entry.vs_bare);
     result.ppn[Mark] = scope_match(fence, result) && epoch_stale(epoch, fence_epoch);
     return result;
   endfunction
@@ -423,6 +426,20 @@ module gdt_fence_miss_fv
     rst_ni && refill_valid && !refill.fence_ack && refill.cause == CauseNone &&
     refill.pa[PaWidth-2]);
 
+  // A miss entry that holds a translation S reaches only through another page
+  // of its VS-stage leaf when S is applied, and no longer holds it after
+  logic [Entries-1:0] entry_wide_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      entry_wide_q[e] <= inv_valid_i && flit_epoch == fence_epoch_i && entry_marked[e] &&
+                         beyond_own_page(fence_scope, u_dut.ent_trans[e]);
+    end
+  end
+
+  c_wide_entry_removed : cover property (@(posedge clk_i)
+    rst_ni && (entry_wide_q & ~entry_marked) != '0);
+
   // an answer kept past scopes in its window, and one dropped by a covering scope
   logic [SliceLatency-1:0] admit_scoped_q;
 
@@ -520,16 +537,17 @@ module tb_fence_miss_fv;
 
   function automatic tlb_entry_t random_entry(logic [2:0] page, logic [1:0] ctx);
     tlb_entry_t entry;
-    entry       = '0;
-    entry.vpn   = vpn_t'(page);
-    entry.level = chance(80) ? Level4K : Level2M;
-    entry.virt  = ctx[1];
-    entry.asid  = asid_t'(ctx[0]);
-    entry.vmid  = vmid_t'(ctx[0]);
-    entry.g     = chance(10);
-    entry.ppn   = ppn_t'($urandom_range(3));
-    entry.perm  = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b0, a: 1'b1, d: 1'b1};
-    entry.gperm = '1;
+    entry          = '0;
+    entry.vpn      = vpn_t'(page);
+    entry.level    = chance(80) ? Level4K : Level2M;
+    entry.vs_level = chance(60) ? Level2M : (chance(50) ? Level1G : entry.level);
+    entry.virt     = ctx[1];
+    entry.asid     = asid_t'(ctx[0]);
+    entry.vmid     = vmid_t'(ctx[0]);
+    entry.g        = chance(10);
+    entry.ppn      = ppn_t'($urandom_range(3));
+    entry.perm     = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b0, a: 1'b1, d: 1'b1};
+    entry.gperm    = '1;
     return entry;
   endfunction
 

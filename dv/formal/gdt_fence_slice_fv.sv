@@ -21,6 +21,8 @@ module gdt_fence_slice_fv
   input  logic [Cfg.NumCores-1:0][2:0] prm_page_i,
   input  level_e [Cfg.NumCores-1:0]   prm_level_i,
   input  logic [Cfg.NumCores-1:0][2:0] prm_tags_i,      // virt, asid[0] or vmid[0], g
+  input  level_e [Cfg.NumCores-1:0]   prm_vs_level_i,   // VS-stage leaf of a guest entry
+  input  logic [Cfg.NumCores-1:0]     prm_vs_bare_i,
   input  logic [Cfg.NumCores-1:0][1:0] prm_ppn_i,
   input  logic [Cfg.NumCores-1:0]     prm_set_i,
   input  way_t [Cfg.NumCores-1:0]     prm_way_i,
@@ -45,6 +47,7 @@ module gdt_fence_slice_fv
 
   // Slice epoch and the symbolic fence
   `include "gdt_fv_fence.svh"
+  `include "gdt_fv_entry.svh"
 
   inv_flit_t inv_flit;
 
@@ -96,6 +99,9 @@ module gdt_fence_slice_fv
       entry.ppn   = ppn_t'(prm_ppn_i[c]);
       entry.perm  = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b0, a: 1'b1, d: 1'b1};
       entry.gperm = '1;
+      entry.vs_bare  = prm_tags_i[c][2] && prm_vs_bare_i[c];
+      entry.vs_level = vs_leaf_level(prm_level_i[c], prm_vs_level_i[c], entry.virt,
+                                     entry.vs_bare);
       entry.ppn[Mark] = scope_match(fence_scope, entry) && epoch_stale(epoch, fence_epoch_i);
 
       prm_new[c]       = '0;
@@ -198,6 +204,49 @@ module gdt_fence_slice_fv
     rsp_valid |-> !epoch_stale(epoch_q, rsp.epoch));
 `endif
 
+  // A way written with an entry that S reaches only through another page of
+  // its VS-stage leaf is still valid when S is applied, and is cleared before
+  // any later scope comes and with no fill written over it in between, so S
+  // cleared it.
+  localparam int unsigned SetWidth = (Cfg.SliceSets > 1) ? $clog2(Cfg.SliceSets) : 1;
+
+  logic                wide_q;
+  logic                wide_at_fence_q;
+  logic                scope_after_q;
+  logic [SetWidth-1:0] wide_set_q;
+  way_t                wide_way_q;
+  logic                wide_valid;
+  logic                wide_overwritten;
+
+  assign wide_valid       = u_dut.valid_q[wide_set_q][wide_way_q];
+  assign wide_overwritten = u_dut.fill_write && u_dut.fill_write_set == wide_set_q &&
+                            (u_dut.fill_way == wide_way_q || u_dut.fill_clear[wide_way_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni)                       scope_after_q <= 1'b0;
+    else if (applied_q && inv_valid_i) scope_after_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wide_q          <= 1'b0;
+      wide_at_fence_q <= 1'b0;
+    end else if (!applied_q && u_dut.fill_write && marked(u_dut.fill_write_entry) &&
+                 beyond_own_page(fence_scope, u_dut.fill_write_entry)) begin
+      wide_q          <= 1'b1;
+      wide_at_fence_q <= 1'b0;
+      wide_set_q      <= u_dut.fill_write_set;
+      wide_way_q      <= u_dut.fill_way;
+    end else if (wide_overwritten) begin
+      wide_q <= 1'b0;
+    end else if (inv_valid_i && flit_epoch == fence_epoch_i) begin
+      wide_at_fence_q <= wide_q && wide_valid;
+    end
+  end
+
+  c_wide_way_cleared : cover property (@(posedge clk_i)
+    rst_ni && applied_q && !scope_after_q && wide_q && wide_at_fence_q && !wide_valid);
+
   c_marked_hit_before : cover property (@(posedge clk_i)
     rst_ni && !applied_q && answer_marked);
   c_marked_hit_after : cover property (@(posedge clk_i)
@@ -226,6 +275,8 @@ module tb_fence_slice_fv;
   logic [NumCores-1:0][2:0]     prm_page;
   level_e [NumCores-1:0]        prm_level;
   logic [NumCores-1:0][2:0]     prm_tags;
+  level_e [NumCores-1:0]        prm_vs_level;
+  logic [NumCores-1:0]          prm_vs_bare;
   logic [NumCores-1:0][1:0]     prm_ppn;
   logic [NumCores-1:0]          prm_set;
   way_t [NumCores-1:0]          prm_way;
@@ -252,6 +303,8 @@ module tb_fence_slice_fv;
     .prm_page_i        (prm_page),
     .prm_level_i       (prm_level),
     .prm_tags_i        (prm_tags),
+    .prm_vs_level_i    (prm_vs_level),
+    .prm_vs_bare_i     (prm_vs_bare),
     .prm_ppn_i         (prm_ppn),
     .prm_set_i         (prm_set),
     .prm_way_i         (prm_way),
@@ -293,6 +346,8 @@ module tb_fence_slice_fv;
         prm_page[c]         = chance(50) ? fence_page : 3'($urandom);
         prm_level[c]        = chance(70) ? Level4K : (chance(50) ? Level2M : Level1G);
         prm_tags[c]         = 3'($urandom);
+        prm_vs_level[c]     = chance(50) ? Level2M : (chance(50) ? Level1G : prm_level[c]);
+        prm_vs_bare[c]      = chance(10);
         prm_ppn[c]          = 2'($urandom);
         prm_set[c]          = 1'($urandom);
         prm_way[c]          = way_t'($urandom);

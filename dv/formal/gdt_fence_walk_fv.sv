@@ -81,6 +81,7 @@ module gdt_fence_walk_fv
   localparam int unsigned VsMark      = PpnWidth - 1;
   localparam int unsigned GMark       = PpnWidth - 2;
   localparam int unsigned GpaMark     = PpnWidth - 3;
+  localparam int unsigned VsLeafTag   = PpnWidth - 5;  // VS-stage leaf of a translation
   localparam int unsigned VsAddr      = PaWidth - 1;
   localparam int unsigned GAddr       = PaWidth - 2;
   localparam int unsigned GpaAddr     = PaWidth - 3;
@@ -91,6 +92,7 @@ module gdt_fence_walk_fv
   // Leaf epoch and the symbolic fence
   // ---------------------------------------------------------------------------
   `include "gdt_fv_fence.svh"
+  `include "gdt_fv_entry.svh"
 
   logic      apply_fence;
   logic      before_q;
@@ -382,16 +384,17 @@ module gdt_fence_walk_fv
       fill.virt          = 1'b1;
       fill.ppn           = narrow_ppn(pte_ppn_i, marks);
     end else if (step_state.g_stage && step_state.g_final) begin
-      step_end       = 1'b1;
-      result.level   = entry_level(final_level);
-      result.ppn     = narrow_ppn(pte_ppn_i, marks) &
-                       ~level_low_ppn(entry_level(final_level));
-      result.perm    = step_state.vs_perm;
-      result.perm.a  = 1'b1;
-      result.gperm   = '{r: 1'b1, w: pte_gperm_i.w, x: pte_gperm_i.x};
-      result.vs_bare = step_info.mode == SatpBare;
-      result.g       = step_state.any_global;
-      result.gpa     = step_state.gpa;
+      step_end        = 1'b1;
+      result.level    = entry_level(final_level);
+      result.ppn      = narrow_ppn(pte_ppn_i, marks) &
+                        ~level_low_ppn(entry_level(final_level));
+      result.perm     = step_state.vs_perm;
+      result.perm.a   = 1'b1;
+      result.gperm    = '{r: 1'b1, w: pte_gperm_i.w, x: pte_gperm_i.x};
+      result.vs_bare  = step_info.mode == SatpBare;
+      result.vs_level = result.vs_bare ? result.level : entry_level(step_state.vs_level);
+      result.g        = step_state.any_global;
+      result.gpa      = step_state.gpa;
     end else if (step_state.g_stage) begin
       next_state.g_stage = 1'b0;
       next_state.addr    = narrow_addr(pte_ppn_i, marks);
@@ -431,16 +434,21 @@ module gdt_fence_walk_fv
       next_state.vs_perm    = '{r: 1'b1, w: pte_perm_i.w, x: pte_perm_i.x, u: pte_perm_i.u,
                                 a: 1'b1, d: pte_perm_i.d};
     end else begin
-      step_end       = 1'b1;
-      result.level   = entry_level(step_state.vs_level);
-      result.ppn     = narrow_ppn(pte_ppn_i, marks) &
-                       ~level_low_ppn(entry_level(step_state.vs_level));
-      result.perm    = '{r: 1'b1, w: pte_perm_i.w, x: pte_perm_i.x, u: pte_perm_i.u,
-                         a: 1'b1, d: pte_perm_i.d};
-      result.gperm   = step_info.virt ? '1 : '0;
-      result.g       = step_state.any_global || pte_g_i;
-      result.gpa     = step_info.virt ? narrow_addr(pte_ppn_i, '0) : '0;
+      step_end        = 1'b1;
+      result.level    = entry_level(step_state.vs_level);
+      result.ppn      = narrow_ppn(pte_ppn_i, marks) &
+                        ~level_low_ppn(entry_level(step_state.vs_level));
+      result.perm     = '{r: 1'b1, w: pte_perm_i.w, x: pte_perm_i.x, u: pte_perm_i.u,
+                          a: 1'b1, d: pte_perm_i.d};
+      result.vs_level = result.level;
+      result.gperm    = step_info.virt ? '1 : '0;
+      result.g        = step_state.any_global || pte_g_i;
+      result.gpa      = step_info.virt ? narrow_addr(pte_ppn_i, '0) : '0;
     end
+
+    // The VS-stage leaf size also rides in spare PPN bits, so the result
+    // port can be checked against what the walk found
+    if (step_end && !result.fault) result.ppn[VsLeafTag+:LevelWidth] = result.vs_level;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -535,6 +543,16 @@ module gdt_fence_walk_fv
            ((fence_scope.kind == ScopeGpa) || scope_match(fence_scope, entry));
   endfunction
 
+  // The translation as the walk found it. A guest entry's VS-stage leaf is
+  // the size the step unit tagged, and any other entry's is its own.
+  function automatic tlb_entry_t found_entry(tlb_entry_t entry);
+    tlb_entry_t result;
+    result          = entry;
+    result.vs_level = (entry.virt && !entry.vs_bare) ?
+                      level_e'(entry.ppn[VsLeafTag+:LevelWidth]) : entry.level;
+    return result;
+  endfunction
+
   function automatic logic fill_covered(wc_entry_t entry);
     return marked_for(entry.ppn, entry.virt, entry.vmid) &&
            ((fence_scope.kind == ScopeGpa) || wc_scope_match(fence_scope, entry));
@@ -544,6 +562,7 @@ module gdt_fence_walk_fv
     return (entry.ppn[VsMark] || entry.ppn[GMark]) && wc_scope_match(fence_scope, entry);
   endfunction
 
+  tlb_entry_t rsp_found;
   logic rsp_covered;
   logic rsp_current;
   logic [WalkFills-1:0] rsp_fill_covered;
@@ -554,8 +573,9 @@ module gdt_fence_walk_fv
   logic stale_land;
 
   always_comb begin
+    rsp_found   = found_entry(walk_rsp.entry);
     rsp_covered = walk_rsp_valid && !walk_rsp.dropped && !walk_rsp.fault &&
-                  entry_covered(walk_rsp.entry);
+                  entry_covered(rsp_found);
     rsp_current = !epoch_stale(walk_rsp.epoch, fence_epoch_i);
     for (int f = 0; f < WalkFills; f++) begin
       rsp_fill_covered[f] = walk_rsp_valid && walk_rsp.fills.valid[f] &&
@@ -587,6 +607,11 @@ module gdt_fence_walk_fv
   f_no_stale_fill : assert property (@(posedge clk_i)
     !rst_ni || !stale_land);
 
+  // every translation leaves with the size of its VS-stage leaf
+  f_result_vs_level : assert property (@(posedge clk_i)
+    !rst_ni || !walk_rsp_valid || walk_rsp.dropped || walk_rsp.fault ||
+    walk_rsp.entry.vs_level == rsp_found.vs_level);
+
 `ifndef FORMAL
   a_result_stale : assert property (@(posedge clk_i) disable iff (!rst_ni)
     applied_q && rsp_covered |-> epoch_stale(walk_rsp.epoch, fence_epoch_i));
@@ -594,6 +619,9 @@ module gdt_fence_walk_fv
     applied_q && rsp_fill_covered != '0 |-> epoch_stale(walk_rsp.epoch, fence_epoch_i));
   a_caches_clean : assert property (@(posedge clk_i) disable iff (!rst_ni)
     applied_q |-> !cache_held);
+  a_result_vs_level : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_rsp_valid && !walk_rsp.dropped && !walk_rsp.fault |->
+    walk_rsp.entry.vs_level == rsp_found.vs_level);
   a_no_stale_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
     applied_q && (u_dut.u_wc_vs.land || u_dut.u_wc_g.land || u_dut.u_wc_gpa.land) |->
     !epoch_stale(u_dut.fill.epoch, fence_epoch_i));
@@ -603,7 +631,10 @@ module gdt_fence_walk_fv
     rst_ni && applied_q && rsp_covered);
   c_fresh_result : cover property (@(posedge clk_i)
     rst_ni && applied_q && walk_rsp_valid && !walk_rsp.dropped && !walk_rsp.fault &&
-    scope_match(fence_scope, walk_rsp.entry) && rsp_current);
+    scope_match(fence_scope, rsp_found) && rsp_current);
+  // a result that S reaches only through another page of its VS-stage leaf
+  c_wide_result : cover property (@(posedge clk_i)
+    rst_ni && applied_q && rsp_covered && beyond_own_page(fence_scope, rsp_found));
   c_restart : cover property (@(posedge clk_i)
     rst_ni && apply_fence && (u_dut.in_scope & ~u_dut.ctx_free) != '0);
   c_gpa_record : cover property (@(posedge clk_i)
@@ -831,16 +862,17 @@ module tb_fence_walk_fv
           !u_harness.u_dut.u_contexts.ctrl_q[c].drop) begin
         tlb_entry_t entry;
         finished++;
-        entry       = '0;
-        entry.level = u_harness.u_dut.u_contexts.data_q[c].result.level;
-        entry.vpn   = u_harness.u_dut.u_contexts.data_q[c].key.vpn & level_mask(entry.level);
-        entry.virt  = u_harness.u_dut.u_contexts.data_q[c].key.ctx.virt;
-        entry.asid  = u_harness.u_dut.u_contexts.data_q[c].key.ctx.asid;
-        entry.vmid  = u_harness.u_dut.u_contexts.data_q[c].key.ctx.vmid;
-        entry.g     = u_harness.u_dut.u_contexts.data_q[c].result.g;
-        entry.ppn   = u_harness.u_dut.u_contexts.data_q[c].result.ppn;
+        entry        = '0;
+        entry.level  = u_harness.u_dut.u_contexts.data_q[c].result.level;
+        entry.vpn    = u_harness.u_dut.u_contexts.data_q[c].key.vpn & level_mask(entry.level);
+        entry.virt   = u_harness.u_dut.u_contexts.data_q[c].key.ctx.virt;
+        entry.asid   = u_harness.u_dut.u_contexts.data_q[c].key.ctx.asid;
+        entry.vmid   = u_harness.u_dut.u_contexts.data_q[c].key.ctx.vmid;
+        entry.g      = u_harness.u_dut.u_contexts.data_q[c].result.g;
+        entry.ppn    = u_harness.u_dut.u_contexts.data_q[c].result.ppn;
+        entry.vs_bare= u_harness.u_dut.u_contexts.data_q[c].result.vs_bare;
         if (!u_harness.u_dut.u_contexts.data_q[c].result.fault &&
-            u_harness.entry_covered(entry)) begin
+            u_harness.entry_covered(u_harness.found_entry(entry))) begin
           covered++;
         end
       end
