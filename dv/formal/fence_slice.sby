@@ -10,13 +10,13 @@ cover base
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 16
 wrapcover: mode cover
 wrapcover: depth 20
 cover: mode cover
 cover: depth 20
-bmc: timeout 300
-wrap: timeout 300
+bmc: timeout 660
+wrap: timeout 660
 wrapcover: timeout 300
 cover: timeout 300
 

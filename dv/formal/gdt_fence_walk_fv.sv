@@ -632,8 +632,12 @@ module gdt_fence_walk_fv
   c_fresh_result : cover property (@(posedge clk_i)
     rst_ni && applied_q && walk_rsp_valid && !walk_rsp.dropped && !walk_rsp.fault &&
     scope_match(fence_scope, rsp_found) && rsp_current);
-  // a result that S reaches only through another page of its VS-stage leaf
+  // A translation smaller than its VS-stage leaf leaves, and one that S
+  // reaches only through another page of that leaf leaves after S
   c_wide_result : cover property (@(posedge clk_i)
+    rst_ni && walk_rsp_valid && !walk_rsp.dropped && !walk_rsp.fault &&
+    rsp_found.vs_level > rsp_found.level);
+  c_wide_result_after : cover property (@(posedge clk_i)
     rst_ni && applied_q && rsp_covered && beyond_own_page(fence_scope, rsp_found));
   c_restart : cover property (@(posedge clk_i)
     rst_ni && apply_fence && (u_dut.in_scope & ~u_dut.ctx_free) != '0);
