@@ -10,13 +10,13 @@ cover base
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 17
 wrapcover: mode cover
 wrapcover: depth 20
 cover: mode cover
 cover: depth 20
-bmc: timeout 660
-wrap: timeout 660
+bmc: timeout 1200
+wrap: timeout 1200
 wrapcover: timeout 300
 cover: timeout 300
 

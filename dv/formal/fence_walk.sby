@@ -17,10 +17,10 @@ sticky: depth 12
 wrap: depth 14
 wrapcover: mode cover
 stickycover: mode cover
-stickycover: depth 20
-wrapcover: depth 20
+stickycover: depth 21
+wrapcover: depth 21
 cover: mode cover
-cover: depth 20
+cover: depth 21
 bmc: timeout 600
 sticky: timeout 300
 stickycover: timeout 300

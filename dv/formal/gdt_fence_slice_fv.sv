@@ -366,10 +366,13 @@ module tb_fence_slice_fv;
 
   // With +MEET, a core that has recorded a marked fill while E waits stops
   // filling, so the few ways keep the entry, and looks it up. E goes down
-  // right after a marked hit, so the lookups behind it in the pipeline
-  // answer once S is applied. A core whose entry brings no hit within 64
-  // cycles fills again.
+  // right after a marked hit when a lookup of a marked entry was admitted
+  // four cycles before, so that lookup has passed the filter check and
+  // answers once S is applied. It waits while a sweep runs, because a sweep
+  // holds lookups back, and guest address scopes sweep too. A core whose
+  // entry brings no hit within 64 cycles fills again.
   int unsigned meet_wait [NumCores];
+  logic [3:0]  marked_admits;  // newest in bit 0
 
   always @(negedge clk) begin
     #1;
@@ -383,7 +386,7 @@ module tb_fence_slice_fv;
           lk_ctx[c]    = marked_ctx[c];
         end
       end
-      inv_valid = marked_answer;
+      inv_valid = marked_answer && marked_admits[3] && !u_harness.sweep_busy;
     end
   end
 
@@ -401,6 +404,8 @@ module tb_fence_slice_fv;
       end
     end
     marked_answer <= u_harness.answer_marked;
+    marked_admits <= {marked_admits[2:0], u_harness.flit_epoch == fence_epoch &&
+                      (marked_filled & lk_valid & u_harness.lk_ready) != '0};
   end
 
   always @(posedge clk) begin
@@ -426,6 +431,7 @@ module tb_fence_slice_fv;
     marked_after  = 0;
     marked_filled = '0;
     marked_answer = 1'b0;
+    marked_admits = '0;
     meet_wait     = '{default: 0};
     prm_valid     = '0;
     if (!$value$plusargs("MEET=%d", meet)) meet = 0;
