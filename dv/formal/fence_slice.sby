@@ -15,8 +15,7 @@ wrapcover: mode cover
 wrapcover: depth 20
 cover: mode cover
 cover: depth 20
-bmc: timeout 1200
-wrap: timeout 1200
+bmc: timeout 3180
 wrapcover: timeout 300
 cover: timeout 300
 

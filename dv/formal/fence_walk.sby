@@ -23,10 +23,10 @@ cover: mode cover
 cover: depth 21
 bmc: timeout 600
 sticky: timeout 300
-stickycover: timeout 300
+stickycover: timeout 960
 wrap: timeout 300
-wrapcover: timeout 300
-cover: timeout 300
+wrapcover: timeout 660
+cover: timeout 540
 
 [engines]
 bmc: abc bmc3

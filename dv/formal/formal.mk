@@ -14,15 +14,17 @@ FORMAL_SWITCH_TASKS := $(foreach s,sw0 sw1 sw2 sw3,$(s)_table $(s)_clamp $(s)_wi
                        $(foreach r,0 1 2 3 4 5 6 7 8,release$(r)_clamp) cover
 
 # file:task, longest first by measured CPU time so that the slow ones start
-# early. The unbounded shadow buffer task (shadow_buffer.sby prove) and the
+# early. The two slice tasks do not start together, because two tasks of one
+# .sby file that start in the same instant can collide on its status
+# database. The unbounded shadow buffer task (shadow_buffer.sby prove) and the
 # refill lane at the release size (miss_answer.sby release) do not finish in
 # the time allowed and are left out.
 FORMAL_TASKS := \
-  shadow_buffer:bmc fence_walk:bmc core_tlb:cover core_tlb:bound shadow_fill:bmc \
+  fence_slice:wrap fence_walk:stickycover fence_slice:bmc fence_walk:wrapcover \
+  shadow_buffer:bmc fence_walk:bmc fence_walk:cover core_tlb:cover core_tlb:bound shadow_fill:bmc \
   core_tlb:scopescover core_tlb:scopes fence_miss:drop \
   fence_walk:sticky fence_walk:wrap fence_arrays:bmc fence_engine:prove core_tlb:squash \
-  fence_walk:stickycover core_tlb:epoch fence_slice:bmc fence_slice:wrap fence_walk:cover \
-  fence_walk:wrapcover core_tlb:answer core_tlb:hit fence_miss:wrap fence_miss:bmc \
+  core_tlb:epoch core_tlb:answer core_tlb:hit fence_miss:wrap fence_miss:bmc \
   fence_slice:cover fence_miss:wrapcover fence_slice:wrapcover fence_arrays:cover \
   fence_miss:cover shadow_buffer:cover shadow_fill:cover walk_cache:prove \
   fence_engine:cover walk_cache:cover miss_answer:prove miss_answer:cover \
