@@ -14,13 +14,11 @@ FORMAL_SWITCH_TASKS := $(foreach s,sw0 sw1 sw2 sw3,$(s)_table $(s)_clamp $(s)_wi
                        $(foreach r,0 1 2 3 4 5 6 7 8,release$(r)_clamp) cover
 
 # file:task, longest first by measured CPU time so that the slow ones start
-# early. The two slice tasks do not start together, because two tasks of one
-# .sby file that start in the same instant can collide on its status
-# database. The unbounded shadow buffer task (shadow_buffer.sby prove) and the
+# early. The unbounded shadow buffer task (shadow_buffer.sby prove) and the
 # refill lane at the release size (miss_answer.sby release) do not finish in
 # the time allowed and are left out.
 FORMAL_TASKS := \
-  fence_slice:wrap fence_walk:stickycover fence_slice:bmc fence_walk:wrapcover \
+  fence_slice:wrap fence_slice:bmc fence_walk:stickycover fence_walk:wrapcover \
   shadow_buffer:bmc fence_walk:bmc fence_walk:cover core_tlb:cover core_tlb:bound shadow_fill:bmc \
   core_tlb:scopescover core_tlb:scopes fence_miss:drop \
   fence_walk:sticky fence_walk:wrap fence_arrays:bmc fence_engine:prove core_tlb:squash \
@@ -59,7 +57,9 @@ formal_ci_list:
 	@for t in $(FORMAL_CI_TASKS); do echo $$t; done
 
 # Every selected task, then one line per task, the CPU time of all of them
-# and the verdict
+# and the verdict. Tasks of one .sby file share a status database, and two
+# tasks that create it in the same instant can fail on it, so it is set up
+# first, one file at a time.
 FORMAL_SELECT ?= $(FORMAL_TASKS)
 FORMAL_RESULTS := $(foreach t,$(FORMAL_SELECT),$(FORMAL_DIR)/$(call formal_run_name,$(t)).result)
 
@@ -67,6 +67,12 @@ FORMAL_RESULTS := $(foreach t,$(FORMAL_SELECT),$(FORMAL_DIR)/$(call formal_run_n
 formal_tasks:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_RESULTS)
+	@for f in $(sort $(foreach t,$(FORMAL_SELECT),$(firstword $(subst :, ,$(t))))); do \
+	  if [ ! -s $(FORMAL_DIR)/$$f/status.sqlite ]; then \
+	    mkdir -p $(FORMAL_DIR)/$$f && touch $(FORMAL_DIR)/$$f/status.sqlite && \
+	    (cd dv/formal && $(SBY) --prefix $(abspath $(FORMAL_DIR))/$$f $$f.sby --status > /dev/null) || exit 1; \
+	  fi; \
+	done
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f dv/formal/formal.mk -k -j$(FORMAL_JOBS) formal_jobs \
 	  FORMAL_SELECT='$(FORMAL_SELECT)' BUILD_DIR='$(BUILD_DIR)'; \
