@@ -57,9 +57,7 @@ formal_ci_list:
 	@for t in $(FORMAL_CI_TASKS); do echo $$t; done
 
 # Every selected task, then one line per task, the CPU time of all of them
-# and the verdict. Tasks of one .sby file share a status database, and two
-# tasks that create it in the same instant can fail on it, so it is set up
-# first, one file at a time.
+# and the verdict
 FORMAL_SELECT ?= $(FORMAL_TASKS)
 FORMAL_RESULTS := $(foreach t,$(FORMAL_SELECT),$(FORMAL_DIR)/$(call formal_run_name,$(t)).result)
 
@@ -67,12 +65,6 @@ FORMAL_RESULTS := $(foreach t,$(FORMAL_SELECT),$(FORMAL_DIR)/$(call formal_run_n
 formal_tasks:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_RESULTS)
-	@for f in $(sort $(foreach t,$(FORMAL_SELECT),$(firstword $(subst :, ,$(t))))); do \
-	  if [ ! -s $(FORMAL_DIR)/$$f/status.sqlite ]; then \
-	    mkdir -p $(FORMAL_DIR)/$$f && touch $(FORMAL_DIR)/$$f/status.sqlite && \
-	    (cd dv/formal && $(SBY) --prefix $(abspath $(FORMAL_DIR))/$$f $$f.sby --status > /dev/null) || exit 1; \
-	  fi; \
-	done
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f dv/formal/formal.mk -k -j$(FORMAL_JOBS) formal_jobs \
 	  FORMAL_SELECT='$(FORMAL_SELECT)' BUILD_DIR='$(BUILD_DIR)'; \
@@ -93,6 +85,9 @@ formal_jobs: $(FORMAL_RESULTS)
 # One task: sby in dv/formal, its log next to the work folder, and a result
 # line with the verdict, the wall seconds and the CPU seconds of sby and its
 # solvers. Bash's times gives the CPU of every child the subshell waited for.
+# Each task keeps its own status database in its work folder, because with
+# a shared one (--prefix) a task that starts removes the database that
+# another task of the same file is just opening, and that task fails.
 $(FORMAL_DIR)/%.result: SHELL := /bin/bash
 $(FORMAL_DIR)/%.result:
 	@mkdir -p $(FORMAL_DIR)
@@ -104,7 +99,7 @@ $(FORMAL_DIR)/%.result:
 	fi; \
 	start=$$(date +%s); \
 	(cd dv/formal && timeout --kill-after=30 $$((limit + $(FORMAL_GRACE))) \
-	  $(SBY) -f --prefix $(abspath $(FORMAL_DIR))/$$file $$file.sby $$task \
+	  $(SBY) -f -d $(abspath $(FORMAL_DIR))/$${file}_$$task $$file.sby $$task \
 	  > $(abspath $(FORMAL_DIR))/$$file.$$task.log 2>&1; \
 	  rc=$$?; times > $(abspath $(FORMAL_DIR))/$$file.$$task.cpu; exit $$rc); \
 	rc=$$?; secs=$$(( $$(date +%s) - start )); \
