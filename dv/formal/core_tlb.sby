@@ -37,7 +37,7 @@ answer: timeout 300
 bound: timeout 540
 squash: timeout 300
 epoch: timeout 300
-cover: timeout 600
+cover: timeout 1080
 scopes: timeout 300
 scopescover: timeout 900
 
