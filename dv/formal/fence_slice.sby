@@ -10,13 +10,12 @@ cover base
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 17
 wrapcover: mode cover
 wrapcover: depth 20
 cover: mode cover
 cover: depth 20
-bmc: timeout 300
-wrap: timeout 300
+bmc: timeout 3180
 wrapcover: timeout 300
 cover: timeout 300
 
@@ -51,3 +50,4 @@ gdt_fence_slice_fv.sv
 gdt_fv_reset.svh
 gdt_fv_driver.svh
 gdt_fv_fence.svh
+gdt_fv_entry.svh

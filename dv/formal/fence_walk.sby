@@ -17,16 +17,16 @@ sticky: depth 12
 wrap: depth 14
 wrapcover: mode cover
 stickycover: mode cover
-stickycover: depth 20
-wrapcover: depth 20
+stickycover: depth 21
+wrapcover: depth 21
 cover: mode cover
-cover: depth 20
+cover: depth 21
 bmc: timeout 600
 sticky: timeout 300
-stickycover: timeout 300
+stickycover: timeout 960
 wrap: timeout 300
-wrapcover: timeout 300
-cover: timeout 300
+wrapcover: timeout 660
+cover: timeout 540
 
 [engines]
 bmc: abc bmc3
@@ -65,3 +65,4 @@ gdt_fence_walk_fv.sv
 gdt_fv_reset.svh
 gdt_fv_driver.svh
 gdt_fv_fence.svh
+gdt_fv_entry.svh

@@ -18,11 +18,11 @@ FORMAL_SWITCH_TASKS := $(foreach s,sw0 sw1 sw2 sw3,$(s)_table $(s)_clamp $(s)_wi
 # refill lane at the release size (miss_answer.sby release) do not finish in
 # the time allowed and are left out.
 FORMAL_TASKS := \
-  shadow_buffer:bmc fence_walk:bmc core_tlb:cover core_tlb:bound shadow_fill:bmc \
-  core_tlb:scopescover core_tlb:scopes fence_miss:drop \
+  fence_slice:wrap fence_slice:bmc core_tlb:cover fence_walk:stickycover shadow_buffer:bmc \
+  core_tlb:scopescover fence_walk:bmc fence_walk:wrapcover core_tlb:bound fence_walk:cover \
+  shadow_fill:bmc core_tlb:scopes fence_miss:drop \
   fence_walk:sticky fence_walk:wrap fence_arrays:bmc fence_engine:prove core_tlb:squash \
-  fence_walk:stickycover core_tlb:epoch fence_slice:bmc fence_slice:wrap fence_walk:cover \
-  fence_walk:wrapcover core_tlb:answer core_tlb:hit fence_miss:wrap fence_miss:bmc \
+  core_tlb:epoch core_tlb:answer core_tlb:hit fence_miss:wrap fence_miss:bmc \
   fence_slice:cover fence_miss:wrapcover fence_slice:wrapcover fence_arrays:cover \
   fence_miss:cover shadow_buffer:cover shadow_fill:cover walk_cache:prove \
   fence_engine:cover walk_cache:cover miss_answer:prove miss_answer:cover \
@@ -85,6 +85,9 @@ formal_jobs: $(FORMAL_RESULTS)
 # One task: sby in dv/formal, its log next to the work folder, and a result
 # line with the verdict, the wall seconds and the CPU seconds of sby and its
 # solvers. Bash's times gives the CPU of every child the subshell waited for.
+# Each task keeps its own status database in its work folder, because with
+# a shared one (--prefix) a task that starts removes the database that
+# another task of the same file is just opening, and that task fails.
 $(FORMAL_DIR)/%.result: SHELL := /bin/bash
 $(FORMAL_DIR)/%.result:
 	@mkdir -p $(FORMAL_DIR)
@@ -96,7 +99,7 @@ $(FORMAL_DIR)/%.result:
 	fi; \
 	start=$$(date +%s); \
 	(cd dv/formal && timeout --kill-after=30 $$((limit + $(FORMAL_GRACE))) \
-	  $(SBY) -f --prefix $(abspath $(FORMAL_DIR))/$$file $$file.sby $$task \
+	  $(SBY) -f -d $(abspath $(FORMAL_DIR))/$${file}_$$task $$file.sby $$task \
 	  > $(abspath $(FORMAL_DIR))/$$file.$$task.log 2>&1; \
 	  rc=$$?; times > $(abspath $(FORMAL_DIR))/$$file.$$task.cpu; exit $$rc); \
 	rc=$$?; secs=$$(( $$(date +%s) - start )); \
