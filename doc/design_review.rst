@@ -707,5 +707,96 @@ order of the miss handler's lookups.
        Registers document (added), and ``a_apb_one_wait`` of the shootdown
        unit firing on a reset in the completion cycle of a transfer with a
        wait state (now disabled in reset).
-     - the L2 bound check on every top-level row. No directed test builds
-       the case (known issues)
+     - the L2 bound check on every top-level row, and ``top_rr4_fence_stream``,
+       which builds the case (known issues, on how loosely the bench counts
+       n and c there)
+
+Review of the core port timing and Svnapot plans
+------------------------------------------------
+
+The plan's sections on registering the core port and on Svnapot were read
+against the whole plan after release 1.0. RV-2 and RV-3 are faults of
+release 1.0 that the new sections made visible. Svnapot itself is not built
+yet, so its parts of RV-2 and RV-3 wait for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RV-1
+     - With the squash registered at the port, an L2 hit's slice answer
+       returns at T+7 in the cycle its request is squashed. The miss
+       handler, working from the registered squash, loads the answer into
+       the refill register, and at T+8 the lane sees only the squash of
+       T+8, so the answer leaves after its squash. The hit lane has the
+       same gap for a squash in T+1.
+     - critical
+     - Both lanes drop an answer that the port squash or the registered
+       squash covers (design specification, Port registers).
+     - ``core_tlb_squash_at_0`` to ``_8``, ``top_rv1_squash``
+   * - RV-2
+     - A wrong-path load walks page P of a 2 MiB page, an older load to
+       page R of the same page hits the shadow entry and takes it over, the
+       younger is squashed and the older retires. Promotion fills the slice
+       of P, while without the burst the older load fills the slice of R, so
+       the slices differ and a timer can find the squashed address.
+     - critical
+     - Each owner records the slice of its own 4 KiB page. The slice record
+       goes to the slice of the retiring owner's page, as a fill unless the
+       entry was an L2 hit found in that slice, and a fill that finds its
+       entry touches it.
+     - ``top_rv2_walk_2m_load`` and the other seven ``top_rv2_*`` rows (each
+       fails on release 1.0), ``l1_shadow_rv2_21``, ``l1_shadow_rv2_22``,
+       ``l1_shadow_rv2_tie_23``, ``slice_fill_touch_21``
+   * - RV-3
+     - A guest maps GVA 0x4000_0000 by a 2 MiB VS-stage leaf over 4 KiB
+       G-stage pages. A load at 0x4001_0000 leaves a 4 KiB guest entry in
+       the L1 and the slice. The guest rewrites the leaf and fences at
+       0x4000_0000. The L1 compares by the entry's own 4 KiB and the slice
+       probes the sets of 0x4000_0000, so both keep the old translation
+       after the acknowledgment.
+     - critical
+     - Guest entries keep the size of their VS-stage leaf, VS-stage address
+       scopes compare by it everywhere, and a guest address scope makes each
+       slice sweep. A guest walk under a 512 GiB VS-stage leaf is never
+       cached.
+     - ``top_guest_fence_*`` rows, ``slice_guest_scopes_19`` and ``_20``,
+       ``walker_vs_2m_g_4k_1``, ``walker_vs_1g_g_2m_1``,
+       ``walker_vs_512g_g_1g_1``, ``walk_vs_leaf_fence_1`` and ``_2``,
+       ``walk_cache_gpa_scope_1``, and the fence property proofs
+       (``fence_arrays``, ``fence_miss``, ``fence_slice``, ``fence_walk``)
+       with such entries, whose ``c_wide_*`` cover points are reached
+   * - RV-4
+     - A fence from core 1 arrives one cycle after core 0's group launched
+       and is answered about 42 cycles after its request, past 24.
+     - none
+     - No change. The 24-cycle bound holds for a fence that finds the
+       engine idle, and the interface specification states the bound
+       behind a group in flight (Fences, Bounds).
+     - ``top_shootdown_full_1`` to ``_3`` and ``top_shootdown_bound``, run
+       on the registered port
+   * - RV-5
+     - A store at the head waits for D. An interrupt squashes everything in
+       cycle S, but the registered copies still show the store at the head
+       in S, so its A/D turn starts and the AtomicCompare sets D for a store
+       that never happens. A fence squashed in S starts, and a walk read for
+       the squashed head goes out as non-speculative.
+     - critical
+     - A squash of the head holds off the fence start, the A/D turn and the
+       non-speculative mark in its own cycle (design specification, Port
+       registers).
+     - ``top_rv5_store``, ``top_rv5_walk`` (each fails on release 1.0),
+       ``top_rv5_fence``, ``core_tlb_turn_fence_1``, ``core_tlb_turn_ad_1``
+   * - RV-6
+     - Found while building the port registers. A SINVAL form queued at the
+       tail is squashed by the registered squash in the cycle a new fence
+       is pushed, and the push leaves a hole in the fence queue, so
+       ``a_count_matches`` fires.
+     - major
+     - The queue finds its tail from the entries it keeps.
+     - ``formal_core_tlb_requeue_20``
