@@ -861,14 +861,21 @@ function automatic bit fence_page_hit(vaddr_t a, vaddr_t b, int level, int top_b
 endfunction
 
 // Does an acknowledged fence remove this translation? We claim only what the
-// privileged specification requires, because removing more is legal.
+// privileged specification requires, because removing more is legal. An
+// address fence removes every translation built from a leaf that maps its
+// address, so a guest translation is matched by its VS-stage leaf, whatever
+// the size of the G-stage leaf below it.
 function automatic bit fence_covers(fence_record_t f, core_req_t req, csr_t csr,
                                     ref_result_t res);
   bit        page_hit;
   bit [15:0] asid;
-  case (f.access)
+  access_e   kind = f.access;
+  // SFENCE.VMA and SINVAL.VMA run with V = 1 act as HFENCE.VVMA and HINVAL.VVMA
+  if (f.virt && kind == AccSfenceVma) kind = AccHfenceVvma;
+  if (f.virt && kind == AccSinvalVma) kind = AccHinvalVvma;
+  case (kind)
     AccSfenceVma, AccSinvalVma: begin
-      if (f.virt || res.virt) return 0;
+      if (res.virt) return 0;
       page_hit = fence_page_hit(f.va, req.va, res.level, 47);
       asid     = csr.satp_asid;
     end
