@@ -409,6 +409,7 @@ module tb_cluster;
 `include "tb_cluster_tests_l2bound.svh"
 `include "tb_cluster_tests_order.svh"
 `include "tb_cluster_tests_reset.svh"
+`include "tb_cluster_tests_guest_fence.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -445,6 +446,9 @@ module tb_cluster;
       bit walk;
       bit l2bound;
       bit order;
+      bit guest_fence;
+      run_guest_fence_test(test_name, guest_fence);
+      if (guest_fence) finish_test();
       run_nested_test(test_name, nested);
       if (!nested) run_nested_fault_test(test_name, nested_fault);
       if (!nested && !nested_fault) run_fence_test(test_name, fence);
