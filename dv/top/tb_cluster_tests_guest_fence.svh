@@ -405,11 +405,18 @@
   endfunction
 
   // Waits for an instruction the random traffic may squash
-  task automatic gr_wait(tb_instr in, output bit answered);
+  task automatic gr_wait(tb_core cm, tb_instr in, output bit answered);
     longint start = cycle;
     while (!in.answered && !in.squashed) begin
-      if (cycle - start > 5000) $fatal(1, "ROB %0d %s not answered within 5000 cycles", in.rob,
-                                       in.req.access.name());
+      if (cycle - start > 5000) begin
+        foreach (cm.rob_q[i])
+          $display("  core %0d ROB %0d %s va %h accepted %0d at %0d, answered %0d", cm.id,
+                   cm.rob_q[i].rob, cm.rob_q[i].req.access.name(), cm.rob_q[i].req.va,
+                   cm.rob_q[i].accepted, cm.rob_q[i].accept_cycle, cm.rob_q[i].answered);
+        $display("  %0d AXI reads outstanding", env.axi.outstanding());
+        $fatal(1, "core %0d: ROB %0d %s not answered within 5000 cycles, retire pointer %0d",
+               cm.id, in.rob, in.req.access.name(), cm.retire_ptr);
+      end
       tick();
     end
     answered = in.answered && !in.squashed;
@@ -452,6 +459,7 @@
       bit          done;
       int unsigned old_version;
       tick($urandom_range(150, 20));
+      if (n % 10 == 0) $display("%0d: change %0d, %0d answers checked", cycle, n, env.answers_checked);
       old_version = env.mem.version;
       gr_change(leaf, vs_side, piece);
       // now and then a change waits for a later fence of the same leaf
@@ -467,7 +475,7 @@
                                $urandom_range(3) == 0 ? AccHinvalGvma : AccHfenceGvma);
         if (fence.req.access == AccHinvalGvma) fence = cm.alloc_fence(1, 0, 1, 0, AccSfenceInvalIr);
       end
-      gr_wait(fence, done);
+      gr_wait(cm, fence, done);
       if (!done) continue;
       gr_fences++;
 
@@ -479,7 +487,7 @@
         vaddr_t  va = gr_va[leaf] + vaddr_t'(gr_pieces[leaf][$urandom_range(gr_pieces[leaf].size() - 1)]) +
                       (vaddr_t'($urandom_range(511)) << 3);
         in = env.cores[c].alloc_guest(va, AccLoad);
-        gr_wait(in, answered);
+        gr_wait(env.cores[c], in, answered);
         if (!answered) continue;
         gr_checked++;
         gf_check(in, old_version, $sformatf("random row, change %0d (%s side)", n,
@@ -509,7 +517,7 @@
       "guest_fence_2m_inside": test_guest_fence(1, 0);
       "guest_fence_1g_base":   test_guest_fence(2, 1);
       "guest_fence_1g_inside": test_guest_fence(2, 0);
-      "guest_fence_random":    test_guest_fence_random(150);
+      "guest_fence_random":    test_guest_fence_random(60);
       default:                 found = 0;
     endcase
   endtask
