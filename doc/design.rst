@@ -217,12 +217,13 @@ Shadow buffer and promotion
 ---------------------------
 
 A shadow entry holds a translation, its epoch, two owners (one per L1, each a
-ROB index with a retired flag, or empty), and where it came from: a slice
-position for the LRU touch, or a walk for a slice fill. An entry from a walk
-also keeps the walk's walk-cache fills, up to three complete walk-cache
-entries, each with its own valid bit. The miss handler inserts every
-translation it receives, owned by the oldest live fetch waiter for the ITLB
-and the oldest live data waiter for the DTLB. An L2 hit brings no fills.
+ROB index with a retired flag and the slice of its own page, or empty), and
+where it came from: a slice position for the LRU touch, or a walk for a
+slice fill. An entry from a walk also keeps the walk's walk-cache fills, up
+to three complete walk-cache entries, each with its own valid bit. The miss
+handler inserts every translation it receives, owned by the oldest live
+fetch waiter for the ITLB and the oldest live data waiter for the DTLB. An
+L2 hit brings no fills.
 
 A hit moves the owner of its L1 to the older of the two instructions, at the
 T+1 match, so a squash in the same cycle already sees the older owner. A
@@ -232,6 +233,20 @@ remove it. Promotion runs in retire order, one entry per cycle. It inserts
 the translation only into an L1 whose owner retired, and sends the slice
 fill or LRU touch when the first owner retires. A wrong-path hit therefore
 cannot add an L1 to an entry's promotion.
+
+The slice record is sent as the retiring owner's own lookup would have found
+or placed the translation. Each owner records the slice that the 4 KiB page
+of its own access hashes to when it takes the entry, at the insert or at its
+T+1 claim, and the record goes to the slice of the owner whose retirement
+sends it. Only an L2 hit whose sending owner hashes to the slice it was found
+in is sent as a touch at its set and way. A walk result, and an L2 hit sent
+to another slice, go as fills, and a fill that finds its entry already in the
+slice touches it there. Take a younger load that walks page P of a 2 MiB
+page, an older load to page R of the same 2 MiB page that hits the shadow
+entry, and a squash of the younger load. The record goes to the slice of R,
+as it would without the wrong-path load, and not to the slice that P chose.
+When both owners retire in one cycle, the older one sends the record, and
+the DTLB owner does when both hold the same ROB index.
 
 Promotion runs as four streams, each in retire order: ITLB inserts, DTLB
 inserts, slice records and walk-cache fills. An entry whose ITLB and DTLB
@@ -295,6 +310,13 @@ bits. Each bank is one 64 x 512-bit one-port RAM made of two
 fakeram7_64x256 macros, so an entry has 128 bits. Valid bits and tree-PLRU
 bits are flops.
 
+A way holds the entry in the package's slice format (``slice_entry_t``),
+which fills write through ``slice_pack`` and every reader takes back
+through ``slice_unpack``. The format leaves out A, because every cached
+translation has it set, and keeps the size of a guest entry's VS-stage leaf
+in two bits whose fourth value stands for vsatp Bare. The translation entry
+itself has 130 bits, so a way is never cast to it directly.
+
 Each page size has its own set hash over the VPN bits above its page offset.
 The pipeline admits at most one lookup per cycle (P1), fairly among the
 cores, and reserves the three bank cycles it needs: the 4 KiB set at P2, the
@@ -319,6 +341,17 @@ whole row back, because the macros have no write mask. Its bank cycles are
 reserved in the same table as lookups and never take a cycle an admitted
 lookup holds. A second fill to one set waits while the first is between its
 read and its write. A touch changes only PLRU bits.
+
+A fill that finds its own entry in the set takes that way as its victim,
+writes the entry back in place and touches the way's PLRU bits, which is
+exactly what a touch record for the way would do. The core sends such fills
+whenever the slice of the retiring owner's page is not the slice the entry
+was found in, so the slice state ends up as the owner's own lookup would
+have left it. The fill touches in its write cycle, several cycles after the
+intake took it, and tree-PLRU updates do not commute. A touch record
+therefore waits in the intake while an earlier fill is queued or between
+its read and its write, and a set's PLRU bits take fills and touches in
+record order.
 
 Walks
 -----
@@ -700,12 +733,23 @@ Slice filters and sweeps
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Slices acknowledge a scope once it is in one of their two filter slots, and
-answer as a miss any lookup that matches a filled slot. An address scope then
-probes the three sets of the address, and a wider scope starts a sweep of
-all sets, four per cycle, which one pass shares between both slots. When both
-slots are busy, a new scope widens the younger slot and restarts its
-coverage, so a slice never refuses tree traffic. A sweep yields every bank for
-four cycles after every sixteen so lookups keep a bounded latency.
+answer as a miss any lookup that matches a filled slot. A host address scope
+then probes the three sets of the address, and every other scope starts a
+sweep of all sets, four per cycle, which one pass shares between both slots.
+When both slots are busy, a new scope widens the younger slot and restarts
+its coverage, so a slice never refuses tree traffic. A sweep yields every
+bank for four cycles after every sixteen so lookups keep a bounded latency.
+
+Guest address scopes (``ScopeAddr`` and ``ScopeAddrAsid`` with virt set, and
+``ScopeVmidAddr``) sweep because a guest entry is smaller than its VS-stage
+leaf whenever the G-stage leaf is smaller, and it sits in the set of its own
+page. Take a guest 2 MiB VS-stage leaf at GVA 0x4000_0000 over 4 KiB G-stage
+pages. A load at 0x4001_0000 leaves a 4 KiB entry in the 4 KiB set of
+0x4001_0000, which a probe for a fence at 0x4000_0000 never reads. The sweep
+and the filter compare every entry with ``scope_match``, which takes a guest
+entry at the size of its VS-stage leaf, so the fence removes every piece of
+the leaf and the filter answers their lookups as misses from the cycle the
+scope is in its slot.
 
 Answers in transit to the miss handler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -839,8 +883,11 @@ a lookup or a walk result back.
 512 GiB pages
 ~~~~~~~~~~~~~
 
-A 512 GiB leaf (an Sv48 leaf at level 3, or a guest walk whose combined
-page is at level 3) is never cached. The arrays hold pages of at most
+A 512 GiB leaf (an Sv48 leaf at level 3, a guest walk whose VS-stage leaf
+is at level 3, or a guest walk under vsatp Bare whose G-stage leaf is at
+level 3) is never cached. A guest entry under a level-3 VS-stage leaf would
+have to keep that size for fences, which the entry's size field cannot
+hold, so it is answered like the others. The arrays hold pages of at most
 1 GiB and match fences at that size, so a 1 GiB part of such a page held in
 any array would survive an address fence at another part of the same page.
 For example, under ASID 3 a level-3 leaf maps VA 0 to
@@ -935,7 +982,8 @@ fixed, and a change to one of them must be made in the testbench too.
    * - ``g_slice[s].u_slice``
      - ``valid_q`` (set, way), ``plru_q`` (set), ``epoch``, and the bank RAMs
        ``g_bank[b].u_ram.mem_q``; way w of set s is bits w * 128 and up of
-       row s / 4 in bank s % 4
+       row s / 4 in bank s % 4, a ``slice_entry_t`` read with
+       ``slice_unpack``
    * - ``u_walk.u_walk_scheduler``
      - ``ctx_valid_q``
    * - ``u_walk.u_walk_scheduler.u_wc_vs``, ``.u_wc_g``, ``.u_wc_gpa``
