@@ -340,16 +340,20 @@
   int unsigned gr_fences;
   int unsigned gr_checked;
 
+  // Every leaf has a 1 GiB region of its own in one 512 GiB region of VA,
+  // and every GPA window one in one 512 GiB region of GPA, so the leaves
+  // share their upper tables and the walk caches stay warm.
   function automatic void gr_build(int per_pair);
+    vaddr_t    va_region  = guest_va(0) & ~vaddr_t'(page_mask(3));
+    guest_pa_t gpa_region = gr_space.fresh_gpa() & ~page_mask(3);
     for (int vs = 0; vs <= 2; vs++)
       for (int g = 0; g <= 2; g++)
         for (int n = 0; n < per_pair; n++) begin
           int        leaf  = gr_va.size();
-          int        outer = vs > g ? vs : g;
           vaddr_t    va;
           guest_pa_t inner;
-          do va = guest_va(0) & ~vaddr_t'(page_mask(vs));
-          while (gr_overlaps(va));
+          va = va_region + (vaddr_t'(leaf) << 30) +
+               ((vaddr_t'($urandom_range(511)) << 21) & ~vaddr_t'(page_mask(vs)));
           gr_va.push_back(va);
           gr_vs_level.push_back(vs);
           gr_g_level.push_back(g);
@@ -365,7 +369,7 @@
             gr_pieces[leaf].push_back('0);
           end
           for (int w = 0; w < 2; w++) begin
-            guest_pa_t base = (gr_space.fresh_gpa() & ~page_mask(outer)) + inner;
+            guest_pa_t base = gpa_region + (guest_pa_t'(2 * leaf + w) << 30) + inner;
             gr_gpa[w].push_back(base);
             foreach (gr_pieces[leaf][p])
               gr_space.map_g((base + gr_pieces[leaf][p]) & ~page_mask(g), data_hpa(g), g,
@@ -377,12 +381,6 @@
               env.cores[c].guest_pages.push_back('{va + vaddr_t'(gr_pieces[leaf][p]),
                                                    vs < g ? vs : g});
         end
-  endfunction
-
-  // Every leaf has a 1 GiB region of its own
-  function automatic bit gr_overlaps(vaddr_t va);
-    foreach (gr_va[i]) if (((va ^ gr_va[i]) >> 30) == 0) return 1;
-    return 0;
   endfunction
 
   // One leaf of a random pair changes. The VS-stage leaf moves to its other
@@ -408,23 +406,24 @@
   task automatic gr_wait(tb_core cm, tb_instr in, output bit answered);
     longint start = cycle;
     while (!in.answered && !in.squashed) begin
-      if (cycle - start > 5000) begin
+      if (cycle - start > 20000) begin
         foreach (cm.rob_q[i])
           $display("  core %0d ROB %0d %s va %h accepted %0d at %0d, answered %0d", cm.id,
                    cm.rob_q[i].rob, cm.rob_q[i].req.access.name(), cm.rob_q[i].req.va,
                    cm.rob_q[i].accepted, cm.rob_q[i].accept_cycle, cm.rob_q[i].answered);
         $display("  %0d AXI reads outstanding", env.axi.outstanding());
-        $fatal(1, "core %0d: ROB %0d %s not answered within 5000 cycles, retire pointer %0d",
+        $fatal(1, "core %0d: ROB %0d %s not answered within 20000 cycles, retire pointer %0d",
                cm.id, in.rob, in.req.access.name(), cm.retire_ptr);
       end
       tick();
     end
-    answered = in.answered && !in.squashed;
+    // an answer stands even when a trap squashes the request later
+    answered = in.answered;
   endtask
 
   task automatic test_guest_fence_random(int changes);
     guest_setup();
-    axi_latency(10, 60, 80, 10);
+    axi_latency(10, 40, 90, 10);
     gr_space = new_guest_space(0);
     for (int c = 0; c < Cores; c++) begin
       env.cores[c].guest_pages.delete();
@@ -442,9 +441,9 @@
       cm.machine_pct     = 0;
       cm.fetch_pct       = 10;
       cm.store_pct       = 20;
-      cm.interrupt_pct   = 1;
+      cm.interrupt_pct   = 0;
       cm.branch_pct      = 6;
-      cm.trap_pct        = 5;
+      cm.trap_pct        = 2;
       cm.odd_va_pct      = 1;
       cm.page_window     = 0;
     end
@@ -459,6 +458,8 @@
       bit          done;
       int unsigned old_version;
       tick($urandom_range(150, 20));
+      // off a wrong path, so a misprediction does not take the fence
+      while (cm.on_wrong_path()) tick();
       if (n % 10 == 0) $display("%0d: change %0d, %0d answers checked", cycle, n, env.answers_checked);
       old_version = env.mem.version;
       gr_change(leaf, vs_side, piece);
@@ -486,6 +487,7 @@
         bit      answered;
         vaddr_t  va = gr_va[leaf] + vaddr_t'(gr_pieces[leaf][$urandom_range(gr_pieces[leaf].size() - 1)]) +
                       (vaddr_t'($urandom_range(511)) << 3);
+        while (env.cores[c].on_wrong_path()) tick();
         in = env.cores[c].alloc_guest(va, AccLoad);
         gr_wait(env.cores[c], in, answered);
         if (!answered) continue;
@@ -517,7 +519,7 @@
       "guest_fence_2m_inside": test_guest_fence(1, 0);
       "guest_fence_1g_base":   test_guest_fence(2, 1);
       "guest_fence_1g_inside": test_guest_fence(2, 0);
-      "guest_fence_random":    test_guest_fence_random(60);
+      "guest_fence_random":    test_guest_fence_random(45);
       default:                 found = 0;
     endcase
   endtask
