@@ -477,4 +477,6 @@ module tb_cluster;
   end
 `endif
 
+`include "tb_cluster_cover.svh"
+
 endmodule
