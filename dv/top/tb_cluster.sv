@@ -410,6 +410,7 @@ module tb_cluster;
 `include "tb_cluster_tests_order.svh"
 `include "tb_cluster_tests_reset.svh"
 `include "tb_cluster_tests_guest_fence.svh"
+`include "tb_cluster_tests_guest_forms.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -447,8 +448,11 @@ module tb_cluster;
       bit l2bound;
       bit order;
       bit guest_fence;
+      bit guest_forms;
       run_guest_fence_test(test_name, guest_fence);
       if (guest_fence) finish_test();
+      run_guest_forms_test(test_name, guest_forms);
+      if (guest_forms) finish_test();
       run_nested_test(test_name, nested);
       if (!nested) run_nested_fault_test(test_name, nested_fault);
       if (!nested && !nested_fault) run_fence_test(test_name, fence);
