@@ -17,10 +17,19 @@ FABRIC_SMALL := -e 's/^  FenceBudget: 3;/  FenceBudget: 1;/' -e 's/^  ResetBudge
 FABRIC_HANG  := 'liveness property "every broadcast completes and both links settle" violated'
 STALE_ANSWER := -e 'invariant "no stale translation' -e 'translation read before an acknowledged fence'
 
-.PHONY: model
+.PHONY: model model-tools
+
+# rumur comes from Debian and is installed when missing
+model-tools:
+	@if ! command -v $(RUMUR) >/dev/null; then \
+	  echo "model: installing rumur"; \
+	  { apt-get update && apt-get install -y rumur; } >/dev/null || \
+	    { echo "model: FAILED, cannot install rumur"; exit 1; }; \
+	fi
+	@command -v $(RUMUR) >/dev/null || { echo "model: FAILED, $(RUMUR) is missing"; exit 1; }
 
 # The models must hold as written and fail with any rule that a constant selects undone
-model: $(addprefix $(MODEL_BUILD)/,$(MODEL_BINS))
+model: model-tools $(addprefix $(MODEL_BUILD)/,$(MODEL_BINS))
 	$(MODEL_BUILD)/fence_messages >$(MODEL_BUILD)/fence_messages.log
 	grep -q 'No error found' $(MODEL_BUILD)/fence_messages.log
 	$(MODEL_BUILD)/fence_epoch_path >$(MODEL_BUILD)/fence_epoch_path.log
