@@ -13,36 +13,21 @@ None at present.
 Missed targets
 --------------
 
-- Clock. ``make synth`` of the release RTL misses 533 MHz by 7 ps by the
-  layout estimate of synthesis, so the target fails its check there, and
-  before buffering repair paths miss it by up to 461 ps in the core TLB,
-  97 ps in the walk scheduler and 19 ps in the slices. The core TLB's worst
-  paths start at the retire pointer and squash ports and end in the miss
-  handler's entry states (-461) and refill register (-389), and the path
-  from the invalidation tree through the core's scope input and the miss
-  handler's key match follows (-365). The best figure, on the RTL before
-  the last change of the lookup order, met the clock by 3 ps by the same
-  estimate. The core TLB has had its two attempts. Each unit meets
-  1.876 ns at both corners once laid out (``make pnr``), but the cluster as
-  a whole is timed only by synthesis.
-- The core TLB now registers the retire pointer and the squash at its port
-  (interface specification, Retire and squash), and its tree leaf registers
-  the scope flit, which it applies and acknowledges one cycle after it
-  arrives. ``make synth`` on these sources met 533 MHz by 27 ps by the
-  layout estimate, and no failing path before repair starts at a core port
-  or in the tree. The worst paths before repair are now the slice answers
-  into the miss handler's waiters and entry states (-389 ps), the DTLB's
-  promotion stage (-214 ps), the fabric port's transmit register (-109 ps)
-  and the walk-cache fills of the walk scheduler (-80 ps). A run on the
-  registered port alone, before the head-squash gates were moved off the
-  walk request enables and the walk scheduler's abandon path, met the clock
-  by 45 ps, and one after that move missed it by 6 ps. Its worst paths
-  (-399 and -379 ps) came from the tree, which the registered leaf then
-  removed. These sources also hold the package change of guest leaf sizes
-  without the units that use it, so ``core_tlb_fence_guest_1``,
-  ``formal_fence_slice_13``, ``formal_fence_slice_meet_28``,
-  ``top_epoch_window`` and ``top_fence_stream_l2_1`` fail here as they do on
-  the package change alone.
+- Clock guide of the core port change. ``make synth`` of release 1.1
+  meets 533 MHz by 19 ps by the layout estimate, so the clock target holds.
+  The guide that the core TLB's worst path before buffering repair should
+  come within about 150 ps of the clock, as the other units do, is missed:
+  it stands at -377 ps. The core TLB now registers its retire pointer,
+  squash and scope flit, and no failing path starts at a core port or in
+  the tree any more. The worst paths start at the registered squash index
+  and end in the miss handler's waiters (-377), entry states (-341) and
+  refill register (-312), then come the ITLB (-206) and the fence slot
+  (-105). Outside the core TLB the walk scheduler is at -54 and a slice at
+  -11. Registering the squash compare of each waiter, rather than the
+  index, would take the age arithmetic off these paths. Figures of nearly
+  the same RTL move by tens of ps from run to run: the three runs made
+  while the port registers were built gave +45, -6 and +27 ps by the
+  layout estimate. This is the core TLB's second attempt at the clock.
 
 Layout
 ------
@@ -99,20 +84,20 @@ Weaknesses
   handler benches check it (``miss_latency_1`` to ``_3``,
   ``miss_retry_order_1``), and no directed cluster test builds the case.
   An entry that goes back to its lookup after a walk takes a new age
-  (doc/design_review.rst, RR-4). No test builds the case that showed the
-  need, a request held behind such an entry by a stream of fences that
-  touch only the other entry's page.
-- On the registered core port and tree leaf, the core TLB's hit, answer,
-  bound, scopes, squash and epoch tasks and the miss handler's ``fence_miss``
-  bmc task pass. Its cover tasks and the other ``fence_miss`` tasks have not
-  been run on them.
+  (doc/design_review.rst, RR-4). ``top_rr4_fence_stream`` builds the case
+  that showed the need, a request held behind such an entry by a stream of
+  fences that touch only the other entry's page. Its bound is checked
+  loosely, because the bench counts the walking request in the held
+  request's n and then counts the fence stream in its c through it, so the
+  row would not catch the hold as the review describes it. It guards the
+  fix rather than proving it.
 - Unbounded proofs: the switches, the engine (its part of the fence
   property, and an answer to every fence within 35 cycles), the walk
   cache's squash property, and the refill lane's wait bound at the formal
   size. Bounded: core TLB hit 20, answer 11, bound 26 (T+22 with SINVAL
   forms, lookups accepted up to cycle 3), squash 14, stale walk insert 16;
-  the fence property at the core arrays 10, miss handler 16, slice 14, walk
-  scheduler 18 (12 with three contexts), the epoch-wrap tasks 14 to 16; the
+  the fence property at the core arrays 10, miss handler 16, slice 17, walk
+  scheduler 18 (12 with three contexts), the epoch-wrap tasks 14 to 17; the
   shadow buffer 10 and its fill stream 10. PDR on the core TLB squash and
   answer properties and on the walk scheduler's fence property did not
   converge in 10 minutes, and k-induction on them did not finish building
@@ -175,6 +160,31 @@ Weaknesses
   bench, a few seeds of the guest configurations do not reach the bench's
   own goals (guest-page faults, G-stage updates, a repeated scope), and the
   rows use seeds that reach them.
+- A shadow entry's slice record goes to the slice of the retiring owner's
+  page (doc/design_review.rst, RV-2), but one case still differs from the
+  run without a wrong-path burst. When an older access takes over an entry
+  that a younger one found by an L2 hit, and the older access's own slice
+  does not hold the translation, the older access alone would have walked.
+  The promotion then fills the slice without the walk's walk-cache fills,
+  so the walk caches differ where that walk would have read a table
+  they did not hold. The ``top_rv2_l2_*`` rows walk the page first, so
+  their walk caches are warm and their state matches. The fill that finds
+  its entry in the owner's slice and touches it is built at the slice
+  (``slice_fill_touch_21``) but no cluster row preloads the entry there.
+- A stream of address fences that each cover a walk in flight restarts it
+  each time. Fences every 26 cycles on other pages of the walk's 512 GiB
+  region kept a walk at its root read for 3,000 cycles in a probe of the
+  cluster bench. The interface specification allows the restarts and
+  states no bound on walk progress under fences, so only latency is lost.
+- A guest walk whose VS-stage leaf is 512 GiB is never cached, whatever its
+  G-stage leaf, because a guest entry keeps its VS-stage leaf size for
+  fences and the size field holds at most 1 GiB. Every access to such a
+  page walks.
+- ``top_rv5_fence`` also checks that a fence squashed in the cycle after
+  the retire pointer reaches it is never counted, which follows the
+  registered port (a fence starts one cycle after the pointer reaches it).
+  On release 1.0 that check fails without a fault of the interface
+  specification of that release.
 - When three shadow inserts arrive within two cycles, the walk insert is
   dropped. Only performance is lost, because the shadow buffer is a cache.
 - A full shadow buffer with a wrong-path burst leaves the same translations
