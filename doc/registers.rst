@@ -22,7 +22,7 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x4754_0100
+     - 0x4754_0101
      - block identifier and version
    * - 0x004
      - ``CONFIG``
@@ -88,7 +88,7 @@ ID and CONFIG
    * - ``ID``
      - 7:0
      - ``MINOR``
-     - 0
+     - 1
    * - ``CONFIG``
      - 3:0
      - ``CLUSTER``

@@ -14,7 +14,7 @@
 #define GDT_REG_EVENT(c, e)   (0x100u + 0x20u * (unsigned)(c) + 4u * (unsigned)(e))
 
 /* ID */
-#define GDT_ID_VALUE          0x47540100u
+#define GDT_ID_VALUE          0x47540101u
 #define GDT_ID_PART_SHIFT     16
 #define GDT_ID_PART_MASK      0xFFFF0000u
 #define GDT_ID_MAJOR_SHIFT    8

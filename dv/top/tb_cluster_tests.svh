@@ -944,10 +944,10 @@
     reset_cluster();
     tick(4);
 
-    apb_expect(RegId, 32'h4754_0100, "ID");
+    apb_expect(RegId, 32'h4754_0101, "ID");
     apb_expect(RegConfig, 32'h0009_4403, "CONFIG");
     apb_write(RegId, 32'hffff_ffff);
-    apb_expect(RegId, 32'h4754_0100, "ID after a write");
+    apb_expect(RegId, 32'h4754_0101, "ID after a write");
     apb_expect(RegCtrl, 32'h0, "CTRL");
     apb_expect(RegClusterMask, 32'h0, "CLUSTER_MASK");
     apb_expect(RegErrStatus, 32'h0, "ERR_STATUS");

@@ -37,7 +37,7 @@
 
   function automatic void reset_words(ref reg_word_t words [$]);
     words.delete();
-    words.push_back(reg_word(RegId, 32'h4754_0100, "ID"));
+    words.push_back(reg_word(RegId, 32'h4754_0101, "ID"));
     words.push_back(reg_word(RegConfig, {12'h0, 4'd9, 4'd4, 4'd4, 4'h0, 4'(ClusterId)}, "CONFIG"));
     words.push_back(reg_word(RegCtrl, 32'h0, "CTRL"));
     words.push_back(reg_word(RegClusterMask, 32'h0, "CLUSTER_MASK"));
@@ -74,7 +74,7 @@
     writes.push_back(reg_write(reg_load(7), 32'h0000_0000, 4'h4, 32'h0001_0201, 0,
                                "LOAD_7 by lane 2"));
     writes.push_back(reg_write(RegErrStatus, 32'hffff_ffff, 4'hf, 32'h0, 0, "ERR_STATUS"));
-    writes.push_back(reg_write(RegId, 32'hffff_ffff, 4'hf, 32'h4754_0100, 0, "ID"));
+    writes.push_back(reg_write(RegId, 32'hffff_ffff, 4'hf, 32'h4754_0101, 0, "ID"));
     writes.push_back(reg_write(12'h020, 32'hffff_ffff, 4'hf, 32'h0, 1, "unmapped 020"));
   endfunction
 

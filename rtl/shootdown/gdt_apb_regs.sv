@@ -64,7 +64,7 @@ module gdt_apb_regs
   localparam word_t WordEventBase = word_t'('h100 >> 2);
   localparam int unsigned EventStride = 8;  // words per core
 
-  localparam data_t IdValue = 32'h4754_0100;
+  localparam data_t IdValue = 32'h4754_0101;
 
   // CTRL fields
   localparam int unsigned CtrlSharedIds = 0;

@@ -11,7 +11,7 @@ module tb_apb_regs;
   localparam int unsigned NumOutputs = 3;
   localparam int unsigned NumWords = 1 << (ApbAddrWidth - 2);
   localparam int unsigned Watchdog = 200000;
-  localparam logic [31:0] IdValue = 32'h4754_0100;
+  localparam logic [31:0] IdValue = 32'h4754_0101;
   localparam logic [ClusterIdWidth-1:0] ClusterId = 4'd11;
 
   // Register offsets from the register map
