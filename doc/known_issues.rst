@@ -14,21 +14,21 @@ Missed targets
 --------------
 
 - Clock guide of the core port change. ``make synth`` of release 1.1
-  meets 533 MHz by 19 ps by the layout estimate, so the clock target holds.
+  meets 533 MHz by 54 ps by the layout estimate, so the clock target holds.
   The guide that the core TLB's worst path before buffering repair should
   come within about 150 ps of the clock, as the other units do, is missed:
-  it stands at -377 ps. The core TLB now registers its retire pointer,
+  it stands at -287 ps. The core TLB now registers its retire pointer,
   squash and scope flit, and no failing path starts at a core port or in
-  the tree any more. The worst paths start at the registered squash index
-  and end in the miss handler's waiters (-377), entry states (-341) and
-  refill register (-312), then come the ITLB (-206) and the fence slot
-  (-105). Outside the core TLB the walk scheduler is at -54 and a slice at
-  -11. Registering the squash compare of each waiter, rather than the
-  index, would take the age arithmetic off these paths. Figures of nearly
-  the same RTL move by tens of ps from run to run: the three runs made
-  while the port registers were built gave +45, -6 and +27 ps by the
-  layout estimate. The clock target is met, so the guide is left for a
-  later change.
+  the tree any more. The worst paths run from a slice answer into the miss
+  handler's waiters (-287), entry ages (-178) and entry states (-155), then
+  come the shadow buffer (-124), the DTLB (-89), the ITLB (-70) and the
+  fence slot (-55). Outside the core TLB the fabric port is at -57 and the
+  walk scheduler at -16. A run on the same RTL with the ID register one
+  lower gave +19 ps by the layout estimate and -377 ps before repair, with
+  the worst paths starting at the registered squash index, so figures move
+  by tens of ps from run to run. Registering the squash compare of each
+  waiter, rather than the index, would take the age arithmetic off those
+  paths. The clock target is met, so the guide is left for a later change.
 
 Layout
 ------
