@@ -38,7 +38,7 @@ Layout
   port delays stand in for the neighbouring units and the wires between units
   are not measured.
 - The slice crossbar holds no flops, so it is timed port to port against a
-  virtual clock within the cluster's port budgets. Its 3,144 ports set its die
+  virtual clock within the cluster's port budgets. Its ports set its die
   (4% utilization), so its area says nothing about its real footprint between
   the cores and the slices.
 - The equivalence check of the routed netlists runs with the rule on pulses
@@ -53,23 +53,10 @@ Checks outside CI
 
 - ``make coverage`` over every row, ``make synth``, ``make pnr``, ``make
   model`` and ``make xcheck`` run from make but not in CI, because of their
-  run time. ``make coverage`` took 176 CPU minutes, ``make synth`` 10
-  minutes and ``make pnr`` 36 minutes of wall time. CI runs every task of
-  ``make formal`` as ``make formal-ci``, and ``make coverage-ci`` in place of
-  ``make coverage``.
-- The full ``make coverage`` run passed on the sources before the last
-  changes of the release: 326 of its 327 rows, 99.9% of lines, 99.8% of
-  branches and all 44 cover points. It did not yet have the reset rows at
-  the top level, the L2 order and 512 GiB guest rows, the core TLB
-  harness's fence order, the APB fix for a setup phase missed in reset, the
-  new age of a miss entry that goes back to its lookup, or the crossbar's
-  split block. On the release sources a run was started and had not
-  finished when the release was cut, so ``make coverage`` has no complete
-  run on them. ``make coverage-ci`` on the release sources passed (97.3% of
-  lines, 99.5% of branches, 45 of 45 cover points), and every row passed in
-  the simulator. The 512 GiB guest row first stopped the converter of the
-  ``tb.f`` model with an internal fault, on a constant array of unpacked
-  structs, and now uses a packed one, which converts.
+  run time. On release 1.1 ``make synth`` took 7 minutes and ``make pnr``
+  48 minutes of wall time. CI runs every task of ``make formal`` as ``make
+  formal-ci``, and ``make coverage-ci`` in place of ``make coverage``.
+- COVERAGE_RUN
 
 Weaknesses
 ----------
