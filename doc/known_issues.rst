@@ -56,7 +56,14 @@ Checks outside CI
   run time. On release 1.1 ``make synth`` took 7 minutes and ``make pnr``
   48 minutes of wall time. CI runs every task of ``make formal`` as ``make
   formal-ci``, and ``make coverage-ci`` in place of ``make coverage``.
-- COVERAGE_RUN
+- ``make coverage`` over every row has no complete run on release 1.1. A
+  run on the release RTL was started and had not finished when the
+  release figures were written. ``make coverage-ci`` on the release RTL
+  passed (96.5% of lines, 99.5% of branches, 51 of 51 cover points). The
+  62 cover points of the cluster benches are counted only by ``make
+  coverage``. Each was reached by at least one row in the simulator, but
+  Verilator draws other random streams, so a point that only a random row
+  reaches may still be missed there, and the run would then fail on it.
 
 Weaknesses
 ----------
