@@ -18,6 +18,8 @@ module gdt_fence_arrays_fv
   input  access_e     lookup_access_i,
   input  logic [1:0]  lookup_ctx_i,
   input  logic [3:0]  lookup_offset_i,     // ROB index ahead of the retire pointer
+  input  slice_id_t   lookup_slice_i,
+  input  logic        lookup_l1_match_i,
   input  logic [1:0]  retire_step_i,
   input  logic        squash_valid_i,
   input  logic [3:0]  squash_offset_i,     // squash index minus (retire pointer - 1)
@@ -165,6 +167,8 @@ module gdt_fence_arrays_fv
   // Arrays, wired as in gdt_core_tlb
   // ---------------------------------------------------------------------------
   logic       lookup_fetch;
+  logic       itlb_match;
+  logic       dtlb_match;
   logic       itlb_hit;
   logic       itlb_perm_ok;
   tlb_entry_t itlb_entry;
@@ -197,6 +201,7 @@ module gdt_fence_arrays_fv
     .lookup_sum_i   (1'b0),
     .lookup_mxr_i   (1'b0),
     .lookup_gmxr_i  (1'b0),
+    .match_o        (itlb_match),
     .hit_o          (itlb_hit),
     .hit_perm_ok_o  (itlb_perm_ok),
     .hit_entry_o    (itlb_entry),
@@ -220,6 +225,7 @@ module gdt_fence_arrays_fv
     .lookup_sum_i   (1'b0),
     .lookup_mxr_i   (1'b0),
     .lookup_gmxr_i  (1'b0),
+    .match_o        (dtlb_match),
     .hit_o          (dtlb_hit),
     .hit_perm_ok_o  (dtlb_perm_ok),
     .hit_entry_o    (dtlb_entry),
@@ -233,40 +239,42 @@ module gdt_fence_arrays_fv
     .Entries(Entries),
     .CoreId (0)
   ) u_shadow (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .lookup_valid_i  (lookup_valid_i),
-    .lookup_vpn_i    (vpn_t'(lookup_page_i)),
-    .lookup_ctx_i    (lookup_ctx),
-    .lookup_shared_i (1'b0),
-    .lookup_access_i (lookup_access_i),
-    .lookup_priv_i   (PrivS),
-    .lookup_sum_i    (1'b0),
-    .lookup_mxr_i    (1'b0),
-    .lookup_gmxr_i   (1'b0),
-    .lookup_rob_i    (lookup_rob),
-    .hit_o           (shadow_hit),
-    .hit_perm_ok_o   (shadow_perm_ok),
-    .hit_entry_o     (shadow_entry),
-    .retire_ptr_i    (retire_ptr),
-    .squash_valid_i  (squash_valid_i),
-    .squash_idx_i    (squash_idx),
-    .ins_valid_i     (ins_valid_i),
-    .ins_i           (ins),
-    .epoch_i         (epoch_q),
-    .inv_valid_i     (inv_valid_i),
-    .inv_scope_i     (inv_scope),
-    .inv_epoch_i     (flit_epoch),
-    .itlb_ins_valid_o(itlb_ins_valid),
-    .itlb_ins_entry_o(itlb_ins_entry),
-    .dtlb_ins_valid_o(dtlb_ins_valid),
-    .dtlb_ins_entry_o(dtlb_ins_entry),
-    .prm_valid_o     (prm_valid),
-    .prm_ready_i     (prm_ready_i),
-    .prm_o           (prm),
-    .wc_fill_valid_o (),
-    .wc_fill_ready_i (1'b1),
-    .wc_fill_o       ()
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .lookup_valid_i   (lookup_valid_i),
+    .lookup_vpn_i     (vpn_t'(lookup_page_i)),
+    .lookup_ctx_i     (lookup_ctx),
+    .lookup_shared_i  (1'b0),
+    .lookup_access_i  (lookup_access_i),
+    .lookup_priv_i    (PrivS),
+    .lookup_sum_i     (1'b0),
+    .lookup_mxr_i     (1'b0),
+    .lookup_gmxr_i    (1'b0),
+    .lookup_rob_i     (lookup_rob),
+    .lookup_slice_i   (lookup_slice_i),
+    .lookup_l1_match_i(lookup_l1_match_i),
+    .hit_o            (shadow_hit),
+    .hit_perm_ok_o    (shadow_perm_ok),
+    .hit_entry_o      (shadow_entry),
+    .retire_ptr_i     (retire_ptr),
+    .squash_valid_i   (squash_valid_i),
+    .squash_idx_i     (squash_idx),
+    .ins_valid_i      (ins_valid_i),
+    .ins_i            (ins),
+    .epoch_i          (epoch_q),
+    .inv_valid_i      (inv_valid_i),
+    .inv_scope_i      (inv_scope),
+    .inv_epoch_i      (flit_epoch),
+    .itlb_ins_valid_o (itlb_ins_valid),
+    .itlb_ins_entry_o (itlb_ins_entry),
+    .dtlb_ins_valid_o (dtlb_ins_valid),
+    .dtlb_ins_entry_o (dtlb_ins_entry),
+    .prm_valid_o      (prm_valid),
+    .prm_ready_i      (prm_ready_i),
+    .prm_o            (prm),
+    .wc_fill_valid_o  (),
+    .wc_fill_ready_i  (1'b1),
+    .wc_fill_o        ()
   );
 
   // ---------------------------------------------------------------------------
@@ -442,6 +450,8 @@ module tb_fence_arrays_fv;
   access_e     lookup_access;
   logic [1:0]  lookup_ctx;
   logic [3:0]  lookup_offset;
+  slice_id_t   lookup_slice;
+  logic        lookup_l1_match;
   logic [1:0]  retire_step;
   logic        squash_valid;
   logic [3:0]  squash_offset;
@@ -477,6 +487,8 @@ module tb_fence_arrays_fv;
     .lookup_access_i   (lookup_access),
     .lookup_ctx_i      (lookup_ctx),
     .lookup_offset_i   (lookup_offset),
+    .lookup_slice_i    (lookup_slice),
+    .lookup_l1_match_i (lookup_l1_match),
     .retire_step_i     (retire_step),
     .squash_valid_i    (squash_valid),
     .squash_offset_i   (squash_offset),
@@ -512,6 +524,11 @@ module tb_fence_arrays_fv;
   function automatic logic chance(int unsigned pct);
     return ($urandom_range(99) < pct);
   endfunction
+
+  // Every insert of the harness comes from slice 0, and the L1 match is the
+  // one the arrays give, as in the core.
+  assign lookup_slice    = '0;
+  assign lookup_l1_match = u_harness.itlb_match || u_harness.dtlb_match;
 
   int unsigned cycle;
   int unsigned marked_before;

@@ -13,6 +13,8 @@ module gdt_shadow_buffer_fv
   input  logic [2:0]  lookup_page_i,
   input  access_e     lookup_access_i,
   input  logic [3:0]  lookup_offset_i,     // ROB index ahead of the retire pointer
+  input  slice_id_t   lookup_slice_i,
+  input  logic        lookup_l1_match_i,
   input  logic [1:0]  retire_step_i,
   input  logic        squash_valid_i,
   input  logic [3:0]  squash_offset_i,     // squash index minus (retire pointer - 1)
@@ -111,39 +113,41 @@ module gdt_shadow_buffer_fv
     .Entries(Entries),
     .CoreId (0)
   ) u_shadow (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .lookup_valid_i  (lookup_valid_i),
-    .lookup_vpn_i    (vpn_t'(lookup_page_i)),
-    .lookup_ctx_i    (ctx),
-    .lookup_shared_i (1'b0),
-    .lookup_access_i (lookup_access_i),
-    .lookup_priv_i   (PrivS),
-    .lookup_sum_i    (1'b0),
-    .lookup_mxr_i    (1'b0),
-    .lookup_rob_i    (lookup_rob),
-    .hit_o           (hit),
-    .hit_perm_ok_o   (hit_perm_ok),
-    .hit_entry_o     (hit_entry),
-    .retire_ptr_i    (retire_ptr),
-    .squash_valid_i  (squash_valid_i),
-    .squash_idx_i    (squash_idx),
-    .ins_valid_i     (ins_valid_i),
-    .ins_i           (ins),
-    .epoch_i         ('0),
-    .inv_valid_i     (inv_valid_i),
-    .inv_scope_i     (inv_scope),
-    .inv_epoch_i     ('0),
-    .itlb_ins_valid_o(itlb_ins_valid),
-    .itlb_ins_entry_o(itlb_ins_entry),
-    .dtlb_ins_valid_o(dtlb_ins_valid),
-    .dtlb_ins_entry_o(dtlb_ins_entry),
-    .prm_valid_o     (prm_valid),
-    .prm_ready_i     (prm_ready_i),
-    .prm_o           (prm),
-    .wc_fill_valid_o (),
-    .wc_fill_ready_i (1'b1),
-    .wc_fill_o       ()
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .lookup_valid_i   (lookup_valid_i),
+    .lookup_vpn_i     (vpn_t'(lookup_page_i)),
+    .lookup_ctx_i     (ctx),
+    .lookup_shared_i  (1'b0),
+    .lookup_access_i  (lookup_access_i),
+    .lookup_priv_i    (PrivS),
+    .lookup_sum_i     (1'b0),
+    .lookup_mxr_i     (1'b0),
+    .lookup_rob_i     (lookup_rob),
+    .lookup_slice_i   (lookup_slice_i),
+    .lookup_l1_match_i(lookup_l1_match_i),
+    .hit_o            (hit),
+    .hit_perm_ok_o    (hit_perm_ok),
+    .hit_entry_o      (hit_entry),
+    .retire_ptr_i     (retire_ptr),
+    .squash_valid_i   (squash_valid_i),
+    .squash_idx_i     (squash_idx),
+    .ins_valid_i      (ins_valid_i),
+    .ins_i            (ins),
+    .epoch_i          ('0),
+    .inv_valid_i      (inv_valid_i),
+    .inv_scope_i      (inv_scope),
+    .inv_epoch_i      ('0),
+    .itlb_ins_valid_o (itlb_ins_valid),
+    .itlb_ins_entry_o (itlb_ins_entry),
+    .dtlb_ins_valid_o (dtlb_ins_valid),
+    .dtlb_ins_entry_o (dtlb_ins_entry),
+    .prm_valid_o      (prm_valid),
+    .prm_ready_i      (prm_ready_i),
+    .prm_o            (prm),
+    .wc_fill_valid_o  (),
+    .wc_fill_ready_i  (1'b1),
+    .wc_fill_o        ()
   );
 
   // ---------------------------------------------------------------------------
@@ -273,6 +277,8 @@ module tb_shadow_buffer_fv;
   logic [2:0] lookup_page;
   access_e    lookup_access;
   logic [3:0] lookup_offset;
+  slice_id_t  lookup_slice;
+  logic       lookup_l1_match;
   logic [1:0] retire_step;
   logic       squash_valid;
   logic [3:0] squash_offset;
@@ -296,6 +302,8 @@ module tb_shadow_buffer_fv;
     .lookup_page_i    (lookup_page),
     .lookup_access_i  (lookup_access),
     .lookup_offset_i  (lookup_offset),
+    .lookup_slice_i   (lookup_slice),
+    .lookup_l1_match_i(lookup_l1_match),
     .retire_step_i    (retire_step),
     .squash_valid_i   (squash_valid),
     .squash_offset_i  (squash_offset),
@@ -313,6 +321,11 @@ module tb_shadow_buffer_fv;
     .prm_ready_i      (prm_ready),
     .track_rob_i      (track_rob)
   );
+
+  // Every insert of the harness comes from slice 0, and no L1 sits beside
+  // the buffer, so the seeds keep reaching what they were chosen for.
+  assign lookup_slice    = '0;
+  assign lookup_l1_match = 1'b0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

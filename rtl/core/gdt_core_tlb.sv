@@ -208,13 +208,14 @@ module gdt_core_tlb
   // ---------------------------------------------------------------------------
   // T+1: compare
   // ---------------------------------------------------------------------------
-  logic    s1_valid_q;
-  req_t    s1_req_q;
-  decode_t s1_decode_q;
-  logic    s1_lookup;
-  logic    s1_fetch;
-  vpn_t    s1_vpn;
-  logic    s1_squashed;
+  logic      s1_valid_q;
+  req_t      s1_req_q;
+  decode_t   s1_decode_q;
+  slice_id_t s1_slice_q;
+  logic      s1_lookup;
+  logic      s1_fetch;
+  vpn_t      s1_vpn;
+  logic      s1_squashed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,10 +225,13 @@ module gdt_core_tlb
     end
   end
 
+  // The slice of the request's own page is hashed here, so the shadow
+  // buffer's T+1 match only adds a two-bit compare per entry.
   always_ff @(posedge clk_i) begin
     if (accept_lookup) begin
       s1_req_q    <= req_i;
       s1_decode_q <= decode;
+      s1_slice_q  <= slice_hash(req_i.va[PageOffWidth+:VpnWidth]);
     end
   end
 
@@ -268,7 +272,9 @@ module gdt_core_tlb
   logic       dtlb_ins_valid;
   tlb_entry_t dtlb_ins_entry;
 
-  // selected hits in T+2
+  // any L1 match in T+1, selected hits in T+2
+  logic       itlb_match;
+  logic       dtlb_match;
   logic       itlb_hit;
   logic       itlb_perm_ok;
   tlb_entry_t itlb_entry;
@@ -293,6 +299,7 @@ module gdt_core_tlb
     .lookup_sum_i   (s1_decode_q.sum),
     .lookup_mxr_i   (s1_decode_q.mxr),
     .lookup_gmxr_i  (s1_decode_q.gmxr),
+    .match_o        (itlb_match),
     .hit_o          (itlb_hit),
     .hit_perm_ok_o  (itlb_perm_ok),
     .hit_entry_o    (itlb_entry),
@@ -316,6 +323,7 @@ module gdt_core_tlb
     .lookup_sum_i   (s1_decode_q.sum),
     .lookup_mxr_i   (s1_decode_q.mxr),
     .lookup_gmxr_i  (s1_decode_q.gmxr),
+    .match_o        (dtlb_match),
     .hit_o          (dtlb_hit),
     .hit_perm_ok_o  (dtlb_perm_ok),
     .hit_entry_o    (dtlb_entry),
@@ -328,44 +336,48 @@ module gdt_core_tlb
   logic        shadow_ins_valid;
   shadow_ins_t shadow_ins;
 
+  // A lookup goes to one L1 only, so the OR of the two matches is the match
+  // of its own L1.
   gdt_shadow_buffer #(
     .Entries(Cfg.ShadowEntries),
     .CoreId (CoreId)
   ) u_shadow (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .lookup_valid_i  (s1_lookup),
-    .lookup_vpn_i    (s1_vpn),
-    .lookup_ctx_i    (s1_decode_q.ctx),
-    .lookup_shared_i (ctrl_i.shared_ids),
-    .lookup_access_i (s1_req_q.access),
-    .lookup_priv_i   (s1_req_q.priv),
-    .lookup_sum_i    (s1_decode_q.sum),
-    .lookup_mxr_i    (s1_decode_q.mxr),
-    .lookup_gmxr_i   (s1_decode_q.gmxr),
-    .lookup_rob_i    (s1_req_q.rob),
-    .hit_o           (shadow_hit),
-    .hit_perm_ok_o   (shadow_perm_ok),
-    .hit_entry_o     (shadow_entry),
-    .retire_ptr_i    (retire_q),
-    .squash_valid_i  (squash_valid_q),
-    .squash_idx_i    (squash_idx_q),
-    .ins_valid_i     (shadow_ins_valid),
-    .ins_i           (shadow_ins),
-    .epoch_i         (epoch_q),
-    .inv_valid_i     (inv_apply),
-    .inv_scope_i     (inv_scope_q),
-    .inv_epoch_i     (inv_epoch_q),
-    .itlb_ins_valid_o(itlb_ins_valid),
-    .itlb_ins_entry_o(itlb_ins_entry),
-    .dtlb_ins_valid_o(dtlb_ins_valid),
-    .dtlb_ins_entry_o(dtlb_ins_entry),
-    .prm_valid_o     (prm_valid_o),
-    .prm_ready_i     (prm_ready_i),
-    .prm_o           (prm_o),
-    .wc_fill_valid_o (wc_fill_valid_o),
-    .wc_fill_ready_i (wc_fill_ready_i),
-    .wc_fill_o       (wc_fill_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .lookup_valid_i   (s1_lookup),
+    .lookup_vpn_i     (s1_vpn),
+    .lookup_ctx_i     (s1_decode_q.ctx),
+    .lookup_shared_i  (ctrl_i.shared_ids),
+    .lookup_access_i  (s1_req_q.access),
+    .lookup_priv_i    (s1_req_q.priv),
+    .lookup_sum_i     (s1_decode_q.sum),
+    .lookup_mxr_i     (s1_decode_q.mxr),
+    .lookup_gmxr_i    (s1_decode_q.gmxr),
+    .lookup_rob_i     (s1_req_q.rob),
+    .lookup_slice_i   (s1_slice_q),
+    .lookup_l1_match_i(itlb_match || dtlb_match),
+    .hit_o            (shadow_hit),
+    .hit_perm_ok_o    (shadow_perm_ok),
+    .hit_entry_o      (shadow_entry),
+    .retire_ptr_i     (retire_q),
+    .squash_valid_i   (squash_valid_q),
+    .squash_idx_i     (squash_idx_q),
+    .ins_valid_i      (shadow_ins_valid),
+    .ins_i            (shadow_ins),
+    .epoch_i          (epoch_q),
+    .inv_valid_i      (inv_apply),
+    .inv_scope_i      (inv_scope_q),
+    .inv_epoch_i      (inv_epoch_q),
+    .itlb_ins_valid_o (itlb_ins_valid),
+    .itlb_ins_entry_o (itlb_ins_entry),
+    .dtlb_ins_valid_o (dtlb_ins_valid),
+    .dtlb_ins_entry_o (dtlb_ins_entry),
+    .prm_valid_o      (prm_valid_o),
+    .prm_ready_i      (prm_ready_i),
+    .prm_o            (prm_o),
+    .wc_fill_valid_o  (wc_fill_valid_o),
+    .wc_fill_ready_i  (wc_fill_ready_i),
+    .wc_fill_o        (wc_fill_o)
   );
 
   // ---------------------------------------------------------------------------

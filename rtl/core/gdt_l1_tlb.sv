@@ -1,6 +1,7 @@
 // First-level TLB, a fully associative array of flops with 4 KiB, 2 MiB and
 // 1 GiB entries. A lookup compares every entry and registers the lowest
-// usable hit with its entry in T+1, which is the answer in T+2. Fences clear
+// usable hit with its entry in T+1, which is the answer in T+2. Whether any
+// entry was usable also leaves in T+1, for the shadow buffer. Fences clear
 // entries through their own compare port, and only promotion writes entries,
 // replacing every entry that overlaps the new page.
 module gdt_l1_tlb
@@ -23,7 +24,8 @@ module gdt_l1_tlb
   input logic     lookup_mxr_i,
   input logic     lookup_gmxr_i,
 
-  // selected hit in T+2
+  // any usable match in T+1, and the selected hit in T+2
+  output logic       match_o,
   output logic       hit_o,
   output logic       hit_perm_ok_o,
   output tlb_entry_t hit_entry_o,
@@ -59,6 +61,8 @@ module gdt_l1_tlb
                                    lookup_sum_i, lookup_mxr_i);
     end
   end
+
+  assign match_o = |usable;
 
   // Insert target, one-hot: the lowest overlapping entry, else the lowest
   // free entry, else the round-robin pointer

@@ -1,6 +1,8 @@
 // Shadow fill buffer. Every translation that the miss handler obtains waits
 // here, owned per L1 by the oldest instruction that used it, until an owner
 // retires. Lookups compare and select beside the L1 in T+1 and read out in T+2.
+// A lookup only matches entries of the slice that its own page selects, and
+// it takes no owner when its own L1 hits.
 // Promotion then writes the L1 of each retired owner and sends one slice
 // fill or LRU touch and the walk-cache fills of each entry, each of the four
 // streams in retire order. This module keeps the entries and their owners and
@@ -16,16 +18,18 @@ module gdt_shadow_buffer
   input logic rst_ni,
 
   // lookup, compared in T+1
-  input logic     lookup_valid_i,
-  input vpn_t     lookup_vpn_i,
-  input tlb_ctx_t lookup_ctx_i,
-  input logic     lookup_shared_i,
-  input access_e  lookup_access_i,
-  input priv_e    lookup_priv_i,
-  input logic     lookup_sum_i,
-  input logic     lookup_mxr_i,
-  input logic     lookup_gmxr_i,
-  input rob_idx_t lookup_rob_i,
+  input logic      lookup_valid_i,
+  input vpn_t      lookup_vpn_i,
+  input tlb_ctx_t  lookup_ctx_i,
+  input logic      lookup_shared_i,
+  input access_e   lookup_access_i,
+  input priv_e     lookup_priv_i,
+  input logic      lookup_sum_i,
+  input logic      lookup_mxr_i,
+  input logic      lookup_gmxr_i,
+  input rob_idx_t  lookup_rob_i,
+  input slice_id_t lookup_slice_i,
+  input logic      lookup_l1_match_i,
 
   // selected hit in T+2
   output logic       hit_o,
@@ -66,11 +70,9 @@ module gdt_shadow_buffer
     OwnerDone    = 2'd3
   } owner_state_e;
 
-  // slice is where the 4 KiB page of the owner's own access hashes
   typedef struct packed {
     owner_state_e state;
     rob_idx_t     rob;
-    slice_id_t    slice;
   } owner_t;
 
   // Spec and Retired owners still need the entry
@@ -96,17 +98,14 @@ module gdt_shadow_buffer
   owner_t                            dtlb_owner_q   [Entries];
   logic [Entries-1:0]                slice_done_q;
   logic [Entries-1:0]                from_walk_q;
-  slice_id_t                         slice_q        [Entries];
-  slice_id_t                         record_slice_q [Entries];
+  slice_id_t                         source_slice_q [Entries];
   set_idx_t                          set_q          [Entries];
   way_t                              way_q          [Entries];
   logic [Entries-1:0][WalkFills-1:0] fill_valid_q;
   wc_entry_t [WalkFills-1:0]         fill_entry_q   [Entries];
 
-  logic               lookup_fetch;
-  slice_id_t          lookup_slice;
+  logic lookup_fetch;
   assign lookup_fetch = is_fetch(lookup_access_i);
-  assign lookup_slice = slice_hash(lookup_vpn_i);
 
   // T+1 compare
   logic [Entries-1:0]                inv_hit;
@@ -127,7 +126,8 @@ module gdt_shadow_buffer
       inv_hit[i]   = valid_q[i] && inv_valid_i && scope_match(inv_scope_i, entry_q[i]);
       match[i]     = lookup_valid_i && valid_q[i] &&
                      entry_match(entry_q[i], lookup_vpn_i, lookup_ctx_i, lookup_shared_i) &&
-                     entry_usable(entry_q[i], lookup_access_i, lookup_gmxr_i);
+                     entry_usable(entry_q[i], lookup_access_i, lookup_gmxr_i) &&
+                     (source_slice_q[i] == lookup_slice_i);
       perm_good[i] = entry_perm_ok(entry_q[i], lookup_access_i, lookup_priv_i,
                                    lookup_sum_i, lookup_mxr_i);
     end
@@ -159,8 +159,6 @@ module gdt_shadow_buffer
 
     ins_itlb.rob   = ins_i.itlb_owner;
     ins_dtlb.rob   = ins_i.dtlb_owner;
-    ins_itlb.slice = ins_i.slice;
-    ins_dtlb.slice = ins_i.slice;
     ins_itlb.state = ins_itlb_retired ? OwnerRetired :
                      (ins_itlb_spec && !ins_itlb_squashed) ? OwnerSpec : OwnerNone;
     ins_dtlb.state = ins_dtlb_retired ? OwnerRetired :
@@ -383,6 +381,18 @@ module gdt_shadow_buffer
     end
   end
 
+  // The claim lands before a squash of the same cycle, so the squash judges
+  // the older owner. An access whose own L1 hits claims nothing, and its L1
+  // match arrives late, so the squash of the held owner and of the lookup is
+  // judged first and the L1 match only picks between the two results.
+  logic               lookup_squashed;
+  owner_t             claim_owner;
+  logic [Entries-1:0] itlb_claim;
+  logic [Entries-1:0] dtlb_claim;
+
+  assign lookup_squashed = squash_valid_i && rob_squashed(lookup_rob_i, squash_idx_i, retire_ptr_i);
+  assign claim_owner     = '{state: lookup_squashed ? OwnerNone : OwnerSpec, rob: lookup_rob_i};
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       owner_t itlb;
@@ -397,17 +407,17 @@ module gdt_shadow_buffer
         dtlb.state = OwnerRetired;
       end
 
-      // The claim lands before a squash of the same cycle, so the squash
-      // judges the older owner.
+      itlb_claim[i] = 1'b0;
+      dtlb_claim[i] = 1'b0;
       if (match[i] && lookup_fetch &&
           ((itlb.state == OwnerNone) ||
            ((itlb.state == OwnerSpec) && lookup_before_itlb[i]))) begin
-        itlb = '{state: OwnerSpec, rob: lookup_rob_i, slice: lookup_slice};
+        itlb_claim[i] = !lookup_l1_match_i;
       end
       if (match[i] && !lookup_fetch &&
           ((dtlb.state == OwnerNone) ||
            ((dtlb.state == OwnerSpec) && lookup_before_dtlb[i]))) begin
-        dtlb = '{state: OwnerSpec, rob: lookup_rob_i, slice: lookup_slice};
+        dtlb_claim[i] = !lookup_l1_match_i;
       end
 
       if (squash_valid_i && itlb.state == OwnerSpec && rob_squashed(
@@ -420,6 +430,8 @@ module gdt_shadow_buffer
         )) begin
         dtlb.state = OwnerNone;
       end
+      if (itlb_claim[i]) itlb = claim_owner;
+      if (dtlb_claim[i]) dtlb = claim_owner;
 
       slice_done_d[i] = slice_done_q[i] || (slice_head[i] && prm_load);
       fill_valid_d[i] = fill_valid_q[i] & ~fill_clean[i] &
@@ -541,26 +553,6 @@ module gdt_shadow_buffer
     end
   end
 
-  // Slice of each entry's slice record, latched when the record is pushed.
-  // The record goes to the slice of the page of the owner whose retirement
-  // pushes it. Of two owners that retire together the older one pushes, and
-  // the DTLB owner when both hold one ROB index. A new translation brings the
-  // page of its miss, which both of its owners share.
-  slice_id_t record_slice_next[Entries];
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      record_slice_next[i] = !held_push[i]    ? ins_i.slice :
-                             slice_by_itlb[i] ? itlb_owner_q[i].slice : dtlb_owner_q[i].slice;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < Entries; i++) begin
-      if (slice_push[i]) record_slice_q[i] <= record_slice_next[i];
-    end
-  end
-
   gdt_shadow_promote #(
     .Entries(Entries),
     .CoreId (CoreId)
@@ -588,8 +580,7 @@ module gdt_shadow_buffer
     .entry_i         (entry_q),
     .epoch_i         (epoch_q),
     .from_walk_i     (from_walk_q),
-    .slice_i         (slice_q),
-    .record_slice_i  (record_slice_q),
+    .slice_i         (source_slice_q),
     .set_i           (set_q),
     .way_i           (way_q),
     .fill_valid_i    (fill_valid_q),
@@ -617,8 +608,8 @@ module gdt_shadow_buffer
       slice_done_q <= '0;
       fill_valid_q <= '0;
       for (int i = 0; i < Entries; i++) begin
-        itlb_owner_q[i] <= '{state: OwnerNone, rob: '0, slice: '0};
-        dtlb_owner_q[i] <= '{state: OwnerNone, rob: '0, slice: '0};
+        itlb_owner_q[i] <= '{state: OwnerNone, rob: '0};
+        dtlb_owner_q[i] <= '{state: OwnerNone, rob: '0};
       end
     end else begin
       valid_q      <= valid_d;
@@ -639,7 +630,7 @@ module gdt_shadow_buffer
       if (ins_here[i]) begin
         entry_q[i]      <= ins_i.entry;
         from_walk_q[i]  <= ins_i.from_walk;
-        slice_q[i]      <= ins_i.slice;
+        source_slice_q[i]     <= ins_i.slice;
         set_q[i]        <= ins_i.set;
         way_q[i]        <= ins_i.way;
         fill_entry_q[i] <= ins_i.fills.entry;
@@ -741,26 +732,6 @@ module gdt_shadow_buffer
   a_push_by_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_wrong == '0);
 
-  // Exactly one retired owner means it sent the record, so its page decides.
-  logic [Entries-1:0] record_slice_wrong;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      logic itlb_done;
-      logic dtlb_done;
-      itlb_done             = owner_retired(itlb_owner_q[i].state);
-      dtlb_done             = owner_retired(dtlb_owner_q[i].state);
-      record_slice_wrong[i] = slice_head[i] && prm_load &&
-                              ((itlb_done && !dtlb_done &&
-                                (record_slice_q[i] != itlb_owner_q[i].slice)) ||
-                               (dtlb_done && !itlb_done &&
-                                (record_slice_q[i] != dtlb_owner_q[i].slice)));
-    end
-  end
-
-  a_record_slice_of_retired_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_slice_wrong == '0);
-
   a_victim_after_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) youngest == youngest_now);
 
@@ -781,6 +752,66 @@ module gdt_shadow_buffer
   a_claim_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_valid_i |-> claim_order_wrong == '0);
+
+  // An owner that turns speculative in a held entry was claimed by this
+  // cycle's lookup.
+  logic [Entries-1:0] owner_claimed;
+  logic [Entries-1:0] other_source;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      owner_claimed[i] = valid_q[i] && !ins_here[i] &&
+                         (((itlb_owner_d[i].state == OwnerSpec) &&
+                           !((itlb_owner_q[i].state == OwnerSpec) &&
+                             (itlb_owner_q[i].rob == itlb_owner_d[i].rob))) ||
+                          ((dtlb_owner_d[i].state == OwnerSpec) &&
+                           !((dtlb_owner_q[i].state == OwnerSpec) &&
+                             (dtlb_owner_q[i].rob == dtlb_owner_d[i].rob))));
+      other_source[i]  = valid_q[i] && (source_slice_q[i] != lookup_slice_i);
+    end
+  end
+
+  // The record of the last load goes to the entry's source slice, as a touch
+  // of its set and way for an L2 hit and as a fill for a walk.
+  logic      record_loaded_q;
+  slice_id_t record_slice_q;
+  logic      record_walk_q;
+  set_idx_t  record_set_q;
+  way_t      record_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_loaded_q <= 1'b0;
+    end else begin
+      record_loaded_q <= prm_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Entries; i++) begin
+      if (slice_head[i] && prm_load) begin
+        record_slice_q <= source_slice_q[i];
+        record_walk_q  <= from_walk_q[i];
+        record_set_q   <= set_q[i];
+        record_way_q   <= way_q[i];
+      end
+    end
+  end
+
+  a_no_claim_on_l1_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_l1_match_i |-> owner_claimed == '0);
+  a_claim_by_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    owner_claimed != '0 |-> lookup_valid_i && !lookup_l1_match_i);
+  a_no_hit_of_other_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (usable & other_source) == '0 && (owner_claimed & other_source) == '0);
+  a_record_to_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    record_loaded_q |-> prm_o.slice == record_slice_q &&
+    prm_o.kind == (record_walk_q ? PromoFill : PromoTouch) &&
+    (record_walk_q || (prm_o.set == record_set_q && prm_o.way == record_way_q)));
 `endif
 
 endmodule

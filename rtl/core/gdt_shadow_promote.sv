@@ -33,15 +33,14 @@ module gdt_shadow_promote
   output logic [WalkFills-1:0]              fill_sent_o,
 
   // entries
-  input tlb_entry_t                                entry_i       [Entries],
-  input epoch_t                                    epoch_i       [Entries],
+  input tlb_entry_t                                entry_i     [Entries],
+  input epoch_t                                    epoch_i     [Entries],
   input logic       [  Entries-1:0]                from_walk_i,
-  input slice_id_t                                 slice_i       [Entries],
-  input slice_id_t                                 record_slice_i[Entries],
-  input set_idx_t                                  set_i         [Entries],
-  input way_t                                      way_i         [Entries],
+  input slice_id_t                                 slice_i     [Entries],
+  input set_idx_t                                  set_i       [Entries],
+  input way_t                                      way_i       [Entries],
   input logic       [  Entries-1:0][WalkFills-1:0] fill_valid_i,
-  input wc_entry_t  [WalkFills-1:0]                fill_entry_i  [Entries],
+  input wc_entry_t  [WalkFills-1:0]                fill_entry_i[Entries],
 
   // leaf scope of this cycle
   input logic   [Entries-1:0]                inv_hit_i,
@@ -153,10 +152,9 @@ module gdt_shadow_promote
 
   // Slice record register. A record already in it keeps the epoch it was
   // loaded with when a fence is applied, so a slice that has applied the
-  // fence drops it as stale. A record for a slice other than the one the
-  // entry was found in goes as a fill, because its set and way name a place
-  // in the slice where it was found. A fill that finds its entry already in
-  // the slice touches it there.
+  // fence drops it as stale. Every owner's page selects the entry's source
+  // slice, so the record always goes there: a fill for a walk result and a
+  // touch of the set and way for an L2 hit.
   logic   prm_valid_q;
   promo_t prm_q;
   promo_t prm_next;
@@ -167,10 +165,9 @@ module gdt_shadow_promote
     slice_head_clean = 1'b0;
     for (int i = 0; i < Entries; i++) begin
       if (slice_head_o[i]) begin
-        prm_next.slice   = record_slice_i[i];
+        prm_next.slice   = slice_i[i];
         prm_next.core    = core_id_t'(CoreId);
-        prm_next.kind    = (from_walk_i[i] || (record_slice_i[i] != slice_i[i])) ?
-                           PromoFill : PromoTouch;
+        prm_next.kind    = from_walk_i[i] ? PromoFill : PromoTouch;
         prm_next.entry   = entry_i[i];
         prm_next.set     = set_i[i];
         prm_next.way     = way_i[i];

@@ -447,7 +447,7 @@ package gdt_pkg;
     logic       dtlb_owner_valid;
     rob_idx_t   dtlb_owner;
     logic       from_walk;   // else an L2 hit at (slice, set, way)
-    slice_id_t  slice;       // slice of the looked-up 4 KiB VPN, which is the owner's page
+    slice_id_t  slice;       // source slice, where the miss's 4 KiB VPN looked up
     set_idx_t   set;
     way_t       way;
     epoch_t     epoch;

@@ -39,6 +39,7 @@ module tb_l1_shadow;
   logic        lk_mxr;
   logic        lk_gmxr;
   rob_idx_t    lk_rob;
+  slice_id_t   lk_slice;
   rob_idx_t    retire_ptr;
   logic        squash_valid;
   rob_idx_t    squash_idx;
@@ -51,6 +52,8 @@ module tb_l1_shadow;
   logic        prm_ready;
   logic        wc_ready;
 
+  logic        itlb_match;
+  logic        dtlb_match;
   logic        itlb_hit;
   logic        itlb_perm_ok;
   tlb_entry_t  itlb_entry;
@@ -86,6 +89,7 @@ module tb_l1_shadow;
     .lookup_sum_i   (lk_sum),
     .lookup_mxr_i   (lk_mxr),
     .lookup_gmxr_i  (lk_gmxr),
+    .match_o        (itlb_match),
     .hit_o          (itlb_hit),
     .hit_perm_ok_o  (itlb_perm_ok),
     .hit_entry_o    (itlb_entry),
@@ -109,6 +113,7 @@ module tb_l1_shadow;
     .lookup_sum_i   (lk_sum),
     .lookup_mxr_i   (lk_mxr),
     .lookup_gmxr_i  (lk_gmxr),
+    .match_o        (dtlb_match),
     .hit_o          (dtlb_hit),
     .hit_perm_ok_o  (dtlb_perm_ok),
     .hit_entry_o    (dtlb_entry),
@@ -134,6 +139,8 @@ module tb_l1_shadow;
     .lookup_mxr_i    (lk_mxr),
     .lookup_gmxr_i   (lk_gmxr),
     .lookup_rob_i    (lk_rob),
+    .lookup_slice_i   (lk_slice),
+    .lookup_l1_match_i(itlb_match || dtlb_match),
     .hit_o           (shadow_hit),
     .hit_perm_ok_o   (shadow_perm_ok),
     .hit_entry_o     (shadow_entry),
@@ -181,11 +188,9 @@ module tb_l1_shadow;
   epoch_t     m_sep     [ShadowEntries];
   int         m_own     [2][ShadowEntries];
   rob_idx_t   m_own_rob [2][ShadowEntries];
-  slice_id_t  m_own_slice [2][ShadowEntries];  // slice of the owner's own page
-  slice_id_t  m_srec    [ShadowEntries];       // slice of the slice record
   bit         m_sdone   [ShadowEntries];
   bit         m_swalk   [ShadowEntries];
-  slice_id_t  m_sslice  [ShadowEntries];
+  slice_id_t  m_sslice  [ShadowEntries];       // source slice
   set_idx_t   m_sset    [ShadowEntries];
   way_t       m_sway    [ShadowEntries];
   int         m_q_l1    [2][$];
@@ -217,8 +222,9 @@ module tb_l1_shadow;
   int n_same_slot;
   int n_fill_sent;
   int n_fill_clean;
-  int n_moved;
   int n_touch;
+  int n_turned;
+  int n_gated;
 
   function automatic bit owner_retired(int state);
     return (state == OwnerRetired) || (state == OwnerDone);
@@ -312,6 +318,7 @@ module tb_l1_shadow;
     wc_fill_t   fill_next;
     bit         fclean   [ShadowEntries][WalkFills];
     int         hit_slot [3];
+    bit         own_l1_hit;
     // insert decision
     int         ins_own    [2];
     bit         ins_ok;
@@ -347,10 +354,22 @@ module tb_l1_shadow;
         end
       end
     end
+    // The L1 of the access tells in T+1 whether any entry was usable.
+    if (itlb_match !== next_hit[UnitItlb])
+      fail($sformatf("ITLB match %b, model %b", itlb_match, next_hit[UnitItlb]));
+    if (dtlb_match !== next_hit[UnitDtlb])
+      fail($sformatf("DTLB match %b, model %b", dtlb_match, next_hit[UnitDtlb]));
+    own_l1_hit = next_hit[fetch ? UnitItlb : UnitDtlb];
+
+    // A shadow entry matches only a lookup whose own page selects its source
+    // slice.
     for (int i = 0; i < ShadowEntries; i++) begin
+      bit same_page;
       sinv[i]   = m_sv[i] && inv_valid && scope_match(inv_scope, m_se[i]);
-      smatch[i] = lk_valid && m_sv[i] && entry_match(m_se[i], lk_vpn, lk_ctx, lk_shared) &&
+      same_page = lk_valid && m_sv[i] && entry_match(m_se[i], lk_vpn, lk_ctx, lk_shared) &&
                   ref_usable(m_se[i], lk_access, lk_gmxr);
+      smatch[i] = same_page && (m_sslice[i] == lk_slice);
+      n_turned += same_page && !smatch[i];
       if (smatch[i] && !sinv[i] && !next_hit[UnitShadow]) begin
         next_hit[UnitShadow]   = 1'b1;
         hit_slot[UnitShadow]   = i;
@@ -437,13 +456,12 @@ module tb_l1_shadow;
     end
     prm_load = (head_slice >= 0) && !sinv[head_slice] && (!m_prm_valid || prm_ready);
     prm_next = '0;
-    // A record goes to the slice of the page of the owner that sent it, and
-    // is a touch only for an L2 hit found in that slice.
+    // A record goes to the source slice, as a fill for a walk and as a touch
+    // for an L2 hit.
     if (head_slice >= 0) begin
-      prm_next.slice = m_srec[head_slice];
+      prm_next.slice = m_sslice[head_slice];
       prm_next.core  = core_id_t'(CoreId);
-      prm_next.kind  = (m_swalk[head_slice] || m_srec[head_slice] != m_sslice[head_slice]) ?
-                       PromoFill : PromoTouch;
+      prm_next.kind  = m_swalk[head_slice] ? PromoFill : PromoTouch;
       prm_next.entry = m_se[head_slice];
       prm_next.set   = m_sset[head_slice];
       prm_next.way   = m_sway[head_slice];
@@ -468,12 +486,15 @@ module tb_l1_shadow;
         for (int o = 0; o < 2; o++) begin
           if (m_own[o][i] == OwnerSpec && rob_retired(m_own_rob[o][i], ptr))
             m_own[o][i] = OwnerRetired;
+          // an access whose own L1 hits takes no owner
           if (smatch[i] && (fetch == (o == 0)) &&
               (m_own[o][i] == OwnerNone ||
                (m_own[o][i] == OwnerSpec && rob_older(lk_rob, m_own_rob[o][i], ptr)))) begin
-            m_own[o][i]       = OwnerSpec;
-            m_own_rob[o][i]   = lk_rob;
-            m_own_slice[o][i] = slice_hash(lk_vpn);
+            n_gated += own_l1_hit;
+            if (!own_l1_hit) begin
+              m_own[o][i]     = OwnerSpec;
+              m_own_rob[o][i] = lk_rob;
+            end
           end
           if (squash_valid && m_own[o][i] == OwnerSpec &&
               rob_squashed(m_own_rob[o][i], squash_idx, ptr))
@@ -509,8 +530,6 @@ module tb_l1_shadow;
       m_own[1][ins_slot]     = ins_own[1];
       m_own_rob[0][ins_slot] = ins.itlb_owner;
       m_own_rob[1][ins_slot] = ins.dtlb_owner;
-      m_own_slice[0][ins_slot] = ins.slice;
-      m_own_slice[1][ins_slot] = ins.slice;
       m_sdone[ins_slot]      = 1'b0;
       m_swalk[ins_slot]      = ins.from_walk;
       m_sslice[ins_slot]     = ins.slice;
@@ -559,17 +578,13 @@ module tb_l1_shadow;
         if (!m_sdone[i] && !was_slice &&
             (owner_retired(m_own[0][i]) || owner_retired(m_own[1][i]))) begin
           int age;
-          int sender;
-          // the older owner sends the record, the DTLB owner on one index
-          age    = 1000;
-          sender = -1;
+          // the record takes the place of the older retired owner
+          age = 1000;
           for (int o = 1; o >= 0; o--) begin
             if (owner_retired(m_own[o][i]) && rob_age(m_own_rob[o][i], m_prev_ptr) < age) begin
-              age    = rob_age(m_own_rob[o][i], m_prev_ptr);
-              sender = o;
+              age = rob_age(m_own_rob[o][i], m_prev_ptr);
             end
           end
-          m_srec[i] = m_own_slice[sender][i];
           pushes[2].push_back('{slot: i, age: age});
           if (any_fill(i)) pushes[3].push_back('{slot: i, age: age});
         end
@@ -586,7 +601,6 @@ module tb_l1_shadow;
 
     // slice record register
     if (prm_load) begin
-      n_moved    += !m_swalk[head_slice] && prm_next.kind == PromoFill;
       n_touch    += prm_next.kind == PromoTouch;
       m_prm_valid = 1'b1;
       m_prm       = prm_next;
@@ -723,13 +737,9 @@ module tb_l1_shadow;
           fail($sformatf("shadow DTLB owner[%0d] %0d/%0d, model %0d/%0d", i,
                          u_shadow.dtlb_owner_q[i].state, u_shadow.dtlb_owner_q[i].rob,
                          m_own[1][i], m_own_rob[1][i]));
-        for (int o = 0; o < 2; o++) begin
-          slice_id_t got;
-          got = (o == 0) ? u_shadow.itlb_owner_q[i].slice : u_shadow.dtlb_owner_q[i].slice;
-          if (m_own[o][i] != OwnerNone && got !== m_own_slice[o][i])
-            fail($sformatf("shadow %s owner[%0d] slice %0d, model %0d", o ? "DTLB" : "ITLB", i,
-                           got, m_own_slice[o][i]));
-        end
+        if (u_shadow.source_slice_q[i] !== m_sslice[i])
+          fail($sformatf("shadow source slice[%0d] %0d, model %0d", i,
+                         u_shadow.source_slice_q[i], m_sslice[i]));
       end
     end
   endfunction
@@ -749,6 +759,7 @@ module tb_l1_shadow;
     lk_mxr       = 1'b0;
     lk_gmxr      = 1'b0;
     lk_rob       = '0;
+    lk_slice     = '0;
     squash_valid = 1'b0;
     squash_idx   = '0;
     ins_valid    = 1'b0;
@@ -888,6 +899,7 @@ module tb_l1_shadow;
     lk_ctx    = ctx;
     lk_access = access;
     lk_rob    = rob;
+    lk_slice  = slice_hash(vpn);
   endfunction
 
   function automatic tlb_ctx_t make_ctx(asid_t asid, logic virt, vmid_t vmid);
@@ -989,8 +1001,9 @@ module tb_l1_shadow;
     n_same_slot = 0;
     n_fill_sent = 0;
     n_fill_clean = 0;
-    n_moved      = 0;
     n_touch      = 0;
+    n_turned     = 0;
+    n_gated      = 0;
     retire_ptr = rob_idx_t'($urandom);
     head       = retire_ptr;
     idle_inputs();
@@ -1019,6 +1032,8 @@ module tb_l1_shadow;
       "fills":     test_fills();
       "rv2":       test_rv2();
       "rv2_tie":   test_rv2_tie();
+      "l1_gate":   test_l1_gate();
+      "source_slice": test_source_slice();
       default:     $fatal(1, "unknown test %s", test);
     endcase
     repeat (4) step();

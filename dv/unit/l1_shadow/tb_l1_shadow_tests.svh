@@ -522,11 +522,13 @@ task automatic test_random();
            n_victim, n_refused, n_rr);
   $display("random: %0d writes to a slot matched in the same cycle", n_same_slot);
   $display("random: %0d walk-cache fills sent, %0d dropped by a fence", n_fill_sent, n_fill_clean);
-  $display("random: %0d slice touches, %0d L2 hits sent as fills to another slice",
-           n_touch, n_moved);
+  $display("random: %0d slice touches, %0d lookups turned away by the source slice",
+           n_touch, n_turned);
+  $display("random: %0d claims refused because the access hit its own L1", n_gated);
   expect_true(hits > Cycles / 20 && promotions > Cycles / 50, "random traffic too thin");
   expect_true(n_fill_sent > Cycles / 50 && n_fill_clean > 0, "walk-cache fills too thin");
-  expect_true(n_touch > 0 && n_moved > 0, "no slice touch or no L2 hit moved to another slice");
+  expect_true(n_touch > 0 && n_turned > 0 && n_gated > 0,
+              "no slice touch, no lookup turned away or no claim refused for an L1 hit");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -691,21 +693,22 @@ task automatic test_fills();
 endtask
 
 // ---------------------------------------------------------------------------
-// RV-2: an older access hits a younger owner's 2 MiB or 1 GiB entry at
-// another page and the younger one is squashed. The slice record must go to
-// the slice of the older access's own page, as a touch only when the entry
-// is an L2 hit found in that slice, and as a fill otherwise.
+// RV-2: an older access looks up another page of a younger owner's 2 MiB or
+// 1 GiB entry and the younger one is squashed. Where the older page selects
+// another slice than the entry's source slice, the older access misses the
+// entry, so the squash drops it and no record is sent. Where it selects the
+// source slice, the older access hits and claims the entry, and the record
+// goes to the source slice: a touch at the set and way of an L2 hit, or a
+// fill for a walk.
 function automatic vpn_t page_inside(vpn_t base, level_e level);
   return base | (vpn_t'({$urandom, $urandom}) & ~level_mask(level));
 endfunction
 
-// Waits for the next slice record and checks its slice and kind, computed
-// from the page of the owner that retired.
-task automatic expect_record(vpn_t owner_page, slice_id_t found, bit from_walk,
-                             tlb_entry_t entry, set_idx_t set, way_t way, string what);
+// Waits for the next slice record and checks it against the entry's source.
+task automatic expect_record(slice_id_t source, bit from_walk, tlb_entry_t entry, set_idx_t set,
+                             way_t way, string what);
   bit          seen;
   promo_t      record;
-  slice_id_t   want_slice;
   promo_kind_e want_kind;
   seen = 1'b0;
   for (int c = 0; c < 8 && !seen; c++) begin
@@ -715,13 +718,12 @@ task automatic expect_record(vpn_t owner_page, slice_id_t found, bit from_walk,
       record = prm;
     end
   end
-  want_slice = slice_hash(owner_page);
-  want_kind  = (from_walk || want_slice != found) ? PromoFill : PromoTouch;
+  want_kind = from_walk ? PromoFill : PromoTouch;
   if (!seen) begin
     fail($sformatf("%s: no slice record", what));
   end else begin
-    if (record.slice !== want_slice)
-      fail($sformatf("%s: record for slice %0d, expected %0d", what, record.slice, want_slice));
+    if (record.slice !== source)
+      fail($sformatf("%s: record for slice %0d, expected %0d", what, record.slice, source));
     if (record.kind !== want_kind)
       fail($sformatf("%s: record kind %s, expected %s", what, record.kind.name(),
                      want_kind.name()));
@@ -729,6 +731,14 @@ task automatic expect_record(vpn_t owner_page, slice_id_t found, bit from_walk,
     if (want_kind == PromoTouch && (record.set !== set || record.way !== way))
       fail($sformatf("%s: touch at set %0d way %0d, expected %0d %0d", what, record.set,
                      record.way, set, way));
+  end
+endtask
+
+// Sends nothing to the slices for a few cycles
+task automatic expect_no_record(int cycles, string what);
+  for (int c = 0; c < cycles; c++) begin
+    step();
+    if (prm_valid) fail($sformatf("%s: slice record sent", what));
   end
 endtask
 
@@ -750,7 +760,7 @@ task automatic test_rv2();
           tlb_entry_t page;
           rob_idx_t   older;
           rob_idx_t   younger;
-          slice_id_t  found;
+          slice_id_t  source;
           set_idx_t   set;
           way_t       way;
           string      what;
@@ -773,29 +783,35 @@ task automatic test_rv2();
           ins.from_walk = from_walk;
           ins.slice     = slice_hash(young_page);
           if (from_walk) ins.fills = random_fills(page);
-          found = ins.slice;
-          set   = ins.set;
-          way   = ins.way;
+          source = ins.slice;
+          set    = ins.set;
+          way    = ins.way;
           step();
 
-          // the older access claims it at T+1, the squash comes then or a cycle later
+          // the older access looks up at T+1, the squash comes then or a cycle later
           drive_lookup(old_page, ctx, unit == UnitItlb ? AccFetch : AccLoad, older);
           if (cases % 2 == 0) begin
             squash_valid = 1'b1;
             squash_idx   = retire_ptr + 5;
           end
           step();
+          expect_true(shadow_hit == same_slice, {what, ": shadow hit against the source slice"});
           if (cases % 2 == 1) begin
             squash_valid = 1'b1;
             squash_idx   = retire_ptr + 5;
           end
           step();
           head = retire_ptr + 6;
-          expect_true(count_valid(UnitShadow) == 1, {what, ": entry lost to the squash"});
 
           retire_to(older + 1'b1);
-          expect_record(old_page, found, from_walk, page, set, way, what);
-          touches += !from_walk && same_slice;
+          if (same_slice) begin
+            expect_true(count_valid(UnitShadow) == 1, {what, ": entry lost to the squash"});
+            expect_record(source, from_walk, page, set, way, what);
+            touches += !from_walk;
+          end else begin
+            expect_true(count_valid(UnitShadow) == 0, {what, ": entry of the squashed owner kept"});
+            expect_no_record(8, what);
+          end
           repeat (6) step();
           expect_true(count_valid(UnitShadow) == 0, {what, ": entry not freed"});
           expect_true(!prm_valid, {what, ": second slice record"});
@@ -807,8 +823,17 @@ task automatic test_rv2();
   $display("rv2: %0d cases, %0d of them touches", cases, touches);
 endtask
 
-// Both owners at different pages retire in one cycle. The older one sends
-// the slice record, and the DTLB owner when both have one ROB index.
+// Both owners at different pages of the source slice retire in one cycle,
+// in either order and on one ROB index. One record goes to the source slice.
+function automatic bit find_itlb_owner(rob_idx_t rob);
+  foreach (u_shadow.valid_q[i]) begin
+    if (u_shadow.valid_q[i] && u_shadow.itlb_owner_q[i].state == OwnerSpec &&
+        u_shadow.itlb_owner_q[i].rob == rob)
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 task automatic test_rv2_tie();
   tlb_ctx_t ctx;
   ctx = make_ctx(1, 1'b0, '0);
@@ -819,7 +844,7 @@ task automatic test_rv2_tie();
     tlb_entry_t page;
     rob_idx_t   fetch_rob;
     rob_idx_t   data_rob;
-    slice_id_t  found;
+    slice_id_t  source;
     set_idx_t   set;
     way_t       way;
     bit         from_walk;
@@ -827,7 +852,7 @@ task automatic test_rv2_tie();
     base       = vpn_t'({$urandom, $urandom}) & level_mask(Level1G);
     data_page  = page_inside(base, Level2M);
     do fetch_page = page_inside(base, Level2M);
-    while (slice_hash(fetch_page) == slice_hash(data_page));
+    while (fetch_page == data_page || slice_hash(fetch_page) != slice_hash(data_page));
     from_walk  = variant >= 3;
     fetch_rob  = retire_ptr + ((variant % 3 == 0) ? 2 : (variant % 3 == 1) ? 4 : 3);
     data_rob   = retire_ptr + ((variant % 3 == 0) ? 4 : (variant % 3 == 1) ? 2 : 3);
@@ -839,17 +864,164 @@ task automatic test_rv2_tie();
     drive_insert(page, 1'b0, '0, 1'b1, data_rob);
     ins.from_walk = from_walk;
     ins.slice     = slice_hash(data_page);
-    found         = ins.slice;
+    source        = ins.slice;
     set           = ins.set;
     way           = ins.way;
     step();
     drive_lookup(fetch_page, ctx, AccFetch, fetch_rob);
     step();
     step();
+    expect_true(find_itlb_owner(fetch_rob), {what, ": fetch did not claim"});
     retire_to(retire_ptr + 5);
-    expect_record((rob_age(fetch_rob, retire_ptr - 5) < rob_age(data_rob, retire_ptr - 5)) ?
-                  fetch_page : data_page, found, from_walk, page, set, way, what);
+    expect_record(source, from_walk, page, set, way, what);
     repeat (6) step();
-    expect_true(count_valid(UnitShadow) == 0, {what, ": entry not freed"});
+    expect_true(!prm_valid && count_valid(UnitShadow) == 0, {what, ": entry not freed"});
   end
+endtask
+
+// ---------------------------------------------------------------------------
+// RV-7: an access whose own L1 hits never claims a shadow entry. An older
+// access hits its own L1 and also matches an entry of a younger owner, and
+// the younger one is squashed. The entry is dropped and nothing is promoted.
+// Without the L1 entry the same older access claims the entry, which then
+// stays and is promoted when it retires.
+task automatic test_l1_gate();
+  tlb_ctx_t ctx;
+  ctx = make_ctx(1, 1'b0, '0);
+  for (int variant = 0; variant < 8; variant++) begin
+    int         unit;
+    bit         in_l1;
+    bit         same_kind;
+    bit         from_walk;
+    vpn_t       vpn;
+    tlb_entry_t page;
+    rob_idx_t   older;
+    rob_idx_t   younger;
+    set_idx_t   set;
+    way_t       way;
+    int         l1_before [2];
+    string      what;
+    unit      = variant[0] ? UnitDtlb : UnitItlb;
+    in_l1     = variant[1];
+    same_kind = variant[2];
+    from_walk = variant[0] ^ variant[2];
+    vpn       = pool[variant % 4] ^ vpn_t'(variant << 20);
+    page      = make_entry(vpn, Level4K, 1, 1'b0, 1'b0, '0);
+    what      = $sformatf("%s lookup, %s, younger %s owner",
+                          unit == UnitItlb ? "fetch" : "load",
+                          in_l1 ? "own L1 hit" : "own L1 miss",
+                          same_kind ? "same-L1" : "other-L1");
+    if (in_l1) promote(unit, page);
+    l1_before[0] = count_valid(UnitItlb);
+    l1_before[1] = count_valid(UnitDtlb);
+
+    // A younger access made the entry, owned in the lookup's L1 or in the
+    // other one.
+    older   = retire_ptr + 2;
+    younger = retire_ptr + 9;
+    head    = retire_ptr + 12;
+    drive_insert(page, (unit == UnitItlb) == same_kind, younger,
+                 (unit == UnitDtlb) == same_kind, younger);
+    ins.from_walk = from_walk;
+    set           = ins.set;
+    way           = ins.way;
+    step();
+
+    drive_lookup(vpn, ctx, unit == UnitItlb ? AccFetch : AccLoad, older);
+    step();
+    expect_true(shadow_hit, {what, ": no shadow hit"});
+    expect_true(((unit == UnitItlb) ? itlb_hit : dtlb_hit) == in_l1, {what, ": L1 hit"});
+    for (int i = 0; i < ShadowEntries; i++) begin
+      if (u_shadow.valid_q[i]) begin
+        logic claimed;
+        claimed = (unit == UnitItlb) ?
+                  (u_shadow.itlb_owner_q[i].state == OwnerSpec &&
+                   u_shadow.itlb_owner_q[i].rob == older) :
+                  (u_shadow.dtlb_owner_q[i].state == OwnerSpec &&
+                   u_shadow.dtlb_owner_q[i].rob == older);
+        expect_true(claimed == !in_l1, {what, ": claim"});
+      end
+    end
+
+    squash_valid = 1'b1;
+    squash_idx   = retire_ptr + 5;
+    step();
+    head = retire_ptr + 6;
+    expect_true(count_valid(UnitShadow) == !in_l1, {what, ": entry after the squash"});
+    retire_to(older + 1'b1);
+    if (in_l1) begin
+      expect_no_record(8, what);
+      expect_true(count_valid(UnitItlb) == l1_before[0] && count_valid(UnitDtlb) == l1_before[1],
+                  {what, ": L1 promotion"});
+    end else begin
+      expect_record(slice_hash(vpn), from_walk, page, set, way, what);
+    end
+    repeat (6) step();
+    expect_true(count_valid(UnitShadow) == 0 && !prm_valid, {what, ": entry not freed"});
+  end
+  $display("l1_gate: %0d claims refused because the access hit its own L1", n_gated);
+  expect_true(n_gated == 4, "claims refused for an L1 hit, expected 4");
+endtask
+
+// ---------------------------------------------------------------------------
+// Source slice: an entry matches only lookups whose own 4 KiB page selects
+// the slice of its first lookup. Pages of a 2 MiB and a 1 GiB entry are
+// looked up from every slice, each with a younger and an older ROB index.
+task automatic test_source_slice();
+  tlb_ctx_t ctx;
+  int       hits;
+  int       misses;
+  ctx    = make_ctx(1, 1'b0, '0);
+  hits   = 0;
+  misses = 0;
+  for (int size = 0; size < 2; size++) begin
+    level_e     level;
+    vpn_t       base;
+    vpn_t       first;
+    tlb_entry_t page;
+    rob_idx_t   owner;
+    slice_id_t  source;
+    level = size ? Level1G : Level2M;
+    base  = vpn_t'({$urandom, $urandom}) & level_mask(Level1G);
+    first = page_inside(base, level);
+    page  = make_entry(first, level, 1, 1'b0, 1'b0, '0);
+    owner = retire_ptr + 20;
+    head  = retire_ptr + 30;
+    drive_insert(page, 1'b1, owner, 1'b1, owner);
+    ins.slice = slice_hash(first);
+    source    = ins.slice;
+    step();
+    for (int k = 0; k < 16; k++) begin
+      vpn_t     vpn;
+      rob_idx_t rob;
+      bit       want;
+      string    what;
+      do vpn = page_inside(base, level); while (slice_hash(vpn) != slice_id_t'(k % 4));
+      rob  = (k < 8) ? retire_ptr + 25 : retire_ptr + rob_idx_t'(1 + k);
+      want = slice_hash(vpn) == source;
+      what = $sformatf("%s entry from slice %0d, lookup from slice %0d, %s",
+                       size ? "1 GiB" : "2 MiB", source, slice_hash(vpn),
+                       (k < 8) ? "younger" : "older");
+      drive_lookup(vpn, ctx, (k % 2) ? AccLoad : AccFetch, rob);
+      step();
+      expect_true(shadow_hit == want, {what, ": shadow hit"});
+      expect_true(!want || shadow_entry == page, {what, ": shadow entry"});
+      hits   += shadow_hit;
+      misses += !shadow_hit;
+    end
+
+    // the older lookups of the source slice own the entry, the others do not
+    squash_valid = 1'b1;
+    squash_idx   = retire_ptr + 12;
+    step();
+    head = retire_ptr + 13;
+    expect_true(count_valid(UnitShadow) == 1, "entry claimed from the source slice dropped");
+    squash_valid = 1'b1;
+    squash_idx   = retire_ptr - 1'b1;
+    step();
+    head = retire_ptr;
+    expect_true(count_valid(UnitShadow) == 0, "entry kept after every owner was squashed");
+  end
+  $display("source_slice: %0d hits, %0d lookups turned away", hits, misses);
+  expect_true(hits == 8 && misses == 24, "hits and misses by slice");
 endtask
