@@ -42,6 +42,7 @@ module tb_core_tlb;
   bit    fence_wanted;
   int    squash_at      = -1;   // directed: squash a lookup this many cycles after T
   bit    squash_turns   = 0;    // directed: squash the head as a fence or an A/D turn starts
+  bit    superpages     = 0;    // every page is a 2 MiB page
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -465,6 +466,8 @@ module tb_core_tlb;
     int         due;
     miss_id_t   miss;
     core_id_t   core;
+    vpn_t       vpn;
+    slice_id_t  slice;
     bit         hit;
     tlb_entry_t entry;
     epoch_t     epoch;
@@ -474,6 +477,82 @@ module tb_core_tlb;
   bit         in_l2 [NumPages];
   epoch_t     epoch_q;
   int         l2_answer_due;
+
+  // ---------------------------------------------------------------------------
+  // Source slices. Every slice hit and every walk result this core takes can
+  // become a shadow entry, whose source slice is the slice that the missing
+  // page selects. A shadow hit must come from a source of the request's own
+  // slice, and a slice record goes to its source slice: a touch at the set
+  // and way of an L2 hit, a fill for a walk. Some request of that slice and
+  // translation must have retired by then.
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    tlb_entry_t entry;
+    vpn_t       vpn;
+    slice_id_t  slice;
+    bit         walk;
+    set_idx_t   set;
+    way_t       way;
+  } source_t;
+
+  source_t sources [$];
+  bit      retired_slices [NumPages][4];
+  int      records_checked;
+  int      shadow_hits_checked;
+  int      shadow_hits_other_page;
+
+  function automatic bit source_covers(source_t src, vpn_t vpn);
+    return ((src.entry.vpn ^ vpn) & tb_level_mask(src.entry.level)) == '0;
+  endfunction
+
+  task automatic check_shadow_hit(int id);
+    vpn_t      vpn;
+    slice_id_t slice;
+    bit        found;
+    bit        same_page;
+    vpn   = requests[id].req.va[PageOffWidth+:VpnWidth];
+    slice = slice_hash(vpn);
+    found = 1'b0;
+    same_page = 1'b0;
+    foreach (sources[k]) begin
+      if (sources[k].slice == slice && source_covers(sources[k], vpn)) begin
+        found = 1'b1;
+        same_page |= sources[k].vpn == vpn;
+      end
+    end
+    shadow_hits_checked++;
+    shadow_hits_other_page += found && !same_page;
+    if (!found) begin
+      $error("cycle %0d: shadow hit for request %0d (va %h, slice %0d), which no lookup of its slice brought",
+             cycle, id, requests[id].req.va, slice);
+      errors++;
+    end
+  endtask
+
+  task automatic check_record();
+    bit found;
+    int p;
+    found = 1'b0;
+    foreach (sources[k]) begin
+      if (sources[k].entry == prm.entry && sources[k].slice == prm.slice &&
+          sources[k].walk == (prm.kind == PromoFill) &&
+          (sources[k].walk || (sources[k].set == prm.set && sources[k].way == prm.way))) begin
+        found = 1'b1;
+      end
+    end
+    records_checked++;
+    if (!found) begin
+      $error("cycle %0d: %s record of %h to slice %0d (set %0d way %0d) from no source of that slice",
+             cycle, prm.kind.name(), prm.entry.vpn, prm.slice, prm.set, prm.way);
+      errors++;
+    end
+    p = find_page(prm.entry.vpn);
+    if (p >= 0 && !retired_slices[p][prm.slice]) begin
+      $error("cycle %0d: record of %h to slice %0d before any request of that slice retired",
+             cycle, prm.entry.vpn, prm.slice);
+      errors++;
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Walk model
@@ -1013,6 +1092,10 @@ module tb_core_tlb;
       end
       walk_rsp.fills = make_fills(walk_jobs[i].vpn, walk_rsp.entry.virt);
       if (walk_rsp.update) walk_rsp.fills = '0;
+      if (!walk_rsp.dropped && !walk_rsp.fault && !walk_rsp.update) begin
+        sources.push_back('{entry: walk_rsp.entry, vpn: walk_jobs[i].vpn,
+                            slice: slice_hash(walk_jobs[i].vpn), walk: 1'b1, set: '0, way: '0});
+      end
       walk_jobs.delete(i);
       break;
     end
@@ -1100,6 +1183,10 @@ module tb_core_tlb;
         int p;
         p = find_page(requests[rob_id[retire_q]].req.va[PageOffWidth+:VpnWidth]);
         if (p >= 0) page_retired[p] = cycle;
+        if (p >= 0) begin
+          retired_slices[p][slice_hash(requests[rob_id[retire_q]].req.va[PageOffWidth+:VpnWidth])] =
+            1'b1;
+        end
       end
       rob_id[retire_q] = -1;
       retire_q = retire_q + 1'b1;
@@ -1160,6 +1247,7 @@ module tb_core_tlb;
         requests[id].on_hit_lane = 1'b1;
         answers_hit++;
         check_answer(id, hit, "hit");
+        if (events.shadow_hit) check_shadow_hit(id);
         sample_answer(id, hit, 1'b1);
       end
     end
@@ -1213,6 +1301,8 @@ module tb_core_tlb;
       sj.due   = cycle + SliceLatency;
       sj.miss  = slc_req.miss;
       sj.core  = slc_req.core;
+      sj.vpn   = slc_req.vpn;
+      sj.slice = slc_req.slice;
       sj.hit   = (p >= 0) && in_l2[p] && pages[p].valid && pages[p].perm.a;
       sj.entry = (p >= 0) ? page_entry(p) : '0;
       sj.epoch = epoch_q;
@@ -1221,6 +1311,10 @@ module tb_core_tlb;
     if (slc_rsp_valid) begin
       slice_job_t sj;
       sj = slice_jobs.pop_front();
+      if (sj.hit) begin
+        sources.push_back('{entry: slc_rsp.entry, vpn: sj.vpn, slice: sj.slice, walk: 1'b0,
+                            set: slc_rsp.set, way: slc_rsp.way});
+      end
     end
     if (events.l2_hit && !(slc_rsp_valid && slc_rsp.hit)) begin
       $error("cycle %0d: L2-hit event without a slice hit", cycle);
@@ -1229,6 +1323,7 @@ module tb_core_tlb;
     l2_answer_due = events.l2_hit ? cycle + 1 : -1;
 
     // promotions: fills enter the L2 only with a current epoch and a current translation
+    if (prm_valid && prm_ready) check_record();
     if (prm_valid && prm_ready) begin
       if (prm.kind == PromoFill && !epoch_stale(prm.epoch, epoch_q)) begin
         int p;
@@ -1384,6 +1479,12 @@ module tb_core_tlb;
       "turn_ad": begin
         squash_turns = 1; p_squash = 1; p_store = 50; p_special = 0;
       end
+      "source_slice": begin
+        // Few 2 MiB pages, so requests of one translation come from every
+        // slice, and slow retirement keeps their shadow entries for longer.
+        superpages = 1; num_active_pages = 4; p_in_l2 = 50; p_squash = 1; p_retire = 30;
+        p_request = 80; p_remote = 30;
+      end
       "fills": begin
         num_active_pages = NumPages; p_in_l2 = 20; p_guest = 30; p_wc_ready = 30;
         p_squash = 4; p_remote = 10;
@@ -1393,7 +1494,7 @@ module tb_core_tlb;
 
     for (int i = 0; i < 256; i++) rob_id[i] = -1;
     for (int p = 0; p < NumPages; p++) begin
-      pages[p].level = ($urandom_range(0, 3) == 0) ? Level2M : Level4K;
+      pages[p].level = (($urandom_range(0, 3) == 0) || superpages) ? Level2M : Level4K;
       pages[p].base  = vpn_t'({$urandom(), $urandom()}) & tb_level_mask(pages[p].level);
       pages[p].base[VpnWidth-1:36] = {(VpnWidth-36){pages[p].base[35]}};
       if (p % 3 == 0) pages[p].base[VpnWidth-1:27] = {(VpnWidth-27){pages[p].base[26]}};
@@ -1523,6 +1624,16 @@ module tb_core_tlb;
     end
     if (wc_valid) begin
       $error("walk-cache fill left at the end");
+      errors++;
+    end
+    $display("source slices: %0d slice records and %0d shadow hits checked, %0d hits at another page of the source slice",
+             records_checked, shadow_hits_checked, shadow_hits_other_page);
+    if (records_checked == 0) begin
+      $error("no slice record checked");
+      errors++;
+    end
+    if (superpages && shadow_hits_other_page < 10) begin
+      $error("too few shadow hits at another page of the source slice");
       errors++;
     end
     $display("L2-hit latency histogram:");
