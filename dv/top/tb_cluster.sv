@@ -411,6 +411,7 @@ module tb_cluster;
 `include "tb_cluster_tests_reset.svh"
 `include "tb_cluster_tests_guest_fence.svh"
 `include "tb_cluster_tests_guest_forms.svh"
+`include "tb_cluster_tests_rv7.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -449,10 +450,13 @@ module tb_cluster;
       bit order;
       bit guest_fence;
       bit guest_forms;
+      bit rv7;
       run_guest_fence_test(test_name, guest_fence);
       if (guest_fence) finish_test();
       run_guest_forms_test(test_name, guest_forms);
       if (guest_forms) finish_test();
+      run_rv7_test(test_name, rv7);
+      if (rv7) finish_test();
       run_nested_test(test_name, nested);
       if (!nested) run_nested_fault_test(test_name, nested_fault);
       if (!nested && !nested_fault) run_fence_test(test_name, fence);
