@@ -96,9 +96,11 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // RV-2: an older access hits a superpage entry that a younger wrong-path
-  // access made at another page of the superpage, whose lookup goes to
-  // another slice. Run with and without the younger access, arrays compared.
+  // RV-2: a younger wrong-path access makes a superpage entry, and an older
+  // access at another page of the superpage, whose lookup goes to another
+  // slice, is turned away from that entry. Its own slice lacks the
+  // translation, so it walks. Run with and without the younger access,
+  // arrays compared.
   // ---------------------------------------------------------------------------
   typedef struct {
     vaddr_t base;
@@ -157,10 +159,11 @@
       end
       older.defer = 0;
       wait_done(older);
+      require(older.path == PathWalk,
+              $sformatf("step %0d: the older %s at %h was answered by path %s, expected a walk (run %s)",
+                        step, access.name(), older.req.va, older.path.name(),
+                        ni_burst ? "with the younger access" : "without it"));
       if (ni_burst) begin
-        require(older.path == PathHit,
-                $sformatf("step %0d: the older %s at %h did not hit the younger one's entry", step,
-                          access.name(), older.req.va));
         branch.resolve_at = cycle;
         tick(3);
         require(younger.squashed, $sformatf("step %0d: the wrong-path access was not squashed", step));
