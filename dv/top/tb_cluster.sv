@@ -411,6 +411,7 @@ module tb_cluster;
 `include "tb_cluster_tests_reset.svh"
 `include "tb_cluster_tests_guest_fence.svh"
 `include "tb_cluster_tests_guest_forms.svh"
+`include "tb_cluster_tests_rv2src.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -449,6 +450,7 @@ module tb_cluster;
       bit order;
       bit guest_fence;
       bit guest_forms;
+      run_rv2src_test(test_name);
       run_guest_fence_test(test_name, guest_fence);
       if (guest_fence) finish_test();
       run_guest_forms_test(test_name, guest_forms);
