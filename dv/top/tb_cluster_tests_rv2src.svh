@@ -142,7 +142,7 @@
   // another page of slice S claims the younger one's entry. Without the
   // younger load it misses the slice and walks.
   // ---------------------------------------------------------------------------
-  localparam int unsigned SrcEvictors = 8;
+  localparam int unsigned Rv8Evictors = 8;
 
   vaddr_t rv8_evictors [$];
 
@@ -154,7 +154,7 @@
   function automatic void rv8_build_evictors(vaddr_t va);
     slice_id_t slice = port_slice(va);
     int        set   = src_set_2m(va);
-    for (int k = 0; rv8_evictors.size() < SrcEvictors; k++) begin
+    for (int k = 0; rv8_evictors.size() < Rv8Evictors; k++) begin
       vaddr_t base = 64'h0000_3600_0000_0000 + 64'(k) * 64'h20_0000;
       if (k > 200000) $fatal(1, "no core 1 superpage found for slice %0d set %0d", slice, set);
       if (src_set_2m(base) != set) continue;
