@@ -412,6 +412,7 @@ module tb_cluster;
 `include "tb_cluster_tests_guest_fence.svh"
 `include "tb_cluster_tests_guest_forms.svh"
 `include "tb_cluster_tests_rv7.svh"
+`include "tb_cluster_tests_rv2src.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -451,6 +452,7 @@ module tb_cluster;
       bit guest_fence;
       bit guest_forms;
       bit rv7;
+      run_rv2src_test(test_name);
       run_guest_fence_test(test_name, guest_fence);
       if (guest_fence) finish_test();
       run_guest_forms_test(test_name, guest_forms);
