@@ -259,13 +259,14 @@ Shadow buffer and promotion
 ---------------------------
 
 A shadow entry holds a translation, its epoch, two owners (one per L1, each a
-ROB index with a retired flag and the slice of its own page, or empty), and
-where it came from: a slice position for the LRU touch, or a walk for a
-slice fill. An entry from a walk also keeps the walk's walk-cache fills, up
-to three complete walk-cache entries, each with its own valid bit. The miss
-handler inserts every translation it receives, owned by the oldest live
-fetch waiter for the ITLB and the oldest live data waiter for the DTLB. An
-L2 hit brings no fills.
+ROB index with a retired flag, or empty), its source slice and where it came
+from there: a set and way for the LRU touch, or a walk for a slice fill. The
+source slice is the slice that the entry's first lookup went to, the one its
+miss entry's 4 KiB page hashes to. An entry from a walk also keeps the walk's
+walk-cache fills, up to three complete walk-cache entries, each with its own
+valid bit. The miss handler inserts every translation it receives, owned by
+the oldest live fetch waiter for the ITLB and the oldest live data waiter
+for the DTLB. An L2 hit brings no fills.
 
 A hit moves the owner of its L1 to the older of the two instructions, at the
 T+1 match, so a squash in the same cycle already sees the older owner. A
@@ -276,19 +277,51 @@ the translation only into an L1 whose owner retired, and sends the slice
 fill or LRU touch when the first owner retires. A wrong-path hit therefore
 cannot add an L1 to an entry's promotion.
 
-The slice record is sent as the retiring owner's own lookup would have found
-or placed the translation. Each owner records the slice that the 4 KiB page
-of its own access hashes to when it takes the entry, at the insert or at its
-T+1 claim, and the record goes to the slice of the owner whose retirement
-sends it. Only an L2 hit whose sending owner hashes to the slice it was found
-in is sent as a touch at its set and way. A walk result, and an L2 hit sent
-to another slice, go as fills, and a fill that finds its entry already in the
-slice touches it there. Take a younger load that walks page P of a 2 MiB
-page, an older load to page R of the same 2 MiB page that hits the shadow
-entry, and a squash of the younger load. The record goes to the slice of R,
-as it would without the wrong-path load, and not to the slice that P chose.
-When both owners retire in one cycle, the older one sends the record, and
-the DTLB owner does when both hold the same ROB index.
+An access hits an entry, and takes it over, only where its own lookup would
+have found the same translation on the same path. The T+1 match therefore
+requires that the slice of the access's own 4 KiB page is the entry's source
+slice. The core computes this slice hash in the accept cycle (T), beside the
+CAM inputs, and registers it into T+1, so the match gains only a two-bit
+compare per entry. Two pages of a 2 MiB page that select the same slice read
+the same 2 MiB set there, so each would have hit or missed exactly as the
+other did. A page that selects another slice may find no copy of the
+translation in its own slice and walk. Such an access misses the shadow
+buffer and goes to its own slice or walks, and its result becomes a second
+shadow entry of the same translation with another source slice. Two walks of
+two pages of one superpage can make such a pair anyway, and the L1 insert of
+the second replaces the first.
+
+An access whose own L1 (the ITLB for a fetch, the DTLB otherwise) has a
+usable match in T+1 never claims a shadow entry. The L1 gives its T+1 match
+to the shadow buffer, which gates the claim with it, and in T+2 the L1 hit
+wins as before. Without the gate, take a DTLB that holds a 2 MiB translation
+which the ITLB lacks. A wrong-path fetch to the page misses the ITLB, finds
+the translation in its slice and creates a shadow entry. An older load to
+the page hits the DTLB, matches the entry too and becomes its DTLB owner.
+Once the fetch is squashed and the load retires, the entry is inserted into
+the DTLB again and touches its slice, where the load alone would have
+changed nothing.
+
+Every owner of an entry accesses a page of its source slice, so the slice
+record always goes there, as the owner's own lookup would have found or
+placed the translation. An entry from an L2 hit sends a touch of its set and
+way, and an entry from a walk sends a fill. Take a younger load that walks
+page P of a 2 MiB page, an older load to page R of the same 2 MiB page, and
+a squash of the younger load. When R selects the slice of P, the older load
+hits the entry and its promotion fills that slice, as its own walk would
+have. When R selects another slice, the older load makes its own lookup and
+the entry is dropped with the younger load. When both owners retire in one
+cycle, the older one pushes the record, and the DTLB owner does when both
+hold the same ROB index.
+
+The claim is exact when nothing changes the source slice between the
+younger access's lookup and the older one's claim. A fill from another core
+or from an older promotion can evict the translation in that interval, or a
+sweep of a widened fence can remove it. The older access alone would then
+have missed and walked, but with the younger one it touches a way that no
+longer holds the translation. We keep the claim, because refusing it would
+make every older access that issues after a younger one to the same page
+walk again. The known issues list carries the case.
 
 Promotion runs as four streams, each in retire order: ITLB inserts, DTLB
 inserts, slice records and walk-cache fills. An entry whose ITLB and DTLB
@@ -386,14 +419,13 @@ read and its write. A touch changes only PLRU bits.
 
 A fill that finds its own entry in the set takes that way as its victim,
 writes the entry back in place and touches the way's PLRU bits, which is
-exactly what a touch record for the way would do. The core sends such fills
-whenever the slice of the retiring owner's page is not the slice the entry
-was found in, so the slice state ends up as the owner's own lookup would
-have left it. The fill touches in its write cycle, several cycles after the
-intake took it, and tree-PLRU updates do not commute. A touch record
-therefore waits in the intake while an earlier fill is queued or between
-its read and its write, and a set's PLRU bits take fills and touches in
-record order.
+exactly what a touch record for the way would do. This happens when another
+promotion placed the same translation in the slice after the entry's own
+lookup missed there. The fill touches in its write cycle, several cycles
+after the intake took it, and tree-PLRU updates do not commute. A touch
+record therefore waits in the intake while an earlier fill is queued or
+between its read and its write, and a set's PLRU bits take fills and touches
+in record order.
 
 Walks
 -----
