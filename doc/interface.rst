@@ -451,7 +451,10 @@ outside this window is a protocol error, checked by assertion.
 
 A squashed request gets no answer, and nothing it touched stays behind: the
 L1 TLBs, the shadow buffers, the slices, the walk caches and every
-replacement state bit end as if it had never been issued.
+replacement state bit end as if it had never been issued. The one
+exception, in which a slice changes between the squashed request's lookup
+and an older request's hit, is given below with the rules of the shadow
+buffer.
 
 A walk is started only for requests that are still live. When every request
 waiting on a walk is squashed before the walk gets a walk context (for
@@ -469,6 +472,38 @@ goes ahead whatever the squash of its cycle. When an older request hits a
 shadow entry owned by a younger instruction, the older one becomes the owner
 at the hit. A squash of the younger one, in the same cycle or later, leaves
 the entry, and it is promoted when the older one retires.
+
+A request hits a shadow entry, and takes it over, only where its own lookup
+would have found the same translation on the same path without the entry.
+Two rules decide this:
+
+* A request whose own L1 (the ITLB for a fetch, the DTLB otherwise) holds an
+  entry that answers it at T+2 is answered by the L1 and never takes over a
+  shadow entry.
+* Every shadow entry keeps its source slice, the slice to which the lookup
+  that created it went. A request hits the entry only when the slice of its
+  own 4 KiB page is the source slice. The slice of a page is bits 1:0 XOR
+  bits 9:8 XOR bits 17:16 XOR bits 25:24 of its VPN (VA bits 49:12).
+
+A request that the second rule turns away misses the shadow buffer, looks
+up its own slice or walks, and its result becomes a second shadow entry of
+the same translation. For example, two pages of one 2 MiB page that select
+the same slice read the same 2 MiB set there, so a request to either hits an
+entry created by a request to the other, while a page that selects another
+slice makes its own lookup. Every owner of an entry therefore accesses a
+page of the source slice, and the promotion's slice record goes there. An
+entry created by a walk fills the source slice, and one created by an L2 hit
+touches the set and way in which it was found.
+
+The squash comparison is exact when nothing changes the source slice between
+the younger request's lookup and the older request's hit. A fill from
+another core or from an older promotion can evict the translation in that
+interval, or a sweep of a widened fence can remove it. The older request
+alone would then have missed its slice and walked, but with the younger one
+it takes over the entry, and its promotion touches a way that no longer
+holds the translation and fills no walk cache. The slice, its replacement
+bits and the walk caches can then differ from the run without the younger
+request. The known issues list carries this case.
 
 Each core port registers the retire pointer and the squash, and everything
 behind the port acts on the registered values. The rules above are unchanged
@@ -1107,8 +1142,18 @@ is given nowhere else are stated here.
        (Retire and squash)
    * - an older request hits a shadow entry that a younger one owns, and the
        younger one is squashed
-     - the older one owns the entry from its hit, and the entry stays
+     - the older one owns the entry from its hit, and the entry stays. The
+       state matches the run without the younger request unless the source
+       slice lost the translation between the two lookups (Retire and
+       squash)
+   * - a request that hits its own L1 and matches a shadow entry
+     - the L1 answers, and the request takes no part in the shadow entry
        (Retire and squash)
+   * - a request to a page whose slice is not the source slice of a shadow
+       entry for the same translation
+     - the request misses the shadow buffer and looks up its own slice or
+       walks, and its result becomes a second shadow entry (Retire and
+       squash)
    * - every requester of a walk is squashed
      - the walk is dropped, or abandoned with its read discarded, and a
        request that merged at the last moment looks up L2 again (Retire and
