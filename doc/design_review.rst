@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second time later by reading the plan
 against the requirements. Each row below is a failing case that held for the
-plan, with the fix now in the design and the test or run that covers it.
+plan, with the fix now in the design or the reason for none, and the test or
+run that covers it.
 Test names are those of the tests.list files under dv/ and run in
 ``make test`` unless the row says otherwise.
 
@@ -749,10 +750,15 @@ yet, so its parts of RV-2 and RV-3 wait for it.
      - Each owner records the slice of its own 4 KiB page. The slice record
        goes to the slice of the retiring owner's page, as a fill unless the
        entry was an L2 hit found in that slice, and a fill that finds its
-       entry touches it.
+       entry touches it. Release 1.2 replaces the owner's slice by the
+       entry's source slice, which only a request to a page of that slice
+       can hit, so the record always goes there (review of shadow hits by
+       the access's own path, below).
      - ``top_rv2_walk_2m_load`` and the other seven ``top_rv2_*`` rows (each
-       fails on release 1.0), ``l1_shadow_rv2_21``, ``l1_shadow_rv2_22``,
-       ``l1_shadow_rv2_tie_23``, ``slice_fill_touch_21``
+       fails on release 1.0), the eight ``top_rv2src_*`` rows (an L2 hit or
+       a walk, 2 MiB or 1 GiB, load or fetch), ``l1_shadow_rv2_21``,
+       ``l1_shadow_rv2_22``, ``l1_shadow_rv2_tie_23``,
+       ``slice_fill_touch_21``
    * - RV-3
      - A guest maps GVA 0x4000_0000 by a 2 MiB VS-stage leaf over 4 KiB
        G-stage pages. A load at 0x4001_0000 leaves a 4 KiB guest entry in
@@ -800,3 +806,70 @@ yet, so its parts of RV-2 and RV-3 wait for it.
      - major
      - The queue finds its tail from the entries it keeps.
      - ``formal_core_tlb_requeue_20``
+
+Review of shadow hits by the access's own path and of Sv57
+----------------------------------------------------------
+
+The plan's sections on shadow hits by the access's own path and on Sv57 and
+Sv57x4 were read against the whole plan after release 1.1. RV-7 is a fault
+present since release 1.0. RV-8 is kept, and the interface specification
+states when the squash comparison is exact. RV-9 is a fault of the Sv57
+plan, which is not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RV-7
+     - The DTLB holds a 2 MiB translation and the ITLB does not. A
+       wrong-path fetch to that page misses the ITLB and the shadow buffer,
+       hits its slice and creates a shadow entry. An older load to the page
+       hits the DTLB, also matches the entry and becomes its DTLB owner. The
+       fetch is squashed and the load retires, so the entry is inserted into
+       the DTLB again and touches the slice, where without the fetch the
+       load changes nothing. A younger load that creates a second entry of a
+       translation already promoted into the DTLB does the same.
+     - critical
+     - An access whose own L1 hits in T+1 never claims a shadow entry. The
+       L1 gives its T+1 match to the shadow buffer, which gates the claim
+       with it (design specification, Shadow buffer and promotion).
+     - ``top_rv7_fetch_creates``, ``top_rv7_load_creates``,
+       ``top_rv7_second_entry`` (squash comparison rows), the
+       ``shadow_buffer`` proof and the squash task of the ``core_tlb``
+       proof
+   * - RV-8
+     - A younger wrong-path access hits translation T in slice S at set X,
+       way W, and creates a shadow entry. Before an older access to the page
+       claims it, a fill from another core or from an older promotion evicts
+       T from way W, or a widened fence sweeps it out. The older access's
+       promotion touches way W, where without the younger access it would
+       have missed and walked.
+     - major
+     - No change. The older access's claim is the design the requirements
+       ask for, and refusing it would make every older access that issues
+       after a younger one to the same page walk again. The comparison is
+       exact when nothing changes the source slice between the two lookups,
+       and the interface specification states that condition (Retire and
+       squash).
+     - ``top_rv8_evicted``, which builds the case and reports the
+       difference as a listed known issue, and the entry in the known
+       issues list
+   * - RV-9
+     - In the Sv57 plan the tag stored in a slice way starts at VPN bit 10,
+       but the slice hash takes VPN bits 1:0 and the set hash bits 9:2, and
+       the slice hash also XORs bits 9:8. At the formal size (two sets) bits
+       3 to 9 cannot be recovered at all. Two VAs with equal tags, set and
+       slice then alias, and one gets the other's translation.
+     - critical
+     - The stored tag starts at bit log2(slices) + log2(sets) of the VPN,
+       taken from the configuration. The slice and set hashes take disjoint
+       groups below it and XOR each only with bits above it, and an
+       assertion at every fill checks that the slice and set recomputed
+       from the stored tag are those where the entry is written.
+     - none yet. Sv57 is not built, and the tests of this fix will be named
+       with that work
