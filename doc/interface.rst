@@ -493,7 +493,11 @@ entry created by a request to the other, while a page that selects another
 slice makes its own lookup. Every owner of an entry therefore accesses a
 page of the source slice, and the promotion's slice record goes there. An
 entry created by a walk fills the source slice, and one created by an L2 hit
-touches the set and way in which it was found.
+touches the set and way in which it was found. A request that matches
+several entries of its source slice (two walks of two pages of one
+superpage can make such a pair) is answered from one of them and takes over
+every one. Their promotions write the same L1 slot, slice way and walk-cache
+entries in turn, so they leave the state of one promotion.
 
 The squash comparison is exact when nothing changes the source slice between
 the younger request's lookup and the older request's hit. A fill from

@@ -8,7 +8,16 @@ tests below and reports them without failing the run.
 Failing tests
 -------------
 
-None at present.
+- ``top_rv8_evicted``: the squash comparison finds one slice set changed
+  (its PLRU bits and one way's tag), as the design review's RV-8 finding
+  expects. A wrong-path load finds a 2 MiB translation in its slice, core 1
+  then promotes eight pages into the same slice and set, which evicts it,
+  and an older load at another page of that slice takes over the wrong-path
+  load's entry. Without the wrong-path load the older one misses its slice
+  and walks. The interface specification (Retire and squash) states that the
+  comparison is exact only while the source slice keeps the translation
+  between the two lookups, and the design keeps the older access's claim
+  (doc/design_review.rst, RV-8).
 
 Missed targets
 --------------
@@ -155,17 +164,26 @@ Weaknesses
   bench, a few seeds of the guest configurations do not reach the bench's
   own goals (guest-page faults, G-stage updates, a repeated scope), and the
   rows use seeds that reach them.
-- A shadow entry's slice record goes to the slice of the retiring owner's
-  page (doc/design_review.rst, RV-2), but one case still differs from the
-  run without a wrong-path burst. When an older access takes over an entry
-  that a younger one found by an L2 hit, and the older access's own slice
-  does not hold the translation, the older access alone would have walked.
-  The promotion then fills the slice without the walk's walk-cache fills,
-  so the walk caches differ where that walk would have read a table
-  they did not hold. The ``top_rv2_l2_*`` rows walk the page first, so
-  their walk caches are warm and their state matches. The fill that finds
-  its entry in the owner's slice and touches it is built at the slice
-  (``slice_fill_touch_21``) but no cluster row preloads the entry there.
+- A shadow entry is hit and taken over only by an access whose own 4 KiB
+  page selects the entry's source slice and whose own L1 misses, so an
+  older access takes over a younger one's entry only where its own lookup
+  would have found the same translation on the same path
+  (doc/design_review.rst, RV-2 and RV-7). This holds while the source slice
+  keeps what it held at the younger access's lookup. Two cases break it,
+  and both follow from the older access's claim, which the design keeps
+  (RV-8). A fill or a widened fence can remove the translation from the
+  source slice in between, so the older access alone would have walked
+  (``top_rv8_evicted``, Failing tests). Conversely, a promotion can place
+  the translation in the source slice after a younger access walked, so
+  the older access alone would have hit there, but it promotes the younger
+  walk's walk-cache fills. No row builds the second case.
+- An access that matches several shadow entries of one translation in its
+  source slice (two walks of two pages of one superpage that select the
+  same slice) takes over each of them, and its retirement promotes each.
+  The second promotion's L1 insert, slice fill and walk-cache fills find
+  the first one's entries and rewrite them in place, so the state is that
+  of a single promotion unless another record reaches the same slice set
+  between the two. No row builds such a pair.
 - A stream of address fences that each cover a walk in flight restarts it
   each time. Fences every 26 cycles on other pages of the walk's 512 GiB
   region kept a walk at its root read for 3,000 cycles in a probe of the
