@@ -697,6 +697,93 @@ module gdt_core_tlb_fv
   f_promote_retired : assert property (@(posedge clk_i)
     !rst_ni || promote_unretired == '0);
 
+  // Entries made for the followed index
+  // An older access may take over a shadow entry that a younger one made,
+  // and its retirement then promotes the entry. Without the younger access
+  // it would have made the same entry, but only if its own L1 missed in
+  // T+1 and its page selects the slice the entry came from (its source
+  // slice). An owner that took an entry over in any other way rides on it.
+  // Once the maker's squash has been presented, no L1 insert or slice
+  // record of its entry may then be triggered by riding owners alone.
+  logic                     s1_l1_match;
+  slice_id_t                s1_slice;
+  logic [ShadowEntries-1:0] own_path;
+  logic [ShadowEntries-1:0] itlb_claim;
+  logic [ShadowEntries-1:0] dtlb_claim;
+  logic [ShadowEntries-1:0] made_by_track_q;
+  logic [ShadowEntries-1:0] itlb_rides_q;
+  logic [ShadowEntries-1:0] dtlb_rides_q;
+  slice_id_t                source_slice_q [ShadowEntries];
+
+  assign s1_l1_match = u_dut.s1_fetch ? (|u_dut.u_itlb.usable) : (|u_dut.u_dtlb.usable);
+  assign s1_slice    = slice_hash(u_dut.s1_vpn);
+
+  // A claim names the T+1 lookup as a new owner of an entry that stays
+  always_comb begin
+    for (int i = 0; i < ShadowEntries; i++) begin
+      own_path[i]   = !s1_l1_match && (s1_slice == source_slice_q[i]);
+      itlb_claim[i] = u_dut.s1_lookup && u_dut.u_shadow.valid_q[i] &&
+                      !u_dut.u_shadow.ins_here[i] &&
+                      u_dut.u_shadow.itlb_owner_d[i].state == 2'd1 &&
+                      u_dut.u_shadow.itlb_owner_d[i].rob == u_dut.s1_req_q.rob &&
+                      !(u_dut.u_shadow.itlb_owner_q[i].state == 2'd1 &&
+                        u_dut.u_shadow.itlb_owner_q[i].rob == u_dut.s1_req_q.rob);
+      dtlb_claim[i] = u_dut.s1_lookup && u_dut.u_shadow.valid_q[i] &&
+                      !u_dut.u_shadow.ins_here[i] &&
+                      u_dut.u_shadow.dtlb_owner_d[i].state == 2'd1 &&
+                      u_dut.u_shadow.dtlb_owner_d[i].rob == u_dut.s1_req_q.rob &&
+                      !(u_dut.u_shadow.dtlb_owner_q[i].state == 2'd1 &&
+                        u_dut.u_shadow.dtlb_owner_q[i].rob == u_dut.s1_req_q.rob);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      made_by_track_q <= '0;
+      itlb_rides_q    <= '0;
+      dtlb_rides_q    <= '0;
+    end else begin
+      for (int i = 0; i < ShadowEntries; i++) begin
+        if (u_dut.u_shadow.ins_here[i]) begin
+          made_by_track_q[i] <= insert_names_track;
+          itlb_rides_q[i]    <= 1'b0;
+          dtlb_rides_q[i]    <= 1'b0;
+        end else begin
+          if (itlb_claim[i]) itlb_rides_q[i] <= !own_path[i];
+          if (dtlb_claim[i]) dtlb_rides_q[i] <= !own_path[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < ShadowEntries; i++) begin
+      if (u_dut.u_shadow.ins_here[i]) source_slice_q[i] <= u_dut.shadow_ins.slice;
+    end
+  end
+
+  logic [ShadowEntries-1:0] itlb_insert_ride;
+  logic [ShadowEntries-1:0] dtlb_insert_ride;
+  logic [ShadowEntries-1:0] slice_record_ride;
+
+  always_comb begin
+    for (int i = 0; i < ShadowEntries; i++) begin
+      itlb_insert_ride[i]  = made_by_track_q[i] && u_dut.u_shadow.itlb_head[i] && itlb_rides_q[i];
+      dtlb_insert_ride[i]  = made_by_track_q[i] && u_dut.u_shadow.dtlb_head[i] && dtlb_rides_q[i];
+      slice_record_ride[i] = made_by_track_q[i] && u_dut.u_shadow.slice_head[i] &&
+                             u_dut.u_shadow.prm_load &&
+                             !(itlb_owner_retired[i] && !itlb_rides_q[i]) &&
+                             !(dtlb_owner_retired[i] && !dtlb_rides_q[i]);
+    end
+  end
+
+  f_no_squashed_made_itlb : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_track_q || itlb_insert_ride == '0);
+  f_no_squashed_made_dtlb : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_track_q || dtlb_insert_ride == '0);
+  f_no_squashed_made_slice : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_track_q || slice_record_ride == '0);
+
 `ifndef FORMAL
   a_no_squashed_itlb : assert property (@(posedge clk_i) disable iff (!rst_ni)
     squashed_track_q |-> itlb_insert_track == '0);

@@ -1,7 +1,8 @@
 // Shadow buffer harness: one gdt_shadow_buffer with free lookups, inserts,
 // retires, squashes and scopes. A symbolic ROB index is followed from the
 // squash that covers it, and no L1 insert or slice record may then be
-// triggered by an owner with that index.
+// triggered by an owner with that index, nor by owners that merely rode on
+// an entry the index made.
 module gdt_shadow_buffer_fv
   import gdt_pkg::*;
   import gdt_xlate_pkg::*;
@@ -13,8 +14,8 @@ module gdt_shadow_buffer_fv
   input  logic [2:0]  lookup_page_i,
   input  access_e     lookup_access_i,
   input  logic [3:0]  lookup_offset_i,     // ROB index ahead of the retire pointer
-  input  slice_id_t   lookup_slice_i,
-  input  logic        lookup_l1_match_i,
+  input  logic        lookup_l1_match_i,   // the access's own L1 matched in T+1
+  input  slice_id_t   lookup_slice_i,      // slice of the access's own page
   input  logic [1:0]  retire_step_i,
   input  logic        squash_valid_i,
   input  logic [3:0]  squash_offset_i,     // squash index minus (retire pointer - 1)
@@ -26,6 +27,7 @@ module gdt_shadow_buffer_fv
   input  logic        ins_dtlb_valid_i,
   input  logic [3:0]  ins_dtlb_offset_i,
   input  logic        ins_from_walk_i,
+  input  slice_id_t   ins_slice_i,
   input  logic        inv_valid_i,
   input  logic [2:0]  inv_page_i,
   input  logic        inv_all_i,
@@ -93,6 +95,7 @@ module gdt_shadow_buffer_fv
     ins.dtlb_owner_valid = ins_dtlb_valid_i;
     ins.dtlb_owner       = dtlb_owner;
     ins.from_walk        = ins_from_walk_i;
+    ins.slice            = ins_slice_i;
 
     inv_scope      = '0;
     inv_scope.kind = inv_all_i ? ScopeAll : ScopeAddr;
@@ -247,11 +250,142 @@ module gdt_shadow_buffer_fv
   f_no_squashed_stage : assert property (@(posedge clk_i)
     !rst_ni || !squashed_q || !stage_track);
 
+  // ---------------------------------------------------------------------------
+  // Own path
+  // ---------------------------------------------------------------------------
+  // An access may take over an entry only where its own lookup would have
+  // found that entry by itself: its own L1 missed in T+1, and its page
+  // selects the slice the entry came from (the source slice). The harness
+  // keeps the page and source slice of every entry from its insert, and
+  // marks an owner that took its entry over any other way as riding on it.
+  // The slice inputs are free, so an entry of one slice also stands for a
+  // superpage that another page reaches through another slice.
+  logic [PageBits-1:0] page_q         [Entries];
+  slice_id_t           source_slice_q [Entries];
+  logic [Entries-1:0]  same_page;
+  logic [Entries-1:0]  own_slice;
+  logic [Entries-1:0]  itlb_claim;
+  logic [Entries-1:0]  dtlb_claim;
+  logic [Entries-1:0]  claimable;
+  logic [Entries-1:0]  made_by_track_q;
+  logic [Entries-1:0]  itlb_rides_q;
+  logic [Entries-1:0]  dtlb_rides_q;
+  logic                own_page_slice_q;
+
+  // A claim names the lookup as a new owner of an entry that stays
+  function automatic logic spec_owner(logic [1:0] state, rob_idx_t rob, rob_idx_t who);
+    return (state == 2'd1) && (rob == who);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic fetch_side;
+      fetch_side    = is_fetch(lookup_access_i);
+      same_page[i]  = u_shadow.valid_q[i] && (page_q[i] == lookup_page_i);
+      own_slice[i]  = source_slice_q[i] == lookup_slice_i;
+      itlb_claim[i] = lookup_valid_i && u_shadow.valid_q[i] && !u_shadow.ins_here[i] &&
+                      spec_owner(u_shadow.itlb_owner_d[i].state, u_shadow.itlb_owner_d[i].rob,
+                                 lookup_rob) &&
+                      !spec_owner(u_shadow.itlb_owner_q[i].state, u_shadow.itlb_owner_q[i].rob,
+                                  lookup_rob);
+      dtlb_claim[i] = lookup_valid_i && u_shadow.valid_q[i] && !u_shadow.ins_here[i] &&
+                      spec_owner(u_shadow.dtlb_owner_d[i].state, u_shadow.dtlb_owner_d[i].rob,
+                                 lookup_rob) &&
+                      !spec_owner(u_shadow.dtlb_owner_q[i].state, u_shadow.dtlb_owner_q[i].rob,
+                                  lookup_rob);
+      // the owner of the access's own side is free or younger
+      claimable[i]  = fetch_side ?
+        (u_shadow.itlb_owner_q[i].state == 2'd0 ||
+         (u_shadow.itlb_owner_q[i].state == 2'd1 &&
+          rob_older(lookup_rob, u_shadow.itlb_owner_q[i].rob, retire_ptr))) :
+        (u_shadow.dtlb_owner_q[i].state == 2'd0 ||
+         (u_shadow.dtlb_owner_q[i].state == 2'd1 &&
+          rob_older(lookup_rob, u_shadow.dtlb_owner_q[i].rob, retire_ptr)));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Entries; i++) begin
+      if (u_shadow.ins_here[i]) begin
+        page_q[i]         <= ins_page_i;
+        source_slice_q[i] <= ins_slice_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      made_by_track_q  <= '0;
+      itlb_rides_q     <= '0;
+      dtlb_rides_q     <= '0;
+      own_page_slice_q <= 1'b0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        if (u_shadow.ins_here[i]) begin
+          made_by_track_q[i] <= (ins_itlb_valid_i && itlb_owner == track_q) ||
+                                (ins_dtlb_valid_i && dtlb_owner == track_q);
+          itlb_rides_q[i]    <= 1'b0;
+          dtlb_rides_q[i]    <= 1'b0;
+        end else begin
+          if (itlb_claim[i]) itlb_rides_q[i] <= lookup_l1_match_i || !own_slice[i];
+          if (dtlb_claim[i]) dtlb_rides_q[i] <= lookup_l1_match_i || !own_slice[i];
+        end
+      end
+      own_page_slice_q <= lookup_valid_i && ((same_page & own_slice) != '0);
+    end
+  end
+
+  // An access whose own L1 matched becomes no owner
+  f_l1_hit_no_claim : assert property (@(posedge clk_i)
+    !rst_ni || !lookup_valid_i || !lookup_l1_match_i || (itlb_claim | dtlb_claim) == '0);
+
+  // An access of another slice takes over no entry, and it hits only where
+  // an entry of its page and its slice was held in T+1
+  f_other_slice_no_claim : assert property (@(posedge clk_i)
+    !rst_ni || ((itlb_claim | dtlb_claim) & ~own_slice) == '0);
+  f_other_slice_no_hit : assert property (@(posedge clk_i)
+    !rst_ni || !hit || own_page_slice_q);
+
+  // Nothing is promoted for riding owners alone. An L1 insert goes for the
+  // owner of that L1, and a slice record for whichever owners have retired.
+  logic [Entries-1:0] itlb_ride;
+  logic [Entries-1:0] dtlb_ride;
+  logic [Entries-1:0] slice_ride;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      itlb_ride[i]  = u_shadow.itlb_head[i] && itlb_rides_q[i];
+      dtlb_ride[i]  = u_shadow.dtlb_head[i] && dtlb_rides_q[i];
+      slice_ride[i] = u_shadow.slice_head[i] && u_shadow.prm_load &&
+                      !(itlb_retired[i] && !itlb_rides_q[i]) &&
+                      !(dtlb_retired[i] && !dtlb_rides_q[i]);
+    end
+  end
+
+  f_no_ride_promotion : assert property (@(posedge clk_i)
+    !rst_ni || (itlb_ride | dtlb_ride | slice_ride) == '0);
+
+  // After the squash of the followed index, an entry it made is promoted
+  // only for an owner that reached it on its own path
+  f_no_squashed_made : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_q || ((itlb_ride | dtlb_ride | slice_ride) & made_by_track_q) == '0);
+
 `ifndef FORMAL
   a_no_squashed_promotion : assert property (@(posedge clk_i) disable iff (!rst_ni)
     squashed_q |-> (itlb_track | dtlb_track | slice_track) == '0 && !stage_track);
   a_promote_retired : assert property (@(posedge clk_i) disable iff (!rst_ni)
     itlb_ins_valid || dtlb_ins_valid || u_shadow.prm_load |-> unretired == '0);
+  a_l1_hit_no_claim : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_i && lookup_l1_match_i |-> (itlb_claim | dtlb_claim) == '0);
+  a_other_slice_no_claim : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_i |-> ((itlb_claim | dtlb_claim) & ~own_slice) == '0);
+  a_other_slice_no_hit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_i && (same_page & own_slice) == '0 |=> !hit);
+  a_no_ride_promotion : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    u_shadow.itlb_head != '0 || u_shadow.dtlb_head != '0 || u_shadow.prm_load |->
+      (itlb_ride | dtlb_ride | slice_ride) == '0);
+  a_no_squashed_made : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    squashed_q |-> ((itlb_ride | dtlb_ride | slice_ride) & made_by_track_q) == '0);
 `endif
 
   c_squashed_then_retired : cover property (@(posedge clk_i)
@@ -262,6 +396,10 @@ module gdt_shadow_buffer_fv
     rst_ni && (itlb_track != '0 || slice_track != '0));
   c_track_staged_squash : cover property (@(posedge clk_i)
     rst_ni && stage_track && squash_valid_i);
+  c_l1_match_meets_entry : cover property (@(posedge clk_i)
+    rst_ni && lookup_valid_i && lookup_l1_match_i && (same_page & own_slice & claimable) != '0);
+  c_other_slice_meets_page : cover property (@(posedge clk_i)
+    rst_ni && lookup_valid_i && !lookup_l1_match_i && (same_page & ~own_slice & claimable) != '0);
 
 endmodule
 
@@ -277,8 +415,8 @@ module tb_shadow_buffer_fv;
   logic [2:0] lookup_page;
   access_e    lookup_access;
   logic [3:0] lookup_offset;
-  slice_id_t  lookup_slice;
   logic       lookup_l1_match;
+  slice_id_t  lookup_slice;
   logic [1:0] retire_step;
   logic       squash_valid;
   logic [3:0] squash_offset;
@@ -290,6 +428,7 @@ module tb_shadow_buffer_fv;
   logic       ins_dtlb_valid;
   logic [3:0] ins_dtlb_offset;
   logic       ins_from_walk;
+  slice_id_t  ins_slice;
   logic       inv_valid;
   logic [2:0] inv_page;
   logic       inv_all;
@@ -302,8 +441,8 @@ module tb_shadow_buffer_fv;
     .lookup_page_i    (lookup_page),
     .lookup_access_i  (lookup_access),
     .lookup_offset_i  (lookup_offset),
-    .lookup_slice_i   (lookup_slice),
     .lookup_l1_match_i(lookup_l1_match),
+    .lookup_slice_i   (lookup_slice),
     .retire_step_i    (retire_step),
     .squash_valid_i   (squash_valid),
     .squash_offset_i  (squash_offset),
@@ -315,17 +454,13 @@ module tb_shadow_buffer_fv;
     .ins_dtlb_valid_i (ins_dtlb_valid),
     .ins_dtlb_offset_i(ins_dtlb_offset),
     .ins_from_walk_i  (ins_from_walk),
+    .ins_slice_i      (ins_slice),
     .inv_valid_i      (inv_valid),
     .inv_page_i       (inv_page),
     .inv_all_i        (inv_all),
     .prm_ready_i      (prm_ready),
     .track_rob_i      (track_rob)
   );
-
-  // Every insert of the harness comes from slice 0, and no L1 sits beside
-  // the buffer, so the seeds keep reaching what they were chosen for.
-  assign lookup_slice    = '0;
-  assign lookup_l1_match = 1'b0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -337,6 +472,8 @@ module tb_shadow_buffer_fv;
   int unsigned cycle;
   int unsigned squashed_promotions;
   int unsigned track_promotions;
+  int unsigned l1_match_meets;
+  int unsigned other_slice_meets;
 
   always @(negedge clk) begin
     lookup_valid    = chance(60);
@@ -383,21 +520,56 @@ module tb_shadow_buffer_fv;
     if (u_harness.rst_ni && (u_harness.itlb_track != '0 || u_harness.slice_track != '0)) begin
       track_promotions <= track_promotions + 1;
     end
+    if (u_harness.rst_ni && lookup_valid && lookup_l1_match &&
+        (u_harness.same_page & u_harness.own_slice & u_harness.claimable) != '0) begin
+      l1_match_meets <= l1_match_meets + 1;
+    end
+    if (u_harness.rst_ni && lookup_valid && !lookup_l1_match &&
+        (u_harness.same_page & ~u_harness.own_slice & u_harness.claimable) != '0) begin
+      other_slice_meets <= other_slice_meets + 1;
+    end
   end
 
   initial begin
     cycle               = 0;
     squashed_promotions = 0;
     track_promotions    = 0;
+    l1_match_meets      = 0;
+    other_slice_meets   = 0;
     track_rob           = rob_idx_t'($urandom_range(40, 4));
     wait (cycle == SimCycles);
     $display("tracked index %0d: %0d promotions, %0d promotions while it stood squashed",
              track_rob, track_promotions, squashed_promotions);
+    $display("%0d lookups with an L1 match and %0d of another slice met an entry they could take over",
+             l1_match_meets, other_slice_meets);
     if (track_promotions == 0) $error("the tracked index was never promoted");
     if (squashed_promotions == 0) $error("no promotion happened while the index stood squashed");
+    if (l1_match_meets == 0) $error("no lookup with an L1 match met an entry it could take over");
+    if (other_slice_meets == 0) $error("no lookup of another slice met an entry of its page");
     $display("TEST PASSED");
     $finish;
   end
+
+  // L1 match and slices
+  // These inputs are drawn by a process of their own, declared last, so the
+  // stream of every other input stays as the seeds were chosen for. Most
+  // pages select the slice of their low page bits, and a few stand for
+  // another page of a superpage that selects another slice.
+  logic      lookup_other;
+  logic      ins_other;
+  slice_id_t lookup_other_slice;
+  slice_id_t ins_other_slice;
+
+  always @(negedge clk) begin
+    lookup_l1_match    = chance(20);
+    lookup_other       = chance(20);
+    lookup_other_slice = slice_id_t'($urandom);
+    ins_other          = chance(20);
+    ins_other_slice    = slice_id_t'($urandom);
+  end
+
+  assign lookup_slice = lookup_other ? lookup_other_slice : slice_id_t'(lookup_page[1:0]);
+  assign ins_slice    = ins_other ? ins_other_slice : slice_id_t'(ins_page[1:0]);
 
 endmodule
 `endif

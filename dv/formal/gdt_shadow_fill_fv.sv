@@ -2,8 +2,8 @@
 // lookups, inserts with fill records, retires, squashes, scopes and a fill
 // port that may stall. A symbolic ROB index is followed from the squash that
 // covers it, and no fill record may then leave for an entry on behalf of an
-// owner with that index. Every fill leaves only for an entry with a retired
-// owner.
+// owner with that index, nor for owners that merely rode on an entry the
+// index made. Every fill leaves only for an entry with a retired owner.
 module gdt_shadow_fill_fv
   import gdt_pkg::*;
   import gdt_xlate_pkg::*;
@@ -15,8 +15,8 @@ module gdt_shadow_fill_fv
   input  logic [2:0]  lookup_page_i,
   input  access_e     lookup_access_i,
   input  logic [3:0]  lookup_offset_i,     // ROB index ahead of the retire pointer
-  input  slice_id_t   lookup_slice_i,
-  input  logic        lookup_l1_match_i,
+  input  logic        lookup_l1_match_i,   // the access's own L1 matched in T+1
+  input  slice_id_t   lookup_slice_i,      // slice of the access's own page
   input  logic [1:0]  retire_step_i,
   input  logic        squash_valid_i,
   input  logic [3:0]  squash_offset_i,     // squash index minus (retire pointer - 1)
@@ -30,6 +30,7 @@ module gdt_shadow_fill_fv
   input  logic        ins_from_walk_i,
   input  logic [WalkFills-1:0] ins_fills_i,
   input  logic [2:0]  ins_fill_page_i,
+  input  slice_id_t   ins_slice_i,
   input  logic        wc_fill_ready_i,
   input  logic        inv_valid_i,
   input  logic [2:0]  inv_page_i,
@@ -98,6 +99,7 @@ module gdt_shadow_fill_fv
     ins.dtlb_owner_valid = ins_dtlb_valid_i;
     ins.dtlb_owner       = dtlb_owner;
     ins.from_walk        = ins_from_walk_i;
+    ins.slice            = ins_slice_i;
     ins.fills.valid      = ins_from_walk_i ? ins_fills_i : '0;
     for (int k = 0; k < WalkFills; k++) begin
       ins.fills.entry[k].kind  = WcVs;
@@ -238,6 +240,75 @@ module gdt_shadow_fill_fv
   f_fill_loaded : assert property (@(posedge clk_i)
     !rst_ni || !wc_fill_valid || fill_loaded_q);
 
+  // Entries made for the followed index
+  // An owner rides on an entry when it took the entry over while its own L1
+  // matched in T+1, or from a page of another slice than the entry's source
+  // slice, as in the shadow buffer harness. After the squash of the index
+  // that made an entry, its fills leave only for an owner that reached it on
+  // its own path.
+  slice_id_t          source_slice_q [Entries];
+  logic [Entries-1:0] itlb_claim;
+  logic [Entries-1:0] dtlb_claim;
+  logic [Entries-1:0] made_by_track_q;
+  logic [Entries-1:0] itlb_rides_q;
+  logic [Entries-1:0] dtlb_rides_q;
+  logic [Entries-1:0] fill_ride;
+
+  function automatic logic spec_owner(logic [1:0] state, rob_idx_t rob, rob_idx_t who);
+    return (state == 2'd1) && (rob == who);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      itlb_claim[i] = lookup_valid_i && u_shadow.valid_q[i] && !u_shadow.ins_here[i] &&
+                      spec_owner(u_shadow.itlb_owner_d[i].state, u_shadow.itlb_owner_d[i].rob,
+                                 lookup_rob) &&
+                      !spec_owner(u_shadow.itlb_owner_q[i].state, u_shadow.itlb_owner_q[i].rob,
+                                  lookup_rob);
+      dtlb_claim[i] = lookup_valid_i && u_shadow.valid_q[i] && !u_shadow.ins_here[i] &&
+                      spec_owner(u_shadow.dtlb_owner_d[i].state, u_shadow.dtlb_owner_d[i].rob,
+                                 lookup_rob) &&
+                      !spec_owner(u_shadow.dtlb_owner_q[i].state, u_shadow.dtlb_owner_q[i].rob,
+                                  lookup_rob);
+      fill_ride[i]  = made_by_track_q[i] && u_shadow.fill_head[i] && u_shadow.fill_load &&
+                      !(itlb_retired[i] && !itlb_rides_q[i]) &&
+                      !(dtlb_retired[i] && !dtlb_rides_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Entries; i++) begin
+      if (u_shadow.ins_here[i]) source_slice_q[i] <= ins_slice_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      made_by_track_q <= '0;
+      itlb_rides_q    <= '0;
+      dtlb_rides_q    <= '0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        if (u_shadow.ins_here[i]) begin
+          made_by_track_q[i] <= (ins_itlb_valid_i && itlb_owner == track_q) ||
+                                (ins_dtlb_valid_i && dtlb_owner == track_q);
+          itlb_rides_q[i]    <= 1'b0;
+          dtlb_rides_q[i]    <= 1'b0;
+        end else begin
+          if (itlb_claim[i]) begin
+            itlb_rides_q[i] <= lookup_l1_match_i || (source_slice_q[i] != lookup_slice_i);
+          end
+          if (dtlb_claim[i]) begin
+            dtlb_rides_q[i] <= lookup_l1_match_i || (source_slice_q[i] != lookup_slice_i);
+          end
+        end
+      end
+    end
+  end
+
+  f_no_squashed_made_fill : assert property (@(posedge clk_i)
+    !rst_ni || !squashed_q || fill_ride == '0);
+
 `ifndef FORMAL
   a_no_squashed_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
     squashed_q && u_shadow.fill_load |-> fill_track == '0);
@@ -245,12 +316,16 @@ module gdt_shadow_fill_fv
     u_shadow.fill_load |-> unretired == '0);
   a_fill_loaded : assert property (@(posedge clk_i) disable iff (!rst_ni)
     wc_fill_valid |-> fill_loaded_q);
+  a_no_squashed_made_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    squashed_q && u_shadow.fill_load |-> fill_ride == '0);
 `endif
 
   c_fill_after_squash : cover property (@(posedge clk_i)
     rst_ni && squashed_q && u_shadow.fill_load);
   c_track_fill : cover property (@(posedge clk_i)
     rst_ni && fill_track != '0);
+  c_made_fill_after_squash : cover property (@(posedge clk_i)
+    rst_ni && squashed_q && u_shadow.fill_load && (u_shadow.fill_head & made_by_track_q) != '0);
   c_fill_stalled : cover property (@(posedge clk_i)
     rst_ni && wc_fill_valid && !wc_fill_ready_i && u_shadow.fill_head != '0);
 
@@ -268,8 +343,8 @@ module tb_shadow_fill_fv;
   logic [2:0] lookup_page;
   access_e    lookup_access;
   logic [3:0] lookup_offset;
-  slice_id_t  lookup_slice;
   logic       lookup_l1_match;
+  slice_id_t  lookup_slice;
   logic [1:0] retire_step;
   logic       squash_valid;
   logic [3:0] squash_offset;
@@ -283,6 +358,7 @@ module tb_shadow_fill_fv;
   logic       ins_from_walk;
   logic [WalkFills-1:0] ins_fills;
   logic [2:0] ins_fill_page;
+  slice_id_t  ins_slice;
   logic       wc_fill_ready;
   logic       inv_valid;
   logic [2:0] inv_page;
@@ -296,8 +372,8 @@ module tb_shadow_fill_fv;
     .lookup_page_i    (lookup_page),
     .lookup_access_i  (lookup_access),
     .lookup_offset_i  (lookup_offset),
-    .lookup_slice_i   (lookup_slice),
     .lookup_l1_match_i(lookup_l1_match),
+    .lookup_slice_i   (lookup_slice),
     .retire_step_i    (retire_step),
     .squash_valid_i   (squash_valid),
     .squash_offset_i  (squash_offset),
@@ -311,6 +387,7 @@ module tb_shadow_fill_fv;
     .ins_from_walk_i  (ins_from_walk),
     .ins_fills_i      (ins_fills),
     .ins_fill_page_i  (ins_fill_page),
+    .ins_slice_i      (ins_slice),
     .wc_fill_ready_i  (wc_fill_ready),
     .inv_valid_i      (inv_valid),
     .inv_page_i       (inv_page),
@@ -318,11 +395,6 @@ module tb_shadow_fill_fv;
     .prm_ready_i      (prm_ready),
     .track_rob_i      (track_rob)
   );
-
-  // Every insert of the harness comes from slice 0, and no L1 sits beside
-  // the buffer, so the seeds keep reaching what they were chosen for.
-  assign lookup_slice    = '0;
-  assign lookup_l1_match = 1'b0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -334,6 +406,7 @@ module tb_shadow_fill_fv;
   int unsigned cycle;
   int unsigned squashed_fills;
   int unsigned track_fills;
+  int unsigned made_fills;
 
   always @(negedge clk) begin
     lookup_valid    = chance(60);
@@ -380,21 +453,51 @@ module tb_shadow_fill_fv;
       squashed_fills <= squashed_fills + 1;
     end
     if (u_harness.rst_ni && u_harness.fill_track != '0) track_fills <= track_fills + 1;
+    if (u_harness.rst_ni && u_harness.squashed_q && u_harness.u_shadow.fill_load &&
+        (u_harness.u_shadow.fill_head & u_harness.made_by_track_q) != '0) begin
+      made_fills <= made_fills + 1;
+    end
   end
 
   initial begin
     cycle               = 0;
     squashed_fills      = 0;
     track_fills         = 0;
+    made_fills          = 0;
     track_rob           = rob_idx_t'($urandom_range(40, 4));
     wait (cycle == SimCycles);
-    $display("tracked index %0d: %0d fills, %0d fills while it stood squashed",
-             track_rob, track_fills, squashed_fills);
+    $display("tracked index %0d: %0d fills, %0d fills while it stood squashed, %0d of them from entries it made",
+             track_rob, track_fills, squashed_fills, made_fills);
     if (track_fills == 0) $error("no fill left for the tracked index");
     if (squashed_fills == 0) $error("no fill left while the index stood squashed");
+    // +MADE asks for a fill from an entry that the index made before its squash
+    if ($test$plusargs("MADE") && made_fills == 0) begin
+      $error("no fill left from an entry that the squashed index made");
+    end
     $display("TEST PASSED");
     $finish;
   end
+
+  // L1 match and slices
+  // These inputs are drawn by a process of their own, declared last, so the
+  // stream of every other input stays as the seeds were chosen for. Most
+  // pages select the slice of their low page bits, and a few stand for
+  // another page of a superpage that selects another slice.
+  logic      lookup_other;
+  logic      ins_other;
+  slice_id_t lookup_other_slice;
+  slice_id_t ins_other_slice;
+
+  always @(negedge clk) begin
+    lookup_l1_match    = chance(20);
+    lookup_other       = chance(20);
+    lookup_other_slice = slice_id_t'($urandom);
+    ins_other          = chance(20);
+    ins_other_slice    = slice_id_t'($urandom);
+  end
+
+  assign lookup_slice = lookup_other ? lookup_other_slice : slice_id_t'(lookup_page[1:0]);
+  assign ins_slice    = ins_other ? ins_other_slice : slice_id_t'(ins_page[1:0]);
 
 endmodule
 `endif

@@ -12,7 +12,7 @@ bmc: depth 10
 cover: mode cover
 cover: depth 16
 prove: timeout 900
-bmc: timeout 780
+bmc: timeout 1140
 cover: timeout 300
 
 [engines]

@@ -9,7 +9,7 @@ bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 16
-bmc: timeout 300
+bmc: timeout 660
 cover: timeout 300
 
 [engines]
