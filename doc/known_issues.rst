@@ -90,7 +90,7 @@ Weaknesses
   property, and an answer to every fence within 35 cycles), the walk
   cache's squash property, and the refill lane's wait bound at the formal
   size. Bounded: core TLB hit 20, answer 11, bound 26 (T+22 with SINVAL
-  forms, lookups accepted up to cycle 3), squash 14, stale walk insert 16;
+  forms, lookups accepted up to cycle 3), squash 18, stale walk insert 16;
   the fence property at the core arrays 10, miss handler 16, slice 17, walk
   scheduler 18 (12 with three contexts), the epoch-wrap tasks 14 to 17; the
   shadow buffer 10 and its fill stream 10. PDR on the core TLB squash and

@@ -1,15 +1,17 @@
 # Core TLB at the formal configuration: one answer per request, answers on
 # the hit lane exactly at T+2, every lookup answered by T+22 when
 # the environment answers promptly, and nothing of a squashed instruction
-# promoted. The hit, answer and bound tasks cut the L1s and the shadow buffer
-# loose (their outputs become free), which only widens what the miss path
-# may see. The scopes task adds scopes that cover no key of the miss
-# handler, and each one may delay the answer by its cycle.
+# promoted, not even for an older access that took over its entry. The hit,
+# answer and bound tasks cut the L1s and the shadow buffer loose (their
+# outputs become free), which only widens what the miss path may see. The
+# scopes task adds scopes that cover no key of the miss handler, and each
+# one may delay the answer by its cycle.
 [tasks]
 hit    bmc cut full
 answer bmc cut narrow
 bound  bmc cut prompt
 squash bmc narrow cutl1 cutfence
+squashcover narrow cutl1 cutfence
 epoch  bmc narrow cutl1 cutfence
 cover  narrow
 scopes bmc cut freescopes
@@ -27,7 +29,9 @@ scopes: depth 26
 scopescover: mode cover
 scopescover: depth 26
 squash: mode bmc
-squash: depth 14
+squash: depth 18
+squashcover: mode cover
+squashcover: depth 18
 epoch: mode bmc
 epoch: depth 16
 cover: mode cover
@@ -35,7 +39,8 @@ cover: depth 16
 hit: timeout 300
 answer: timeout 300
 bound: timeout 540
-squash: timeout 300
+squash: timeout 1140
+squashcover: timeout 300
 epoch: timeout 300
 cover: timeout 1080
 scopes: timeout 300
@@ -44,6 +49,7 @@ scopescover: timeout 900
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+squashcover: smtbmc yices
 scopescover: smtbmc yices
 
 [script]
@@ -60,7 +66,9 @@ squash: chformal -assert -remove c:*f_answer* c:*f_hit_at_two* c:*f_ack_kind* c:
 epoch: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending*
 bound: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind* c:*f_stale_walk*
 freescopes: chformal -assert -remove c:*f_no_squashed* c:*f_promote_retired* c:*f_answer_live* c:*f_answer_once* c:*f_hit_at_two* c:*f_ack_kind* c:*f_pending* c:*f_stale_walk*
-scopescover: chformal -cover -remove c:*c_promotion_after_squash* c:*c_squash_live*
+scopescover: chformal -cover -remove c:*c_promotion_after_squash* c:*c_squash_live* c:*_meets_entry*
+cover: chformal -cover -remove c:*_meets_entry*
+squashcover: chformal -cover -remove c:*c_walk_insert* c:*c_hit_answer* c:*c_refill_answer* c:*c_fence_answer* c:*c_squash_live* c:*c_itlb_insert* c:*c_dtlb_insert* c:*c_slice_record* c:*c_promotion_after_squash*
 cut: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o w:u_dut.u_shadow.hit_o w:u_dut.u_shadow.hit_perm_ok_o w:u_dut.u_shadow.hit_entry_o w:u_dut.u_shadow.prm_valid_o w:u_dut.u_shadow.prm_o w:u_dut.u_shadow.itlb_ins_valid_o w:u_dut.u_shadow.dtlb_ins_valid_o w:u_dut.u_shadow.itlb_ins_entry_o w:u_dut.u_shadow.dtlb_ins_entry_o
 cut: opt_clean
 cutl1: cutpoint w:u_dut.u_itlb.hit_o w:u_dut.u_itlb.hit_perm_ok_o w:u_dut.u_itlb.hit_entry_o w:u_dut.u_dtlb.hit_o w:u_dut.u_dtlb.hit_perm_ok_o w:u_dut.u_dtlb.hit_entry_o

@@ -707,7 +707,10 @@ module gdt_core_tlb_fv
   // record of its entry may then be triggered by riding owners alone.
   logic                     s1_l1_match;
   slice_id_t                s1_slice;
+  logic [ShadowEntries-1:0] own_slice;
   logic [ShadowEntries-1:0] own_path;
+  logic [ShadowEntries-1:0] page_match;
+  logic [ShadowEntries-1:0] claimable;
   logic [ShadowEntries-1:0] itlb_claim;
   logic [ShadowEntries-1:0] dtlb_claim;
   logic [ShadowEntries-1:0] made_by_track_q;
@@ -721,7 +724,18 @@ module gdt_core_tlb_fv
   // A claim names the T+1 lookup as a new owner of an entry that stays
   always_comb begin
     for (int i = 0; i < ShadowEntries; i++) begin
-      own_path[i]   = !s1_l1_match && (s1_slice == source_slice_q[i]);
+      own_slice[i]  = s1_slice == source_slice_q[i];
+      own_path[i]   = !s1_l1_match && own_slice[i];
+      page_match[i] = u_dut.u_shadow.valid_q[i] &&
+                      entry_match(u_dut.u_shadow.entry_q[i], u_dut.s1_vpn, u_dut.s1_decode_q.ctx,
+                                  ctrl_i.shared_ids);
+      claimable[i]  = u_dut.s1_fetch ?
+        (u_dut.u_shadow.itlb_owner_q[i].state == 2'd0 ||
+         (u_dut.u_shadow.itlb_owner_q[i].state == 2'd1 &&
+          rob_older(u_dut.s1_req_q.rob, u_dut.u_shadow.itlb_owner_q[i].rob, u_dut.retire_q))) :
+        (u_dut.u_shadow.dtlb_owner_q[i].state == 2'd0 ||
+         (u_dut.u_shadow.dtlb_owner_q[i].state == 2'd1 &&
+          rob_older(u_dut.s1_req_q.rob, u_dut.u_shadow.dtlb_owner_q[i].rob, u_dut.retire_q)));
       itlb_claim[i] = u_dut.s1_lookup && u_dut.u_shadow.valid_q[i] &&
                       !u_dut.u_shadow.ins_here[i] &&
                       u_dut.u_shadow.itlb_owner_d[i].state == 2'd1 &&
@@ -794,7 +808,16 @@ module gdt_core_tlb_fv
   a_promote_retired : assert property (@(posedge clk_i) disable iff (!rst_ni)
     u_dut.u_shadow.prm_load || u_dut.itlb_ins_valid || u_dut.dtlb_ins_valid |->
       promote_unretired == '0);
+  a_no_squashed_made : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    squashed_track_q |-> (itlb_insert_ride | dtlb_insert_ride | slice_record_ride) == '0);
 `endif
+
+  // An access meets an entry of its page that it could take over, while its
+  // own L1 matches, or from a page of another slice
+  c_l1_hit_meets_entry : cover property (@(posedge clk_i)
+    rst_ni && u_dut.s1_lookup && s1_l1_match && (page_match & own_slice & claimable) != '0);
+  c_other_slice_meets_entry : cover property (@(posedge clk_i)
+    rst_ni && u_dut.s1_lookup && !s1_l1_match && (page_match & ~own_slice & claimable) != '0);
 
   // ---------------------------------------------------------------------------
   // Epoch of walk inserts
@@ -939,6 +962,8 @@ module tb_core_tlb_fv
   int unsigned promotions;
   int unsigned longest;
   int unsigned stale_inserts;
+  int unsigned l1_hit_meets;
+  int unsigned other_slice_meets;
 
   // Directed top-up
   // The random phase may never squash the tracked index while it is live,
@@ -1246,6 +1271,14 @@ module tb_core_tlb_fv
         squash_promotions <= squash_promotions + 1;
       end
       if (u_harness.walk_insert_stale) stale_inserts <= stale_inserts + 1;
+      if (u_harness.u_dut.s1_lookup && u_harness.s1_l1_match &&
+          (u_harness.page_match & u_harness.own_slice & u_harness.claimable) != '0) begin
+        l1_hit_meets <= l1_hit_meets + 1;
+      end
+      if (u_harness.u_dut.s1_lookup && !u_harness.s1_l1_match &&
+          (u_harness.page_match & ~u_harness.own_slice & u_harness.claimable) != '0) begin
+        other_slice_meets <= other_slice_meets + 1;
+      end
     end
   end
 
@@ -1259,6 +1292,8 @@ module tb_core_tlb_fv
     promotions    = 0;
     longest       = 0;
     stale_inserts = 0;
+    l1_hit_meets  = 0;
+    other_slice_meets = 0;
     track_rob     = rob_idx_t'($urandom_range(15));
     retire_ptr    = '0;
     ctrl          = '0;
@@ -1289,6 +1324,8 @@ module tb_core_tlb_fv
     end
     $display("tracked index %0d: %0d answers, the slowest after %0d cycles, %0d squashes of a live request, %0d promotions after its squash, %0d slice records, %0d stale walk inserts",
              track_rob, answers, longest, squashes_live, squash_promotions, promotions, stale_inserts);
+    $display("%0d lookups with an L1 match and %0d of another slice met a shadow entry they could take over",
+             l1_hit_meets, other_slice_meets);
     if (StaleInsert) begin
       $display("%0d rounds of a walk result beside a slice hit", stale_rounds);
       if (stale_inserts < stale_rounds / 2) $error("too few walk inserts reached the shadow buffer stale");
@@ -1296,6 +1333,8 @@ module tb_core_tlb_fv
       if (answers == 0) $error("the tracked index was never answered");
       if (!Prompt && squashes_live == 0) $error("the tracked index was never squashed while live");
       if (!Prompt && squash_promotions == 0) $error("nothing was promoted after a squash of the tracked index");
+      if (l1_hit_meets == 0) $error("no lookup with an L1 match met a shadow entry it could take over");
+      if (other_slice_meets == 0) $error("no lookup of another slice met a shadow entry of its page");
     end
     if (promotions == 0) $error("nothing was promoted");
     $display("TEST PASSED");
