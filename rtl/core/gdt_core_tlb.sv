@@ -477,6 +477,33 @@ module gdt_core_tlb
   logic     miss_refill_valid;
   logic [MaxMissEntries-1:0] miss_live;
   logic [MaxMissEntries-1:0] miss_nonspec;
+  rob_idx_t [Cfg.WaiterSlots-1:0] waiter_rob;
+  logic [Cfg.WaiterSlots-1:0] waiter_write;
+  logic [Cfg.WaiterSlots-1:0] waiter_squash_q;
+
+  // Waiter squash coverage
+  // The miss handler judges its waiters against the registered squash. Each
+  // slot's verdict is found here a cycle early from the port squash and
+  // registered, so the age arithmetic stays off the handler's long paths.
+  // A slot written this cycle takes the index of the miss in T+2. No waiter
+  // is retired, so one subtract per slot does.
+  function automatic logic waiter_covered(rob_idx_t rob, rob_idx_t squash_idx);
+    rob_idx_t distance;
+    distance = rob_idx_t'(rob - squash_idx);
+    return (distance != '0) && !distance[RobIdxWidth-1];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_squash_q <= '0;
+    end else begin
+      for (int unsigned w = 0; w < Cfg.WaiterSlots; w++) begin
+        waiter_squash_q[w] <= head_squash ||
+          (squash_valid_i && (waiter_write[w] ? waiter_covered(s2_req_q.rob, squash_idx_i) :
+                              waiter_covered(waiter_rob[w], squash_idx_i)));
+      end
+    end
+  end
 
   gdt_miss_handler #(
     .Cfg   (Cfg),
@@ -501,6 +528,9 @@ module gdt_core_tlb
     .squash_valid_i    (squash_valid_q),
     .squash_idx_i      (squash_idx_q),
     .head_squash_i     (head_squash),
+    .waiter_rob_o      (waiter_rob),
+    .waiter_write_o    (waiter_write),
+    .waiter_squash_i   (waiter_squash_q),
     .refill_valid_o    (miss_refill_valid),
     .refill_o          (refill_o),
     .fence_ack_valid_i (fence_ack_valid),

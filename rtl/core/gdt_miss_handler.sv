@@ -49,6 +49,13 @@ module gdt_miss_handler
   input rob_idx_t squash_idx_i,
   input logic     head_squash_i,
 
+  // The squash coverage of each waiter slot is registered outside from the
+  // port squash. waiter_write_o marks the slot that takes miss_req_i this
+  // cycle, and waiter_squash_i is what the squash on the inputs above covers.
+  output rob_idx_t [Cfg.WaiterSlots-1:0] waiter_rob_o,
+  output logic     [Cfg.WaiterSlots-1:0] waiter_write_o,
+  input  logic     [Cfg.WaiterSlots-1:0] waiter_squash_i,
+
   // refill lane, owned here. L2-hit answers take their fixed cycle; fence
   // acknowledgments go first in free cycles, then walk answers.
   output logic     refill_valid_o,
@@ -155,6 +162,7 @@ module gdt_miss_handler
     .retire_ptr_i   (retire_ptr_i),
     .squash_valid_i (squash_valid_i),
     .squash_idx_i   (squash_idx_i),
+    .covered_i      (waiter_squash_i),
     .new_valid_i    (new_waiter),
     .new_entry_i    (new_entry),
     .new_req_i      (miss_req_i),
@@ -168,6 +176,7 @@ module gdt_miss_handler
     .verdict_set_i  (verdict_set),
     .verdict_i      (verdict),
     .pending_o      (wt_pending),
+    .write_o        (waiter_write_o),
     .entry_o        (wt_entry),
     .rob_o          (wt_rob),
     .access_o       (wt_access),
@@ -187,6 +196,8 @@ module gdt_miss_handler
     .free_count_o   (free_waiters),
     .free_found_o   (free_waiter_found)
   );
+
+  assign waiter_rob_o = wt_rob;
 
   // ---------------------------------------------------------------------------
   // Entry table

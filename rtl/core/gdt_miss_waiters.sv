@@ -2,7 +2,10 @@
 // on a miss entry, with what its answer needs (the A/D verdict of the last
 // update outcome of its entry included), and an age matrix that orders the
 // live waiters. A squash frees the slots it covers in the cycle
-// it is presented, so every output below already reflects it.
+// it is presented, so every output below already reflects it. Which slots
+// it covers comes in registered (covered_i), found one cycle earlier from
+// the port squash, the slot indices (rob_o) and the slot being written
+// (write_o), because the age arithmetic is too slow on these paths.
 module gdt_miss_waiters
   import gdt_pkg::*;
   import gdt_xlate_pkg::*;
@@ -13,11 +16,12 @@ module gdt_miss_waiters
   localparam int unsigned WaiterIdWidth    = (Waiters > 1) ? $clog2(Waiters) : 1,
   localparam int unsigned WaiterCountWidth = $clog2(Waiters + 1)
 ) (
-  input logic     clk_i,
-  input logic     rst_ni,
-  input rob_idx_t retire_ptr_i,
-  input logic     squash_valid_i,
-  input rob_idx_t squash_idx_i,
+  input logic                   clk_i,
+  input logic                   rst_ni,
+  input rob_idx_t               retire_ptr_i,
+  input logic                   squash_valid_i,
+  input rob_idx_t               squash_idx_i,
+  input logic     [Waiters-1:0] covered_i,
 
   // new waiter
   input logic                         new_valid_i,
@@ -39,6 +43,7 @@ module gdt_miss_waiters
 
   // table
   output logic [Waiters-1:0] pending_o,
+  output logic [Waiters-1:0] write_o,
   output logic [EntryIdWidth-1:0] entry_o[Waiters],
   output rob_idx_t [Waiters-1:0] rob_o,
   output access_e access_o[Waiters],
@@ -80,19 +85,7 @@ module gdt_miss_waiters
   logic [PageOffWidth-1:0]         offset_q [Waiters];
   logic [Waiters-1:0][Waiters-1:0] older_q;
 
-  // A waiter is never retired, so a squash covers it when the squash index
-  // names everything or lies behind it. That needs one subtract per waiter
-  // instead of the two of rob_squashed.
-  function automatic logic squash_covers(rob_idx_t idx, rob_idx_t squash_idx, logic all);
-    rob_idx_t distance;
-    distance = rob_idx_t'(idx - squash_idx);
-    return all || ((distance != '0) && !distance[RobIdxWidth-1]);
-  endfunction
-
-  logic       squash_all;
   waiter_id_t free_index;
-
-  assign squash_all = rob_idx_t'(squash_idx_i + 1'b1) == retire_ptr_i;
 
   // liveness and membership
   logic [Waiters-1:0] answer_mask;
@@ -110,7 +103,7 @@ module gdt_miss_waiters
 
   always_comb begin
     for (int unsigned w = 0; w < Waiters; w++) begin
-      squash_o[w] = squash_valid_i && squash_covers(rob_q[w], squash_idx_i, squash_all);
+      squash_o[w] = covered_i[w];
       live_o[w]   = valid_q[w] && !squash_o[w];
     end
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -193,6 +186,7 @@ module gdt_miss_waiters
   end
 
   assign pending_o = pending_q;
+  assign write_o   = new_mask;
   assign entry_o   = entry_q;
   assign rob_o     = rob_q;
   assign access_o  = access_q;
@@ -210,15 +204,30 @@ module gdt_miss_waiters
   assign unused_bits = ^{new_req_i};
 
 `ifndef SYNTHESIS
+  // A waiter is never retired, so a squash covers it when the squash index
+  // names everything or lies behind it.
+  function automatic logic squash_covers(rob_idx_t idx, rob_idx_t squash_idx, logic all);
+    rob_idx_t distance;
+    distance = rob_idx_t'(idx - squash_idx);
+    return all || ((distance != '0) && !distance[RobIdxWidth-1]);
+  endfunction
+
+  logic               squash_all;
+  logic [Waiters-1:0] covered_ref;
   logic [Waiters-1:0] squash_ref;
+
+  assign squash_all = rob_idx_t'(squash_idx_i + 1'b1) == retire_ptr_i;
 
   always_comb begin
     for (int unsigned w = 0; w < Waiters; w++) begin
-      squash_ref[w] = valid_q[w] && squash_valid_i &&
+      covered_ref[w] = squash_valid_i && squash_covers(rob_q[w], squash_idx_i, squash_all);
+      squash_ref[w]  = valid_q[w] && squash_valid_i &&
         rob_squashed(rob_q[w], squash_idx_i, retire_ptr_i);
     end
   end
 
+  a_covered_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) covered_i === covered_ref);
   a_squash_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (squash_o & valid_q) == squash_ref);
   a_new_has_slot :

@@ -43,6 +43,22 @@ logic         l2_hit_event;
 logic [ConflictCountWidth-1:0] conflict_count;
 logic         walk_event;
 
+// The core TLB registers each waiter's squash coverage from its port
+// squash. The squash inputs here are the registered ones, so the coverage
+// is found in the same cycle.
+rob_idx_t [Cfg.WaiterSlots-1:0] waiter_rob;
+logic     [Cfg.WaiterSlots-1:0] waiter_write;
+logic     [Cfg.WaiterSlots-1:0] waiter_squash;
+
+always_comb begin
+  for (int unsigned w = 0; w < Cfg.WaiterSlots; w++) begin
+    rob_idx_t distance;
+    distance         = rob_idx_t'(waiter_rob[w] - squash_idx);
+    waiter_squash[w] = squash_valid && ((rob_idx_t'(squash_idx + 1'b1) == retire_ptr) ||
+                       ((distance != '0) && !distance[RobIdxWidth-1]));
+  end
+end
+
 gdt_miss_handler #(
   .Cfg    (Cfg),
   .CoreId (CoreId),
@@ -66,6 +82,9 @@ gdt_miss_handler #(
   .squash_valid_i     (squash_valid),
   .squash_idx_i       (squash_idx),
   .head_squash_i      (squash_valid && (rob_idx_t'(squash_idx + 1'b1) == retire_ptr)),
+  .waiter_rob_o       (waiter_rob),
+  .waiter_write_o     (waiter_write),
+  .waiter_squash_i    (waiter_squash),
   .refill_valid_o     (refill_valid),
   .refill_o           (refill),
   .fence_ack_valid_i  (fence_ack_valid),
