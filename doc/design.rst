@@ -221,6 +221,15 @@ scheduler abandons them before any further AtomicCompare. We keep the port
 squash off the walk request enables and the walk scheduler's abandon path,
 which were long.
 
+The port squash has one more short job. The miss handler judges its waiter
+slots against the registered squash, and that age compare lay on its
+longest paths, from the waiters into the entry states and the refill
+register. The core TLB therefore compares each slot's ROB index with the
+port squash and registers one bit per slot, which equals what the
+registered squash covers in the next cycle. A slot that the miss handler
+fills in the same cycle is compared with the ROB index of the incoming miss
+instead.
+
 A core may present a squashed ROB index again in the cycle after the squash.
 That request meets the registered copies two cycles later at the earliest,
 when they have moved on, so the old squash never reaches it. The one place

@@ -22,22 +22,18 @@ Failing tests
 Missed targets
 --------------
 
-- Clock guide of the core port change. ``make synth`` of release 1.1
-  meets 533 MHz by 54 ps by the layout estimate, so the clock target holds.
-  The guide that the core TLB's worst path before buffering repair should
-  come within about 150 ps of the clock, as the other units do, is missed:
-  it stands at -287 ps. The core TLB now registers its retire pointer,
-  squash and scope flit, and no failing path starts at a core port or in
-  the tree any more. The worst paths run from a slice answer into the miss
-  handler's waiters (-287), entry ages (-178) and entry states (-155), then
-  come the shadow buffer (-124), the DTLB (-89), the ITLB (-70) and the
-  fence slot (-55). Outside the core TLB the fabric port is at -57 and the
-  walk scheduler at -16. A run on the same RTL with the ID register one
-  lower gave +19 ps by the layout estimate and -377 ps before repair, with
-  the worst paths starting at the registered squash index, so figures move
-  by tens of ps from run to run. Registering the squash compare of each
-  waiter, rather than the index, would take the age arithmetic off those
-  paths. The clock target is met, so the guide is left for a later change.
+- Clock guide of the core port change. ``make synth`` meets 533 MHz by
+  36 ps by the layout estimate, so the clock target holds. The guide that
+  the core TLB's worst path before buffering repair should come within about
+  150 ps of the clock, as the other units do, is missed: it stands at
+  -312 ps. The core TLB registers its retire pointer, squash and scope flit,
+  and the squash coverage of each miss handler waiter is registered as one
+  bit per slot, so no failing path starts at a core port or at the
+  registered squash index any more. The worst paths run from a slice answer
+  into the miss handler's shadow insert register (-312), waiters (-268) and
+  entry states (-234), then come the fence slot (-116), the shadow buffer
+  (-100) and the DTLB (-82). Outside the core TLB the walk scheduler is at
+  -55. Figures move by tens of ps from run to run on the same RTL.
 
 Layout
 ------
