@@ -442,30 +442,21 @@ module tb_cluster;
     join_none
     tick();
     loop_on = 1;
+    // One test file takes the name. The chain stops there, because a
+    // simulator may run on past $finish to the end of the time step.
     begin
-      bit nested;
-      bit nested_fault;
-      bit fence;
-      bit walk;
-      bit l2bound;
-      bit order;
-      bit guest_fence;
-      bit guest_forms;
-      bit rv7;
-      run_rv2src_test(test_name);
-      run_guest_fence_test(test_name, guest_fence);
-      if (guest_fence) finish_test();
-      run_guest_forms_test(test_name, guest_forms);
-      if (guest_forms) finish_test();
-      run_rv7_test(test_name, rv7);
-      if (rv7) finish_test();
-      run_nested_test(test_name, nested);
-      if (!nested) run_nested_fault_test(test_name, nested_fault);
-      if (!nested && !nested_fault) run_fence_test(test_name, fence);
-      if (!nested && !nested_fault && !fence) run_walk_test(test_name, walk);
-      if (!nested && !nested_fault && !fence && !walk) run_l2bound_test(test_name, l2bound);
-      if (!nested && !nested_fault && !fence && !walk && !l2bound) run_order_test(test_name, order);
-      if (!nested && !nested_fault && !fence && !walk && !l2bound && !order) run_test(test_name);
+      bit found;
+      run_rv2src_test(test_name, found);
+      if (!found) run_guest_fence_test(test_name, found);
+      if (!found) run_guest_forms_test(test_name, found);
+      if (!found) run_rv7_test(test_name, found);
+      if (!found) run_nested_test(test_name, found);
+      if (!found) run_nested_fault_test(test_name, found);
+      if (!found) run_fence_test(test_name, found);
+      if (!found) run_walk_test(test_name, found);
+      if (!found) run_l2bound_test(test_name, found);
+      if (!found) run_order_test(test_name, found);
+      if (!found) run_test(test_name);
     end
     finish_test();
   end

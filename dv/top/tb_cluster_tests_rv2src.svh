@@ -249,7 +249,8 @@
   endtask
 
   // A row of this file ends the test here
-  task automatic run_rv2src_test(string name);
+  task automatic run_rv2src_test(string name, output bit found);
+    found = 1;
     case (name)
       "rv2src_l2_2m_load":    test_rv2src(1, 1, AccLoad);
       "rv2src_l2_2m_fetch":   test_rv2src(1, 1, AccFetch);
@@ -260,7 +261,6 @@
       "rv2src_walk_1g_load":  test_rv2src(0, 2, AccLoad);
       "rv2src_walk_1g_fetch": test_rv2src(0, 2, AccFetch);
       "rv8_evicted":          test_rv8();
-      default:                return;
+      default:                found = 0;
     endcase
-    finish_test();
   endtask
