@@ -61,14 +61,19 @@ Checks outside CI
   run time. On release 1.1 ``make synth`` took 7 minutes and ``make pnr``
   48 minutes of wall time. CI runs every task of ``make formal`` as ``make
   formal-ci``, and ``make coverage-ci`` in place of ``make coverage``.
-- ``make coverage`` over every row has no complete run on release 1.1. A
-  run on the release RTL was started and had not finished when the
-  release figures were written. ``make coverage-ci`` on the release RTL
-  passed (96.5% of lines, 99.5% of branches, 51 of 51 cover points). The
-  62 cover points of the cluster benches are counted only by ``make
-  coverage``. Each was reached by at least one row in the simulator, but
-  Verilator draws other random streams, so a point that only a random row
-  reaches may still be missed there, and the run would then fail on it.
+- ``make coverage`` over every row ran to its end on the release 1.1 RTL
+  and failed. Lines reached 99.9% (3,330 of 3,332) and branches 99.9%
+  (993 of 994), but the six guest fence rows (``top_guest_fence_2m_base``
+  to ``top_guest_fence_forms``) did not pass under Verilator, so the eight
+  cover points of SFENCE.VMA and SINVAL.VMA with V = 1, which only those
+  rows reach, were never counted. Verilator runs on past ``$finish`` to the
+  end of the time step, and the cluster bench's test dispatch went on to
+  the next test file after such a row had passed and stopped on an unknown
+  test name. The dispatch now stops at the file that takes the name. No
+  Verilator run has shown the fix yet, because ``make coverage`` has no
+  complete run on the current RTL. ``make coverage-ci`` runs in CI.
+- ``make pnr``, ``make xcheck`` and ``make model`` were not run on the
+  current RTL. Their figures in the README are those of release 1.1.
 
 Weaknesses
 ----------
