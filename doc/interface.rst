@@ -527,13 +527,14 @@ What follows the retire pointer acts one cycle after the port shows it:
    * - A/D turn of an access at X (its walk from the root)
      - R + 1
    * - walk read marked non-speculative because its oldest request is X
-     - R + 1
+     - R + 2, the first cycle of its ``arvalid`` (see AXI5 master)
 
 The hit lane, the refill lane, request ready and the squash rule of a
 request in its own cycle use the port values directly. A squash whose index
 is the retire pointer minus one covers the ROB head. In the cycle it is
 presented and in the cycle after, the core starts no fence and no A/D turn,
-and sends no walk read as non-speculative on behalf of any of its requests.
+and the walk reads that first become valid in the two cycles after it are
+not marked non-speculative on behalf of any of its requests (AXI5 master).
 A core may present a squashed ROB index again in the cycle after the
 squash, and that request is handled as any other.
 
@@ -807,11 +808,13 @@ for that beat and then starts again from the root.
 
 ``aruser[0]`` is set for a speculative walk read. It is clear only when, for
 some core the walk serves, the oldest live request waiting on it is at that
-core's retire pointer or has its speculative flag clear. The core judges
-this one cycle late: it takes the retire pointer of the cycle before the
-read, and a request squashed in that cycle may still count as live. A squash
-of the ROB head makes every read for that core speculative in its own cycle
-and the next (Retire and squash). ``arprot`` is 3'b001 (privileged data).
+core's retire pointer or has its speculative flag clear. The AR channel is
+registered, so a read is judged two cycles before its ``arvalid`` rises. A
+read first valid in cycle r takes the retire pointer of cycle r - 2 and may
+count a request squashed in cycle r - 2 or r - 1 as live. A squash of the
+ROB head in cycle S makes the reads first valid in S + 1 and S + 2
+speculative for that core, while a read first valid in S was judged before
+the squash. ``arprot`` is 3'b001 (privileged data).
 ``arcache`` is 4'b1111 for a non-speculative read and 4'b1011 (no allocate) for a
 speculative one, so the cluster cache serves a speculative read without
 allocating. An R beat whose ID is not outstanding is dropped and sets the
@@ -972,9 +975,11 @@ never waits for the transmit side either, because an owed acknowledgment is
 kept as a flag and not as a queued flit. So two clusters that broadcast at
 once never wait on each other.
 
-``fabric_rx_ready_o`` is low only while an address flit arrives and the queue
-of remote requests has no place for it, counting the address flit taken in
-the cycle before. Every other flit is taken at once.
+``fabric_rx_ready_o`` follows the kind field of ``fabric_rx_data_i``
+whether or not ``fabric_rx_valid_i`` is high. It is low while the data lines
+show an address flit and the queue of remote requests has no place for it,
+counting the address flit taken in the cycle before. Every other flit is
+taken at once.
 
 Transmit order
 ~~~~~~~~~~~~~~
