@@ -376,7 +376,9 @@ of three kinds:
      - reads of a whole walk of the access from the root without walk
        caches, at most 24
    * - u
-     - PTEs that its answer needs updated, at most six
+     - AtomicCompares that its answer needs, at most seven. The G-stage leaf
+       of the VS-stage leaf's table page can take two, A when the table is
+       read and D before the leaf is written
    * - g
      - for an update of a VS-stage leaf, the reads of the G-stage walk of
        the leaf's table page plus one, at most five, otherwise 0
@@ -409,7 +411,8 @@ Take a single-stage Sv48 store at the retire pointer whose 4 KiB leaf has A
 and D clear, with no fence and no other agent. Then w = 4, u = 1, g = 0,
 r = 4 + 5 = 9 and a = 1, so at most 32 * 12 + 20 = 404 cycles of the wait
 are the cluster's own. A nested store to a page that is clean at every place
-has w = 24, u = 6 and g = 5, so r = 59, a = 6 and the cluster may take 2,164
+updates six PTEs with seven AtomicCompares. It has w = 24, u = 7 and g = 5,
+so r = 60, a = 7 and the cluster may take 2,228
 cycles. The memory time and the context waits add to that without a limit
 from this rule. What the rule does exclude is an access at the retire
 pointer that neither works at the memory nor waits for a context, such as a

@@ -245,10 +245,12 @@ Weaknesses
   reads, at about 120 bits per context.
 - Hardware A/D update is slow on the first touch of a clean page. The
   access walks, parks until it is at the retire pointer, walks again, and
-  makes one AtomicCompare per PTE, one at a time in the cluster. A nested
-  store to a page that is clean at every place takes up to six
-  AtomicCompares. Only performance is lost, but the random A/D rows need
-  longer runs than the others (``top_ad_random_1core`` runs 12,000 cycles).
+  makes one AtomicCompare per update, one at a time in the cluster. A
+  nested store to a page that is clean at every place takes seven
+  AtomicCompares for six PTEs, because the G-stage leaf of the VS-stage
+  leaf's table page gets A and D in two. Only performance is lost, but the
+  random A/D rows need longer runs than the others (``top_ad_random_1core``
+  runs 12,000 cycles).
 - The answer floor of the random A/D rows is derived from the A/D wait
   bound of the interface specification (dv/top/README.rst, Checks on every
   answer) and is weak: 2, 0 and 3 on ``top_ad_random_1core``,
