@@ -57,7 +57,10 @@ Types are those of ``gdt_pkg``. The top is ``gdt_cluster`` with parameters
    * - ``core_csr_i``
      - in
      - ``csr_t``
-     - satp, vsatp, hgatp, and SUM and MXR of mstatus and vsstatus
+     - satp, vsatp, hgatp, and SUM and MXR of mstatus and vsstatus. It is
+       read when a request is accepted and again when its miss asks for a
+       walk, so the core changes it only while none of its requests is in
+       flight
    * - ``axi_aw_*``, ``axi_w_*``, ``axi_b_*``
      - 
      - ``axi_aw_t``, ``axi_w_t``, ``axi_b_t``
@@ -106,10 +109,20 @@ are both high at a rising edge. That cycle is called T below.
 ``core_req_ready_o`` may depend on the presented request's ROB index. A core
 may withdraw or replace a request that has not been accepted in any cycle,
 and it must present the request whose ROB index equals its retire pointer
-ahead of refused younger requests. One miss entry and one waiter slot are kept
-for that request, so it is always accepted within a few cycles once
-presented, whatever younger work holds. A request that a squash of the same
-cycle covers is not accepted, even when ready is high, and gets no answer.
+ahead of refused younger requests. Requests not at the retire pointer can
+take at most seven of the core's eight miss entries and 15 of its 16 waiter
+slots, and the eighth entry and the last slot are kept for the request at
+the pointer. With that reserve, a lookup at the retire pointer is accepted
+no later than 19 + s cycles after it is first presented, whatever younger
+work holds, unless a fence of its core other than a SINVAL form is pending.
+The wait is the refill lane's hold of ready (see below), which ends once at
+most 15 other answers, four fence acknowledgments and s scopes have taken
+the lane, where s counts the scopes the core applies in that time.
+
+A request that a squash of the same cycle covers is not accepted, even when
+ready is high, and gets no answer. A request presented with ``spec`` clear
+can still be squashed by any squash that covers it, and is then handled as
+any squashed request.
 
 Ready is low while reset is asserted and for two cycles after ``rst_ni``
 rises (the reset synchronizer), while this core has a fence pending other
@@ -160,8 +173,7 @@ its cycle while an older lookup of its core still waits to present in the
 other cycle parity. In both cases no lookup of the core is presented in that
 cycle. A lookup is also presented again when a
 scope that touches its page (see Fences) overtakes its slice answer, and
-that counts as three conflicts. A scope that does not touch the page never
-costs a lookup a presentation. With no conflict, k is zero. How large k can
+that counts as three conflicts. With no conflict, k is zero. How large k can
 grow, with sweeps and fences included, is bounded under Fences (L2 answers
 under fences). A request whose page is being looked up in L2 by an earlier
 request of the same core makes its own lookup, so it too answers at its own
@@ -175,18 +187,20 @@ behind AXI and on the other walks. Waiters of one walk are answered one per
 cycle, in an order that is free.
 
 Once the walk has returned, the wait for the refill lane is bounded. Say the
-walk result reaches the core in cycle R. Ready stays low from R + 2 until no
-walk answer of the core waits, so only requests accepted up to R + 1 can
-still go ahead. In each cycle the refill lane carries an L2-hit answer
-first, then a fence acknowledgment, then a waiting walk answer, and it
-carries no walk answer in a cycle in which the core applies a scope. Every
-cycle that the answer loses goes to one of the other 15 waiter slots, to
-one of at most four fence acknowledgments (the depth of the fence queue,
-SINVAL forms included) or to a scope. The answer is therefore sent by
-R + 20 + s, where s counts the scopes the core applies from R + 1 on. For
-example, a walk that returns while three other waiters hold results, one
-L2 hit is due and four SINVAL forms are queued is answered no later than
-R + 9 when no scope arrives.
+R beat of the walk's last read arrives in cycle B. The walk result reaches
+the core between B + 4 and B + 11, because it waits behind at most seven
+other walk results, and its answer comes at B + 6 at the earliest. Ready is
+low from two cycles after the result reaches the core until no walk answer
+of the core waits, so requests accepted later cannot overtake the answer.
+In each cycle the refill lane carries an L2-hit answer first, then a fence
+acknowledgment, then a waiting walk answer, and it carries no walk answer
+in a cycle in which the core applies a scope. Every cycle that the answer
+loses goes to one of the other 15 waiter slots, to one of at most four
+fence acknowledgments (the depth of the fence queue, SINVAL forms included)
+or to a scope. The answer is therefore sent by B + 32 + s, where s counts
+the scopes the core applies from B on. For example, a walk that returns
+while three other waiters hold results, one L2 hit is due and four SINVAL
+forms are queued is answered no later than B + 21 when no scope arrives.
 
 Translation
 -----------
@@ -257,8 +271,9 @@ nothing is checked at the VS-stage.
 The leaf is then checked for the access. At the VS-stage (or the single
 stage) a fetch needs X, a load or HLV needs R (or X when MXR is set), HLVX
 needs X, and a store, AMO or HSV needs W. In U-mode or VU-mode the leaf needs
-U. In S-mode or VS-mode a U leaf is allowed only for loads and stores with
-SUM set, never for fetches. For V = 0, SUM and MXR are those of mstatus. For
+U. In S-mode or VS-mode a U leaf is allowed only with SUM set, for loads
+(HLV and HLVX included), stores, AMOs and HSV, and never for fetches.
+For V = 0, SUM and MXR are those of mstatus. For
 V = 1, SUM is that of vsstatus and MXR is set when either vsstatus.MXR or
 mstatus.MXR is. A failure is a page fault. At the G-stage the leaf of the
 final GPA is checked as a user access with mstatus.MXR alone. A fetch or
@@ -436,9 +451,15 @@ address and was acknowledged (on any core) before the request was accepted.
 The request may get the translation of any page-table contents that existed
 between that fence's acceptance and the answer. With no such fence, any
 contents since reset are legal. For a guest translation this holds for the
-VS-stage and G-stage tables together: a fence covers the request when its
-scope covers the VS-stage entry (HFENCE.VVMA) or the G-stage entries the walk
-used (HFENCE.GVMA).
+VS-stage and G-stage tables together, and each guest fence orders its own
+stage only, as in the privileged specification. An HFENCE.VVMA (or
+SFENCE.VMA with V = 1) covers the request when its scope covers the
+VS-stage entry, and an HFENCE.GVMA when its scope covers the G-stage
+entries the walk used. The wider removal in the fence table under Fences,
+such as every guest entry of the VMID on an HFENCE.GVMA, is extra
+invalidation. An HFENCE.GVMA with rs1 and rs2 restarts only the walks that
+used the GPA, so a walk that read an old VS-stage leaf can still finish
+after it.
 
 Retire and squash
 -----------------
@@ -465,9 +486,10 @@ example while all eight contexts are busy), the walk is dropped and sends no
 read on AXI. A squash in the cycle in which the context is granted, or in
 the cycle before, comes too late for that. A walk that already has its
 context when its last request is squashed is abandoned, and a read it has
-already sent still completes and is discarded. A request that merged into
-such a walk at the last moment is looked up in L2 again and answered as
-usual.
+already sent still completes and is discarded. When the squash of its last
+request is presented in cycle S, no new read of the walk becomes valid on AR
+after cycle S + 2. A request that merged into such a walk at the last
+moment is looked up in L2 again and answered as usual.
 
 A shadow entry is promoted only for an owner that has retired, and a squash
 never covers an index that retires in the same cycle, so a promotion always
@@ -546,9 +568,12 @@ Fences
 
 A fence is a request with a fence access kind. Its ``va`` is rs1 and its
 ``operand`` is rs2. The core presents its fences in program order, so a
-fence is never older than one already queued for its core. The cluster
-starts a fence once its ROB index equals the retire pointer, in the cycle
-after the pointer reaches it and never in a cycle whose squash covers it
+fence is never older than one already queued for its core, and it presents
+a fence only once every older request of its own has been accepted.
+Otherwise the fence refuses the older request while it waits for that
+request to retire, and neither can finish. The cluster starts a fence once
+its ROB index equals the retire pointer, in the cycle after the pointer
+reaches it and never in a cycle whose squash covers it
 (Retire and squash), and answers it on the refill lane with ``fence_ack``
 set. While a fence other than a SINVAL form is pending, that core's other
 requests are refused.
@@ -650,8 +675,10 @@ Svinval forms
 ~~~~~~~~~~~~~
 
 Each core has a queue of four fences. SINVAL.VMA, HINVAL.VVMA and
-HINVAL.GVMA are answered on the refill lane as soon as they are queued, and
-they do not hold the core's other requests. The queue sends them to the
+HINVAL.GVMA are answered on the refill lane at T+2, or, when an L2-hit
+answer or an older fence acknowledgment takes the lane in that cycle, in the
+first later cycle that neither takes, and no later than T+20.
+They do not hold the core's other requests. The queue sends them to the
 shootdown engine in program order, each once its ROB index has reached the
 retire pointer, so a SINVAL that is squashed before it retires is dropped
 without effect. A fence that finds the queue full is refused until an entry
@@ -738,8 +765,9 @@ scope is not seen at the ports, so a model can only count every touching
 fence in flight during the lookup as a possible drop, and the bound below
 does so. A touching scope can also send an earlier request of the same core
 back to its L2 lookup once. A scope that touches neither the request nor any
-earlier request of its core does neither, and it delays the request only
-through the probe or the sweep it starts in a slice, which k counts.
+earlier request of its core never sends the request back, and it delays
+the request only through the probe or the sweep it starts in a slice, which
+k counts.
 
 Every answer that comes from an L2 hit is sent by
 
@@ -1113,9 +1141,10 @@ is given nowhere else are stated here.
        within the bound under Fences, with the fence counted in c (L2
        answers under fences)
    * - a fence and an L2 lookup or a walk of a page its scope does not touch
-     - the fence costs the lookup no presentation and the walk no restart.
-       A slice may still remove more than the scope asks for (a sweep of a
-       widened scope), and the lookup then misses and waits for a walk
+     - the walk does not restart, the lookup is never sent back, and its
+       delay is bounded under Fences (L2 answers under fences). A slice may
+       still remove more than the scope asks for (a sweep of a widened
+       scope), and the lookup then misses and waits for a walk
    * - a promotion and a lookup of the same page
      - the lookup may hit or miss, and the answer is legal either way
    * - a promotion and a fence that covers it, or an owner retiring in the
@@ -1217,7 +1246,9 @@ Errors
    * - non-canonical VA
      - page fault at T+2
    * - invalid or malformed PTE, failed permission check
-     - page fault of the access type, not cached
+     - page fault of the access type. The fault is not cached, but the
+       translation of a valid leaf is, so a repeated access may take its
+       page fault on the hit lane at T+2
    * - the same at the G-stage, or a GPA beyond 50 bits
      - guest-page fault with the GPA, not cached
    * - AXI error on a PTE read or an AtomicCompare
