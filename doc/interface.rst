@@ -972,12 +972,148 @@ the address flit with the same tag.
        scope kind 6. Zero for a scope without an address
 
 An acknowledgment, a reset notice and an answer are one flit each, with bits
-47:0 zero. A cluster sends a guest address scope (HFENCE.VVMA or SFENCE.VMA
-with V = 1, rs1 not x0, rs2 x0) as scope kind 2 with bit 44 set, and it
-applies a received scope kind 5 the same way. Take cluster 2 sending an
-HFENCE.VVMA of guest page 0x8000_3000 in VMID 5 to cluster 9 from table
-entry 1. The header is ``0x1921_5001_4000_0000`` and the address flit is
-``0x2921_0000_0008_0003``. Cluster 9 answers with the acknowledgment
+47:0 zero.
+
+Each fence form sends its scope as below, and a SINVAL form sends that of
+the fence it stands for. The VA page is VA bits 49:12 of rs1, the GPA page
+is GPA bits 49:12 (rs1 bits 47:10), and the guest VMID is that of the
+issuing core's hgatp.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fence
+     - operands
+     - scope kind
+     - bit 44
+     - VMID
+     - ASID
+     - page number
+   * - SFENCE.VMA (V = 0)
+     - x0, x0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - SFENCE.VMA (V = 0)
+     - rs1, x0
+     - 2
+     - 0
+     - 0
+     - 0
+     - VA page
+   * - SFENCE.VMA (V = 0)
+     - x0, rs2
+     - 1
+     - 0
+     - 0
+     - rs2
+     - 0
+   * - SFENCE.VMA (V = 0)
+     - rs1, rs2
+     - 3
+     - 0
+     - 0
+     - rs2
+     - VA page
+   * - HFENCE.VVMA, and SFENCE.VMA with V = 1
+     - x0, x0
+     - 4
+     - 1
+     - guest VMID
+     - 0
+     - 0
+   * - HFENCE.VVMA, and SFENCE.VMA with V = 1
+     - rs1, x0
+     - 2
+     - 1
+     - guest VMID
+     - 0
+     - VA page
+   * - HFENCE.VVMA, and SFENCE.VMA with V = 1
+     - x0, rs2
+     - 1
+     - 1
+     - guest VMID
+     - rs2
+     - 0
+   * - HFENCE.VVMA, and SFENCE.VMA with V = 1
+     - rs1, rs2
+     - 3
+     - 1
+     - guest VMID
+     - rs2
+     - VA page
+   * - HFENCE.GVMA
+     - x0, x0
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+   * - HFENCE.GVMA
+     - rs1, x0
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+   * - HFENCE.GVMA
+     - x0, rs2
+     - 4
+     - 1
+     - rs2
+     - 0
+     - 0
+   * - HFENCE.GVMA
+     - rs1, rs2
+     - 6
+     - 1
+     - rs2
+     - 0
+     - GPA page
+
+A received request removes the entries below from every TLB, shadow buffer
+and slice of the cluster, and cleans the walks in flight and the walk caches
+as the local fence of the same scope does (see Fences). No fence form sends
+scope kind 5, and a received one acts as kind 2 with bit 44 set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - scope kind
+     - bit 44 clear
+     - bit 44 set
+   * - 0
+     - every entry
+     - every guest entry
+   * - 1
+     - host entries of the ASID, except global ones
+     - guest entries of the VMID and ASID, except global ones
+   * - 2
+     - host entries that map the page, every ASID
+     - guest entries of the VMID built from a VS-stage leaf that maps the
+       page, every ASID
+   * - 3
+     - host entries of the ASID that map the page, except global ones
+     - guest entries of the VMID and ASID built from a VS-stage leaf that
+       maps the page, except global ones
+   * - 4
+     - every guest entry of the VMID
+     - the same
+   * - 5
+     - guest entries of the VMID built from a VS-stage leaf that maps the
+       page, every ASID
+     - the same
+   * - 6
+     - every guest entry of the VMID
+     - the same
+
+Take cluster 2 sending an HFENCE.VVMA of guest page 0x8000_3000 (rs2 x0) in
+VMID 5 to cluster 9 from table entry 1. The header is
+``0x1921_5001_4000_0000`` and the address flit is ``0x2921_0000_0008_0003``.
+Cluster 9 answers with the acknowledgment
 ``0x3291_0000_0000_0000`` once it has applied the fence.
 
 Broadcast fences
@@ -986,13 +1122,13 @@ Broadcast fences
 While ``CTRL.BROADCAST`` is set, every fence that a core of this cluster
 issues, other than SFENCE.W.INVAL and SFENCE.INVAL.IR, is also sent to every
 cluster whose bit is set in ``CLUSTER_MASK`` (this cluster's own bit is
-ignored). The fence takes an entry of the
-broadcast table, which has eight entries, and the entry number is the tag of
-its requests. The shootdown engine starts a group of local fences only while
-at least four entries are free, so a full table holds fences back and never
-drops one. The core's fence is answered as usual, once this cluster has
-applied it. It does not
-wait for the other clusters. The entry is freed when every cluster it was
+ignored) when the fence takes an entry of the broadcast table. A cluster
+added to the mask later does not get it. The table has eight entries, and
+the entry number is the tag of the fence's requests. The shootdown engine
+starts a group of local fences only while at least four entries are free, so
+a full table holds fences back and never drops one. The core's fence is
+answered as usual, once this cluster has applied it. It does not wait for
+the other clusters. The entry is freed when every cluster it was
 sent to has acknowledged it, and only then can its tag be used again.
 SFENCE.W.INVAL and SFENCE.INVAL.IR from a core are answered only once every
 earlier broadcast fence of that core has freed its entry.
@@ -1064,9 +1200,9 @@ twice, and the second acknowledgment can be counted for a later fence that
 reuses the tag.
 
 Clearing a bit of ``CLUSTER_MASK`` removes that cluster. Every outstanding
-broadcast stops waiting for it, and everything it sends except a notice is
-discarded. Software changes the mask only while ``CTRL.BROADCAST`` is
-clear.
+broadcast stops waiting for it, every acknowledgment owed to it is
+cancelled, and everything it sends except a notice is discarded. Software
+changes the mask only while ``CTRL.BROADCAST`` is clear.
 
 Malformed flits
 ~~~~~~~~~~~~~~~
@@ -1085,8 +1221,10 @@ is malformed when:
 * it is an answer from a cluster to which no notice is outstanding.
 
 A flit that is malformed for one of the last three reasons also drops the
-header its sender may have waiting. Flits that are discarded because their
-sender has not answered our notice, or is not in ``CLUSTER_MASK``, are not
+header its sender may have waiting. A request whose header and address flit
+carry a tag above 7 is not malformed. It is applied like any other and
+acknowledged with its tag. Flits that are discarded because their sender
+has not answered our notice, or is not in ``CLUSTER_MASK``, are not
 malformed.
 
 Where fabric traffic meets

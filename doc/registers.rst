@@ -138,11 +138,11 @@ Control
      - 0
      - writing 1 clears ``FENCE_COUNT`` and every ``EVENT`` counter. It reads as 0
 
-Bits 0 to 2 change only when PSTRB[0] is set, and ``CLEAR_EVENTS`` acts only when PSTRB[1] is set.
+Bits 0 to 2 change only when PSTRB[0] is set, and ``CLEAR_EVENTS`` acts only when PSTRB[1] is set. The other bits read as zero and ignore writes.
 
 A control bit is used from the cycle after the write, by the work that starts from then on. ``SHARED_IDS`` travels with each lookup and walk request, so work already under way keeps the value it started with, and entries keep the core tag they were made with. After ``SHARED_IDS`` is set, every core can hit entries that another core made before, and after it is cleared each core again hits only its own. ``AD_HARDWARE`` is taken when a walk gets its context. ``BROADCAST`` is taken when a local fence's scope reaches the fabric port, so a fence already in flight when the bit changes may or may not be broadcast. Either way it is answered as usual.
 
-``CLUSTER_MASK`` bit n is set when cluster n is present on the fabric. Bits 15:0 are writable by byte lane, and bits 31:16 read as zero. The bit of this cluster's own number is ignored. When a bit is set, the fabric port sends a reset notice to that cluster and discards everything from it until it has answered. When a bit is cleared, the port forgets that cluster. Everything from it is discarded without an error, and no broadcast waits for its acknowledgment any longer. Because the mask resets to zero, software sets it after every cluster reset, and that is what sends the notices.
+``CLUSTER_MASK`` bit n is set when cluster n is present on the fabric. Bits 15:0 are writable by byte lane, and bits 31:16 read as zero. The bit of this cluster's own number reads back as written, and the fabric port ignores it. When a bit is set, the fabric port sends a reset notice to that cluster and discards everything from it until it has answered. When a bit is cleared, the port forgets that cluster. Everything from it is discarded without an error, no broadcast waits for its acknowledgment any longer, and every acknowledgment owed to it is cancelled, so software clears a bit only for a cluster that has been reset or no longer waits for acknowledgments. Because the mask resets to zero, software sets it after every cluster reset, and that is what sends the notices.
 
 Fabric status
 -------------
@@ -165,7 +165,7 @@ The other bits read as zero. A local fence is broadcast only to the present clus
 Error status
 ------------
 
-Each bit is set by a one-cycle event and stays set until software writes 1 to it (with PSTRB[0]). An event in the cycle of its clear leaves the bit set, so no event is lost.
+Each bit is set by a one-cycle event and stays set until software writes 1 to it (with PSTRB[0]). An event in the cycle of its clear leaves the bit set, so no event is lost. An AXI response in cycle T is seen by a read whose setup phase is in cycle T + 2 or later, and a malformed flit taken in cycle T by one whose setup phase is in T + 3 or later.
 
 .. list-table::
    :header-rows: 1
