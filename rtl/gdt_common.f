@@ -4,3 +4,4 @@ rtl/pkg/gdt_xlate_pkg.sv
 rtl/common/gdt_fifo.sv
 rtl/common/gdt_rr_arb.sv
 rtl/common/gdt_rst_sync.sv
+rtl/common/gdt_rst_port.sv

@@ -3,7 +3,8 @@
 // response are decoded in the setup phase and registered, so the access phase
 // drives them straight from flops. Switch counter loads are clamped as they
 // are written, so the tree only ever sees loads from 1 to twice the table
-// value.
+// value. The block runs on a port reset that starts at a clock edge, because
+// the requester keeps running through a reset of the cluster.
 module gdt_apb_regs
   import gdt_pkg::*;
 #(
@@ -90,6 +91,15 @@ module gdt_apb_regs
     return limit;
   endfunction
 
+  // Port reset
+  logic port_rst_n;
+
+  gdt_rst_port u_port_rst (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(port_rst_n)
+  );
+
   // APB phases
   logic  setup;
   logic  access;
@@ -107,11 +117,11 @@ module gdt_apb_regs
   // block misses it. Its access phase then decodes the address itself and
   // completes one cycle later, so every other transfer has no wait state.
   assign decode   = setup || (access && !decoded_q);
-  assign pready_o = rst_ni && (decoded_q || !access);
+  assign pready_o = port_rst_n && (decoded_q || !access);
   assign write    = access && pwrite_i && decoded_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       decoded_q <= 1'b0;
     end else if (decode) begin
       decoded_q <= 1'b1;
@@ -152,8 +162,8 @@ module gdt_apb_regs
   end
 
   // Control and cluster mask
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       shared_ids_q   <= 1'b0;
       ad_hardware_q  <= 1'b0;
       broadcast_q    <= 1'b0;
@@ -180,8 +190,8 @@ module gdt_apb_regs
   assign err_set   = {err_fabric_malformed_i, err_axi_response_i, err_axi_unexpected_id_i};
   assign err_clear = (write_err && pstrb_i[0]) ? pwdata_i[NumErrors-1:0] : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       err_q <= '0;
     end else begin
       err_q <= (err_q & ~err_clear) | err_set;
@@ -200,8 +210,8 @@ module gdt_apb_regs
 
         assign written = pwdata_i[o*8+:8];
 
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
+        always_ff @(posedge clk_i or negedge port_rst_n) begin
+          if (!port_rst_n) begin
             load_q <= ResetLoad;
           end else if (write_load[s] && pstrb_i[o]) begin
             if (written == '0) begin
@@ -227,8 +237,8 @@ module gdt_apb_regs
   // drops the event it meets in the register, and a read adds the registered
   // event, so software sees exactly the count of an unregistered event. The
   // bank-conflict event is a count per cycle and adds that many.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       fence_pulse_q <= 1'b0;
       fence_count_q <= '0;
     end else begin
@@ -258,8 +268,8 @@ module gdt_apb_regs
       logic [ConflictCountWidth-1:0] amount_q;
       data_t                         count_q;
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
+      always_ff @(posedge clk_i or negedge port_rst_n) begin
+        if (!port_rst_n) begin
           amount_q <= '0;
           count_q  <= '0;
         end else begin
@@ -332,8 +342,8 @@ module gdt_apb_regs
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       rdata_q  <= '0;
       slverr_q <= 1'b0;
     end else if (decode) begin
@@ -343,8 +353,8 @@ module gdt_apb_regs
   end
 
   // The held event is added after the register, off the address decode path
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       rdata_held_q <= '0;
     end else if (decode) begin
       rdata_held_q <= rdata_held;
@@ -367,41 +377,41 @@ module gdt_apb_regs
   // Assertions
 `ifndef SYNTHESIS
   // Protocol of the requester
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> access)
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) setup |=> access)
   else $error("APB setup phase not followed by an access phase");
 
   logic [ApbAddrWidth+ApbDataWidth:0] request;
 
   assign request = {paddr_i, pwrite_i, pwdata_i};
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> $stable(request))
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) setup |=> $stable(request))
   else $error("APB address or data changed in the access phase");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access && !pready_o |=> access && $stable(
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) access && !pready_o |=> access && $stable(
     request
   ))
   else $error("APB transfer dropped or changed in a wait state");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(psel_i))
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) access |-> $past(psel_i))
   else $error("APB access phase without a setup phase");
 
   // Wait states only for a setup phase missed in reset
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access && $past(
-    setup && rst_ni
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) access && $past(
+    setup && port_rst_n
   ) |-> pready_o)
   else $error("APB wait state");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && access && !pready_o |=> pready_o)
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) port_rst_n && access && !pready_o |=> pready_o)
   else $error("APB transfer with more than one wait state");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access)
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) pslverr_o |-> access)
   else $error("PSLVERR outside an access phase");
 
   // Only the bank-conflict event counts more than one per cycle
   for (genvar c = 0; c < Cfg.NumCores; c++) begin : g_assert_event
     for (genvar e = 0; e < NumEvents; e++) begin : g_event
       if (e != EventBankConflicts) begin : g_single
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
+        assert property (@(posedge clk_i) disable iff (!port_rst_n)
             g_core[c].g_event[e].amount_q <= ConflictCountWidth'(1))
         else $error("core %0d event %0d counts more than one per cycle", c, e);
       end
@@ -414,7 +424,7 @@ module gdt_apb_regs
       if (s < Cfg.NumSwitches) begin : g_used
         localparam logic [CountWidth-1:0] Limit = CountWidth'(clamp_limit(s, o));
 
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
+        assert property (@(posedge clk_i) disable iff (!port_rst_n)
             load[s][o] != '0 && load[s][o] <= Limit)
         else $error("switch %0d output %0d load out of range", s, o);
       end

@@ -7,6 +7,8 @@
 // back down. Reset notices keep a cluster that was reset from counting, or
 // being counted by, anything from before its reset. Receive decode, transmit
 // framing and the broadcast table are parts of their own below this level.
+// The whole port runs on a port reset that starts at a clock edge, because
+// the fabric and the peers keep running through a reset of this cluster.
 module gdt_fabric_port
   import gdt_pkg::*;
 #(
@@ -55,6 +57,15 @@ module gdt_fabric_port
   typedef logic [RingWidth-1:0] ring_idx_t;
   typedef logic [RingWidth:0] ring_count_t;
 
+  // Port reset
+  logic port_rst_n;
+
+  gdt_rst_port u_port_rst (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(port_rst_n)
+  );
+
   // ---------------------------------------------------------------------------
   // Leaf epoch and group acknowledgment
   // ---------------------------------------------------------------------------
@@ -70,8 +81,8 @@ module gdt_fabric_port
   assign group_end = scope_in && inv_flit_i.last;
   assign answer_in = inv_valid_i && (inv_flit_i.kind == FlitFrame);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       ack_pending_q <= 1'b0;
       epoch_q       <= '0;
     end else begin
@@ -210,8 +221,8 @@ module gdt_fabric_port
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       owed_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumClusters; p++) begin
@@ -240,8 +251,8 @@ module gdt_fabric_port
 
   assign frame_first = frame_hold_q || !ack_pending_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) frame_hold_q <= 1'b0;
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) frame_hold_q <= 1'b0;
     else frame_hold_q <= frame_first && credit_q && ring_queued && !ack_ready_i;
   end
 
@@ -267,8 +278,8 @@ module gdt_fabric_port
   // ---------------------------------------------------------------------------
   assign ring_pop = head_applied;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       ring_head_q    <= '0;
       ring_issue_q   <= '0;
       ring_count_q   <= '0;
@@ -311,8 +322,8 @@ module gdt_fabric_port
   // ---------------------------------------------------------------------------
   // Peer handshake state
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       joined_q     <= '0;
       synced_q     <= '0;
       notice_due_q <= '0;
@@ -350,7 +361,7 @@ module gdt_fabric_port
     .TableEntries(TableEntries)
   ) u_rx (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (port_rst_n),
     .rx_valid_i     (rx_valid_i),
     .rx_ready_o     (rx_ready_o),
     .rx_data_i      (rx_data_i),
@@ -376,7 +387,7 @@ module gdt_fabric_port
     .TableEntries(TableEntries)
   ) u_table (
     .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
+    .rst_ni              (port_rst_n),
     .broadcast_i         (ctrl_i.broadcast),
     .scope_valid_i       (scope_in),
     .scope_leaf_i        (inv_flit_i.leaf),
@@ -402,7 +413,7 @@ module gdt_fabric_port
     .TableEntries(TableEntries)
   ) u_tx (
     .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
+    .rst_ni              (port_rst_n),
     .tx_valid_o          (tx_valid_o),
     .tx_ready_i          (tx_ready_i),
     .tx_data_o           (tx_data_o),
@@ -434,37 +445,37 @@ module gdt_fabric_port
 
 `ifndef SYNTHESIS
   a_one_group :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) group_end |-> !ack_pending_q);
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) group_end |-> !ack_pending_q);
   a_frame_to_us :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!port_rst_n)
     inv_valid_i && inv_flit_i.kind == FlitFrame |-> int'(inv_flit_i.leaf) == FabricLeaf);
   a_answer_with_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_in |-> !credit_q);
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) answer_in |-> !credit_q);
   a_up_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!port_rst_n)
     ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(
     ack_flit_o
   ));
   a_ring_bounds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!port_rst_n)
     ring_count_q <= ring_count_t'(RemoteDepth) && ring_applied_q <= ring_count_q);
   a_ring_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_push |-> !ring_full);
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) ring_push |-> !ring_full);
   a_owed_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!port_rst_n)
     head_applied && ring_want_q[ring_head_q] |->
       !owed_q[ring_source_q[ring_head_q]][ring_tag_q[ring_head_q]]);
   a_applied_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_applied_q <= 1);
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) ring_applied_q <= 1);
   a_credit_in_use :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !credit_q |-> ring_queued);
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) !credit_q |-> ring_queued);
   a_talk_ok_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!port_rst_n)
     talk_ok_q == (synced_q & present & ~notice_due_q & ~answer_due_q));
   a_synced_present :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (synced_q & ~joined_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!port_rst_n) (synced_q & ~joined_q) == '0);
   a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !ack_valid_o);
+  assert property (@(posedge clk_i) !port_rst_n |-> !ack_valid_o);
 `endif
 
 endmodule

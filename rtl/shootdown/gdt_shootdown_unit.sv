@@ -192,11 +192,14 @@ module gdt_shootdown_unit
 
   assign apb_request = {apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i, apb_pprot_i};
 
-  // quiet in reset
+  // Quiet in reset. The fabric and APB ports enter reset at the first edge
+  // that finds it asserted, so they are checked from the edge after.
   a_quiet_in_reset :
-  assert property (@(posedge clk_i)
-    !rst_n |-> !fabric_tx_valid_o && !fabric_rx_ready_o && !apb_pready_o && leaf_valid_o == '0 &&
-               leaf_ack_ready_o == '0);
+  assert property (@(posedge clk_i) !rst_n |-> leaf_valid_o == '0 && leaf_ack_ready_o == '0);
+  a_ports_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_n && $past(
+    !rst_n
+  ) |-> !fabric_tx_valid_o && !fabric_rx_ready_o && !apb_pready_o);
 
   // error pulses become sticky ERR_STATUS bits
   a_axi_unexpected_sticky :

@@ -341,12 +341,17 @@ module gdt_cluster
     end
   end
 
-  // quiet in reset
+  // Quiet in reset. The fabric and APB ports enter reset at the first edge
+  // that finds it asserted, so they are checked from the edge after.
   a_quiet_in_reset :
   assert property (@(posedge clk_i)
     !rst_n |-> core_req_ready_o == '0 && core_hit_valid_o == '0 && core_refill_valid_o == '0 &&
                !axi_ar_valid_o && !axi_aw_valid_o && !axi_w_valid_o && !axi_r_ready_o &&
-               !axi_b_ready_o && !fabric_tx_valid_o && !fabric_rx_ready_o && !apb_pready_o);
+               !axi_b_ready_o);
+  a_ports_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_n && $past(
+    !rst_n
+  ) |-> !fabric_tx_valid_o && !fabric_rx_ready_o && !apb_pready_o);
 
   // One answer per accepted request. Fences are answered on the refill lane
   // only, and nothing answers an index that a squash of the same cycle
