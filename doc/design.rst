@@ -102,7 +102,9 @@ walker and AXI5 master) and ``gdt_shootdown_unit`` (engine, tree, fabric
 port, registers and the reset synchronizer of the cluster).
 
 Shared pieces sit in ``rtl/common``: a FIFO, a round-robin arbiter, a reset
-synchronizer and the one-port RAM wrapper. The package ``gdt_pkg`` holds the
+synchronizer, the port reset of the APB and fabric ports (asserted at a
+clock edge, see the interface specification, Reset) and the one-port RAM
+wrapper. The package ``gdt_pkg`` holds the
 configuration struct with the release, layout and formal configurations,
 every struct that crosses a unit boundary and the tree table, which
 ``rtl/pkg/gen_tree_table.py`` generates (see Invalidation tree). The

@@ -972,9 +972,9 @@ never waits for the transmit side either, because an owed acknowledgment is
 kept as a flag and not as a queued flit. So two clusters that broadcast at
 once never wait on each other.
 
-``fabric_rx_ready_o`` is low only while an address flit arrives and the queue
-of remote requests has no place for it, counting the address flit taken in
-the cycle before. Every other flit is taken at once.
+Out of reset, ``fabric_rx_ready_o`` is low only while an address flit arrives
+and the queue of remote requests has no place for it, counting the address
+flit taken in the cycle before. Every other flit is taken at once.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -1225,18 +1225,35 @@ Reset
 -----
 
 There is one clock and one reset, so no part of the cluster is reset alone.
-While ``rst_ni`` is low every valid and ready output is low, and no transfer
-is accepted on any port. Reset clears every valid bit, pointer, counter and
-state machine, and RAM contents are never read before they are written.
-Reset deassertion is synchronized inside the cluster, so the ports start two
-cycles after ``rst_ni`` rises. A request presented in the first cycle after
-that is accepted.
+Reset clears every valid bit, pointer, counter and state machine, and RAM
+contents are never read before they are written. Reset deassertion is
+synchronized inside the cluster, so every port starts two cycles after
+``rst_ni`` rises. A request presented in the first cycle after that is
+accepted.
+
+The cores and the memory behind AXI are reset together with the cluster
+(see AXI5 master), so the core and AXI ports go quiet as soon as ``rst_ni``
+falls. Every valid and ready output of these ports is low from then until
+the ports start, and a transfer that has not completed when reset is
+asserted is dropped.
+
+The APB requester and the fabric keep running through a reset of this
+cluster, so the APB and fabric ports enter reset only at a clock edge. When
+``rst_ni`` falls, ``apb_pready_o``, ``apb_prdata_o``, ``apb_pslverr_o``,
+``fabric_tx_valid_o``, ``fabric_tx_data_o`` and ``fabric_rx_ready_o`` change
+only at rising edges of ``clk_i``, and ``apb_pready_o``,
+``fabric_tx_valid_o`` and ``fabric_rx_ready_o`` are low from the second
+rising edge after the fall until the ports start. A transfer can therefore
+still complete at the first rising edge after the fall. An APB read that
+completes then returns the register's value from before the reset, an APB
+write that completes then has no effect, and a flit taken then in either
+direction is lost in the reset. When the fall comes just before the first
+edge, that edge can miss it, and a transfer can then also complete at the
+second edge, with the same outcome.
 
 A reset in mid-traffic drops every request and fence in flight without an
-answer. A transfer that has not completed on a port when reset is asserted
-is dropped, and an APB write in that cycle has no effect. The memory behind AXI
-is reset with the cluster (see AXI5 master). A reset of another cluster is
-seen only through its reset notice (see Fabric port).
+answer. A reset of another cluster is seen only through its reset notice
+(see Fabric port).
 
 Registers
 ---------
