@@ -159,8 +159,10 @@ module tb_apb_regs;
     return value;
   endfunction
 
-  // Model update at every clock edge, after the read snapshot of a setup phase
-  always @(posedge clk or negedge rst_n) begin
+  // Model update at every clock edge, after the read snapshot of a setup phase.
+  // The registers hold until the first edge that finds the reset low, and a
+  // write completing at that edge has no effect.
+  always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
     end else begin
@@ -222,12 +224,16 @@ module tb_apb_regs;
   int unsigned errors;
   int unsigned cycles;
   int unsigned transfers;
+  int unsigned reset_edges;  // rising edges since the reset fell
 
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
+  // pready is low from the second rising edge after the fall of the reset
   always @(negedge clk) begin
     cycles++;
     if (cycles > Watchdog) $fatal(1, "watchdog: %0d cycles", cycles);
-    if (!rst_n && pready !== 1'b0) begin
-      $error("pready high in reset");
+    if (!rst_n && reset_edges >= 2 && pready !== 1'b0) begin
+      $error("pready high from the second edge in reset");
       errors++;
     end
     if (ctrl.shared_ids !== m_shared_ids || ctrl.ad_hardware !== m_ad_hardware ||
@@ -497,6 +503,7 @@ module tb_apb_regs;
         end
       join_any
       wait (!rst_n);
+      repeat (2) @(posedge clk);
       repeat ($urandom_range(4, 1)) @(negedge clk);
       if (pready !== 1'b0) begin
         $error("pready high in reset");
@@ -523,6 +530,111 @@ module tb_apb_regs;
       @(negedge clk);
       psel    = 1'b0;
       penable = 1'b0;
+      check_all_words();
+    end
+  endtask
+
+  // Reset falling between the edges of an access phase. The outputs must hold
+  // until the next rising edge, where the transfer completes (a read with the
+  // value from before the reset, a write without effect), and pready must be
+  // low from the edge after until the reset ends.
+  task automatic reset_in_access(int unsigned rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned offset;
+      bit          write;
+      logic [31:0] wdata;
+      logic [31:0] expected;
+      bit          expected_err;
+      logic [31:0] held_data;
+      logic        held_ready;
+      logic        held_err;
+      realtime     edge_time;
+      realtime     fall_time;
+
+      // registers away from their reset values
+      do_write(OffCtrl, 32'h7, 4'h1);
+      do_write(OffClusterMask, 32'($urandom_range(16'hffff, 1)), 4'h3);
+      do_write(OffLoad + 4 * $urandom_range(Cfg.NumSwitches - 1), 32'h0001_0101, 4'h7);
+      repeat ($urandom_range(20, 2)) @(negedge clk);
+
+      case (round % 4)
+        0: offset = (round % 8 == 0) ? OffCtrl : OffClusterMask;
+        1: offset = OffEvent + EventStride * $urandom_range(Cfg.NumCores - 1);
+        2: offset = 4 * NumWords - 4;
+        default: offset = OffClusterMask;
+      endcase
+      write = (round % 4 == 3);
+      wdata = 32'h0000_ffff;
+
+      // setup phase, then the access phase from the next falling edge
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = write;
+      paddr   = ApbAddrWidth'(offset);
+      pwdata  = wdata;
+      pstrb   = write ? 4'hf : 4'h0;
+      @(negedge clk);
+      penable      = 1'b1;
+      expected     = m_snapshot;
+      expected_err = !spec_mapped(offset);
+      edge_time    = $realtime + 5ns;
+      #(0.5ns + 0.5ns * (round % 9));
+      held_ready = pready;
+      held_data  = prdata;
+      held_err   = pslverr;
+      fall_time  = $realtime;
+      rst_n      = 1'b0;
+
+      // nothing changes before the edge
+      fork
+        @(posedge clk);
+        forever begin
+          #0.25ns;
+          if ($realtime < edge_time &&
+              (pready !== held_ready || prdata !== held_data || pslverr !== held_err)) begin
+            $error("round %0d: outputs changed %0.2f ns after the reset fell, before the edge",
+                   round, ($realtime - fall_time) / 1ns);
+            errors++;
+            held_ready = pready;
+            held_data  = prdata;
+            held_err   = pslverr;
+          end
+        end
+      join_any
+      disable fork;
+
+      // the transfer completes at that edge
+      if (held_ready !== 1'b1) begin
+        $error("round %0d: no pready at the edge after the reset fell", round);
+        errors++;
+      end else if (held_err !== expected_err) begin
+        $error("round %0d: pslverr %b at the edge after the reset fell, expected %b", round,
+               held_err, expected_err);
+        errors++;
+      end else if (!write && !expected_err && held_data !== expected) begin
+        $error("round %0d: read %h at the edge after the reset fell returned %h, expected %h",
+               round, offset, held_data, expected);
+        errors++;
+      end
+      transfers++;
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+
+      // low from the second edge until the reset ends
+      @(posedge clk);
+      repeat ($urandom_range(5, 1) * 10) begin
+        #1ns;
+        if (pready !== 1'b0) begin
+          $error("round %0d: pready high from the second edge in reset", round);
+          errors++;
+          break;
+        end
+      end
+      @(negedge clk);
+      rst_n = 1'b1;
+
+      // the write had no effect and the map is back at its reset values
       check_all_words();
     end
   endtask
@@ -562,6 +674,10 @@ module tb_apb_regs;
         event_percent = 30;
         error_percent = 20;
         reset_cycles(20);
+      end
+      "reset_access": begin
+        event_percent = 30;
+        reset_in_access(36);
       end
       default: $fatal(1, "unknown test %s", test);
     endcase

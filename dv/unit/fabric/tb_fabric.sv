@@ -1,5 +1,6 @@
 // Two fabric ports back to back over in-order links, each with a model of its
 // tree side (local scopes, group acks, and an engine with one credit)
+`timescale 1ns / 1ps
 module tb_fabric;
   import gdt_pkg::*;
 
@@ -91,11 +92,13 @@ module tb_fabric;
     end
   end
 
+  // A flit is taken whenever valid and ready meet at an edge, also at the
+  // first edge after the reset of its port fell
   always @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
-      if (rst_n[i] && tx_valid[i] && tx_ready[i]) link[1-i].push_back(tx_data[i]);
-      if (rx_valid[i] && rx_ready[i] && rst_n[i]) void'(link[i].pop_front());
-      if (malformed[i]) malformed_seen[i]++;
+      if (tx_valid[i] && tx_ready[i]) link[1-i].push_back(tx_data[i]);
+      if (rx_valid[i] && rx_ready[i]) void'(link[i].pop_front());
+      if (malformed[i] && rst_n[i]) malformed_seen[i]++;
     end
   end
 
@@ -233,15 +236,87 @@ module tb_fabric;
   // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
-  task automatic reset_port(int i);
-    rst_n[i] = 1'b0;
+  // The reset falls between a falling and the next rising edge, and the tree
+  // side is reset with it. The fabric outputs must hold until that rising
+  // edge and be low from the one after until the reset ends. With `now` set
+  // the caller has just passed a falling edge.
+  realtime last_negedge;
+
+  always @(negedge clk) last_negedge = $realtime;
+
+  task automatic reset_port(int i, bit now = 0);
+    realtime                edge_time;
+    logic                   held_valid;
+    logic                   held_ready;
+    logic [FabricWidth-1:0] held_data;
+    realtime                falling_edge;
+    if (!now) @(negedge clk);
+    falling_edge = now ? last_negedge : $realtime;
+    edge_time = falling_edge + 5ns;
+    #(falling_edge + 0.5ns * $urandom_range(9, 1) - $realtime);
+    held_valid    = tx_valid[i];
+    held_ready    = rx_ready[i];
+    held_data     = tx_data[i];
+    rst_n[i]      = 1'b0;
+    inv_valid[i]  = 1'b0;
+    inv_flit[i]   = '0;
+    up_ready[i]   = 1'b0;
     down_q[i].delete();
     credit_out[i] = 0;
     ack_owed[i]   = 0;
     epoch[i]      = '0;
     reset_at[i]   = cycle;
-    repeat (3) @(posedge clk);
-    #1 rst_n[i] = 1'b1;
+
+    fork
+      @(posedge clk);
+      forever begin
+        #0.25ns;
+        if ($realtime < edge_time && (tx_valid[i] !== held_valid || rx_ready[i] !== held_ready ||
+                                      tx_data[i] !== held_data)) begin
+          fail($sformatf("port %0d: fabric outputs changed after its reset fell, before the edge",
+                         i));
+          held_valid = tx_valid[i];
+          held_ready = rx_ready[i];
+          held_data  = tx_data[i];
+        end
+      end
+    join_any
+    disable fork;
+
+    @(posedge clk);
+    repeat (21) begin
+      #1ns;
+      if (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0) begin
+        fail($sformatf("port %0d: tx valid %b rx ready %b from the second edge in reset", i,
+                       tx_valid[i], rx_ready[i]));
+        break;
+      end
+    end
+    rst_n[i] = 1'b1;
+  endtask
+
+  // Reset of a port while it offers a flit and takes one
+  task automatic reset_in_transfer(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int i;
+      bit found;
+      i              = round % 2;
+      scope_pct      = 60;
+      link_ready_pct = $urandom_range(30, 70);
+      repeat ($urandom_range(50, 300)) @(posedge clk);
+      found = 0;
+      for (int n = 0; n < 2000 && !found; n++) begin
+        @(negedge clk);
+        #0.1ns;
+        found = tx_valid[i] && rx_valid[i] && rx_ready[i];
+      end
+      if (!found) fail($sformatf("port %0d never offered a flit while taking one", i));
+      else reset_port(i, 1);
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+    end
+    scope_pct      = 0;
+    link_ready_pct = 90;
+    settle();
   endtask
 
   task automatic settle(int unsigned limit = Watchdog);
@@ -466,6 +541,8 @@ module tb_fabric;
         link_ready_pct = 90;
         settle();
       end
+
+      "reset_transfer": reset_in_transfer(16);
 
       "malformed": begin
         scope_pct = 30;
