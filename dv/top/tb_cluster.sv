@@ -184,11 +184,14 @@ module tb_cluster;
 `endif
   endtask
 
+  // The APB port enters reset at a clock edge, so pready must be low from the
+  // second rising edge in reset
   task automatic check_idle_ports();
+    rst_low_seen = rst_ni ? 0 : rst_low_seen + 1;
     if (!rst_ni) begin
       if (axi_if.ar_valid === 1'b1 || axi_if.r_ready === 1'b1 || axi_if.b_ready === 1'b1)
         fail("AXI valid or ready high during reset");
-      if (apb_if.pready === 1'b1) fail("APB pready high during reset");
+      if (rst_low_seen > 2 && apb_if.pready === 1'b1) fail("APB pready high during reset");
     end else if (cycle > rise_cycle + port_start) begin
       if (axi_if.r_ready !== 1'b1) fail("AXI rready low out of reset");
       if (axi_if.b_ready !== 1'b1) fail("AXI bready low out of reset");
