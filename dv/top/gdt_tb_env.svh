@@ -292,9 +292,8 @@ class tb_env;
     else if (in.req.access inside {AccHfenceGvma, AccHinvalGvma}) bound = fence_bound_wide;
     else if (!in.req.rs1_zero) bound = fence_bound_addr;
     else bound = fence_bound_wide;
-    // With broadcast on, a fence can wait for free broadcast entries and the
-    // order fences for other clusters, so no bound of this cluster applies
-    if (remote_order) return;
+    // With broadcast on, the order fences also wait for other clusters
+    if (remote_order && in.req.access inside {AccSfenceWInval, AccSfenceInvalIr}) return;
     // queued SINVAL forms go first, one group each
     if (in.overlapped && bound < fence_bound_group) bound = fence_bound_group;
     if (!(in.req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}))
