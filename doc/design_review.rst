@@ -781,11 +781,13 @@ yet, so its parts of RV-2 and RV-3 wait for it.
      - A fence from core 1 arrives one cycle after core 0's group launched
        and is answered about 42 cycles after its request, past 24.
      - none
-     - No change. The 24-cycle bound holds for a fence that finds the
-       engine idle, and the interface specification states the bound
-       behind a group in flight (Fences, Bounds).
-     - ``top_shootdown_full_1`` to ``_3`` and ``top_shootdown_bound``, run
-       on the registered port
+     - No change. The engine keeps one group in the tree at a time, so the
+       interface specification lists the case as a missed target of 24
+       cycles and states what the design guarantees (Fences, Bounds).
+     - ``top_shootdown_behind_group``, a listed missed target (34 cycles
+       when the fence reaches its pointer one cycle after the other core's).
+       ``top_shootdown_full_1`` to ``_3`` and ``top_shootdown_bound`` cover
+       a fence that finds the engine idle, run on the registered port
    * - RV-5
      - A store at the head waits for D. An interrupt squashes everything in
        cycle S, but the registered copies still show the store at the head

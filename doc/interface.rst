@@ -671,9 +671,12 @@ request accepted before that may still get a translation in its scope.
 Bounds
 ~~~~~~
 
-Bounds are measured from the cycle the fence is accepted at the retire
-pointer to its acknowledgment, with all eight walks in flight and all shadow
-buffers full. A SINVAL form counts from the cycle it leaves the queue. Up to
+A fence is counted from the cycle the retire pointer reaches it, or from its
+acceptance when that comes later, to its acknowledgment. A SINVAL form
+counts from the cycle it leaves the queue. The targets below hold with all
+eight walks in flight and all shadow buffers full, whether
+``CTRL.BROADCAST`` is set or not. Only SFENCE.W.INVAL and SFENCE.INVAL.IR
+have no bound while it is set, because they wait for other clusters. Up to
 four fences from different cores that arrive together form one group and
 share the first row.
 
@@ -681,21 +684,48 @@ share the first row.
    :header-rows: 1
 
    * - fence
-     - bound
-   * - address-scoped (rs1 not x0, except HFENCE.GVMA), no other fence in
-       flight
+     - target
+   * - address-scoped (rs1 not x0, except HFENCE.GVMA)
      - 24 cycles
    * - VMID-wide (HFENCE.GVMA, and HFENCE.VVMA with rs1 x0), no other fence
        in flight
      - 300 cycles
    * - ASID-wide or everything, no other fence in flight
      - 300 cycles
-   * - any fence behind one group already in flight
-     - 48 cycles
 
 A fence of a core that still has SINVAL forms queued ahead of it waits for
 them, one group each. Remote requests from the fabric add one scope to a
 group each, and at most one is applied per group.
+
+The address target is missed in two cases. The engine keeps one group in the
+tree at a time, and each group takes ten acknowledgments through the root's
+one up-link, so a fence that reaches its pointer just after another group
+was launched waits for that group to finish. What the design guarantees
+there is 48 cycles for any fence behind one group already in flight. With
+broadcast on, the engine starts local fences only while at least four of the
+eight broadcast entries are free (Broadcast fences), so a fence can wait for
+a slow cluster's acknowledgment, and the design guarantees no bound of its
+own. Both cases are measured by ``make test``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - measured
+     - row
+   * - address-scoped SFENCE.VMA on cores 0 and 1 under full load, both
+       accepted behind a held instruction, with core 1's pointer reaching
+       its fence d cycles after core 0's
+     - Core 0's fence takes 19 cycles. Core 1's takes 34 cycles at d = 1
+       and one cycle less for each further cycle, down to 25 at d = 10.
+       At d = 0 both take 20.
+     - ``top_shootdown_behind_group``
+   * - broadcast on, two other clusters that acknowledge each request 400
+       cycles after receiving it, and eight address-scoped SFENCE.VMA from
+       cores 0 to 3 in turn, each issued once the one before is answered
+     - The sixth fence takes 333 cycles, until the first broadcast entry is
+       freed. The others take 19 or 20.
+     - ``top_shootdown_broadcast``
 
 Slices acknowledge every fence when its scope is in their filter. A host
 address fence then probes the sets of its page. Every other fence sweeps

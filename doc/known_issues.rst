@@ -35,6 +35,25 @@ Missed targets
   (-100) and the DTLB (-82). Outside the core TLB the walk scheduler is at
   -55. Figures move by tens of ps from run to run on the same RTL.
 
+- Address-scoped fence behind another core's group. The requirements ask
+  for every address-scoped fence to be acknowledged within 24 cycles with
+  all eight walks in flight and all shadow buffers full. A fence whose
+  retire pointer reaches it 1 to 10 cycles after another core's fence
+  reached its own takes 34 cycles at one cycle apart, one less for each
+  further cycle, and 25 at ten (``top_shootdown_behind_group``, which
+  fails). The engine keeps one group in the tree at a time, and each group
+  takes ten acknowledgments through the root's one up-link, so the later
+  fence waits for the group ahead of it (interface specification, Fences,
+  Bounds).
+- Local fences with broadcast on. With ``CTRL.BROADCAST`` set and two other
+  clusters that acknowledge each request 400 cycles after receiving it, the
+  sixth of eight address-scoped fences issued one after another takes 333
+  cycles against 24 (``top_shootdown_broadcast``, which fails). The engine
+  holds local fences while fewer than four of the eight broadcast entries
+  are free, so the fence waits until the first entry is freed, and the
+  issuing core accepts nothing meanwhile. The cluster sets no bound on this
+  wait, because it depends on the other clusters.
+
 Layout
 ------
 
