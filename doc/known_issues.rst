@@ -43,8 +43,9 @@ Missed targets
   further cycle, and 25 at ten (``top_shootdown_behind_group``, which
   fails). The engine keeps one group in the tree at a time, and each group
   takes ten acknowledgments through the root's one up-link, so the later
-  fence waits for the group ahead of it (interface specification, Fences,
-  Bounds).
+  fence waits for the group ahead of it, and a group carrying another
+  cluster's remote request counts the same (interface specification,
+  Fences, Bounds).
 - Local fences with broadcast on. With ``CTRL.BROADCAST`` set and two other
   clusters that acknowledge each request 400 cycles after receiving it, the
   sixth of eight address-scoped fences issued one after another takes 333

@@ -26,6 +26,8 @@ class tb_env;
   tb_instr       recent_walks [NumCores][$];
   bit            trace;
   tb_l2_bound    l2_bound;
+  tb_fabric      fabric;
+  int            fabric_port;
 
   // Slice answers into each core's miss handler, from the probe on the
   // crossbar's core side. A refill answer in the cycle after a slice hit for
@@ -283,6 +285,8 @@ class tb_env;
             cores[c].rob_q[i].accepted && !cores[c].rob_q[i].answered &&
             cores[c].rob_q[i].head_cycle >= 0)
           return 1;
+    // a group carrying a remote request
+    if (fabric != null && fabric.remote_in_flight(fabric_port)) return 1;
     return 0;
   endfunction
 

@@ -189,10 +189,16 @@ class tb_fabric;
   // the last header each port took from each source
   fabric_flit_t    taken_header [NumClusters][NumClusters];
 
+  // remote requests a port took and has not acknowledged, [port][source][tag]
+  bit              header_waiting [NumClusters][NumClusters];
+  bit              remote_open [NumClusters][NumClusters][FabricTags];
+
   function void add_port(int cluster, tb_env env);
     present[cluster] = 1;
     is_port[cluster] = 1;
     envs[cluster]    = env;
+    env.fabric       = this;
+    env.fabric_port  = cluster;
   endfunction
 
   function void add_peer(int cluster);
@@ -253,6 +259,8 @@ class tb_fabric;
     mon_mask_set[cluster] = 0;
     tx_waiting[cluster]   = 0;
     foreach (present[x]) begin
+      header_waiting[cluster][x] = 0;
+      for (int t = 0; t < FabricTags; t++) remote_open[cluster][x][t] = 0;
       mon_partial[cluster][x]    = 0;
       mon_answer_due[cluster][x] = 0;
       mon_synced[cluster][x]     = 0;
@@ -367,6 +375,38 @@ class tb_fabric;
     if (flit.kind == FabHeader) taken_header[port][source] = flit;
     if (flit.kind == FabAddress && envs[port] != null)
       envs[port].l2_bound.note_remote_taken(source, flit.tag, fabric_scope(taken_header[port][source], flit));
+    note_remote(port, source, flit);
+  endfunction
+
+  // Requests open from their address flit to the acknowledgment. A notice
+  // cancels the acknowledgments owed to its sender, so its requests are
+  // closed there. Flits discarded before the handshake and malformed ones
+  // open nothing, and a second header drops the waiting one.
+  function void note_remote(int port, int source, fabric_flit_t flit);
+    fabric_header_t header = fabric_header_t'(flit.body);
+    case (flit.kind)
+      FabNotice: begin
+        header_waiting[port][source] = 0;
+        for (int t = 0; t < FabricTags; t++) remote_open[port][source][t] = 0;
+      end
+      FabHeader:
+        if (mon_synced[port][source] && header.pad == 0 && header.scope_kind <= ScopeGpa)
+          header_waiting[port][source] = !header_waiting[port][source];
+      FabAddress: begin
+        if (mon_synced[port][source] && header_waiting[port][source] &&
+            taken_header[port][source].tag == flit.tag)
+          remote_open[port][source][flit.tag] = 1;
+        header_waiting[port][source] = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function bit remote_in_flight(int port);
+    foreach (present[s])
+      for (int t = 0; t < FabricTags; t++)
+        if (remote_open[port][s][t]) return 1;
+    return 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -391,6 +431,8 @@ class tb_fabric;
     if (tx_waiting[port] && (tx_valid !== 1'b1 || tx_data !== tx_held[port]))
       fail($sformatf("fabric: cluster %0d dropped or changed a flit before it was taken", port));
     if (tx_valid === 1'b1 && !tx_waiting[port]) tx_since[port] = cycle;
+    if (tx_valid === 1'b1 && fabric_flit_t'(tx_data).kind == FabAck)
+      remote_open[port][fabric_flit_t'(tx_data).destination][fabric_flit_t'(tx_data).tag] = 0;
     tx_waiting[port] = tx_valid === 1'b1 && !tx_ready[port];
     tx_held[port]    = tx_data;
 

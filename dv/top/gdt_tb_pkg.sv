@@ -70,6 +70,7 @@ package gdt_tb_pkg;
 
   typedef class tb_env;
   typedef class tb_l2_bound;
+  typedef class tb_fabric;
 
   `include "gdt_tb_model.svh"
   `include "gdt_tb_axi.svh"
