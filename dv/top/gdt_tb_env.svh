@@ -26,6 +26,8 @@ class tb_env;
   tb_instr       recent_walks [NumCores][$];
   bit            trace;
   tb_l2_bound    l2_bound;
+  tb_fabric      fabric;
+  int            fabric_port;
 
   // Slice answers into each core's miss handler, from the probe on the
   // crossbar's core side. A refill answer in the cycle after a slice hit for
@@ -283,6 +285,8 @@ class tb_env;
             cores[c].rob_q[i].accepted && !cores[c].rob_q[i].answered &&
             cores[c].rob_q[i].head_cycle >= 0)
           return 1;
+    // a group carrying a remote request
+    if (fabric != null && fabric.remote_in_flight(fabric_port)) return 1;
     return 0;
   endfunction
 
@@ -292,9 +296,8 @@ class tb_env;
     else if (in.req.access inside {AccHfenceGvma, AccHinvalGvma}) bound = fence_bound_wide;
     else if (!in.req.rs1_zero) bound = fence_bound_addr;
     else bound = fence_bound_wide;
-    // With broadcast on, a fence can wait for free broadcast entries and the
-    // order fences for other clusters, so no bound of this cluster applies
-    if (remote_order) return;
+    // With broadcast on, the order fences also wait for other clusters
+    if (remote_order && in.req.access inside {AccSfenceWInval, AccSfenceInvalIr}) return;
     // queued SINVAL forms go first, one group each
     if (in.overlapped && bound < fence_bound_group) bound = fence_bound_group;
     if (!(in.req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}))
