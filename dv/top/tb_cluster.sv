@@ -413,6 +413,7 @@ module tb_cluster;
 `include "tb_cluster_tests_guest_forms.svh"
 `include "tb_cluster_tests_rv7.svh"
 `include "tb_cluster_tests_rv2src.svh"
+`include "tb_cluster_tests_edges.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -447,6 +448,7 @@ module tb_cluster;
     begin
       bit found;
       run_rv2src_test(test_name, found);
+      if (!found) run_edges_test(test_name, found);
       if (!found) run_guest_fence_test(test_name, found);
       if (!found) run_guest_forms_test(test_name, found);
       if (!found) run_rv7_test(test_name, found);

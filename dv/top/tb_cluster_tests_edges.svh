@@ -1,0 +1,217 @@
+// Cluster tests at cycle and clock-edge boundaries
+
+  // ---------------------------------------------------------------------------
+  // AXI transfers by bench cycle
+  // ---------------------------------------------------------------------------
+  // Sampled at the edge and logged once the cycle loop has counted it, so
+  // the cycle numbers match the core models'
+  bit     edges_log_on;
+  longint edges_aw [$];
+  longint edges_w [$];
+  longint edges_ar [$];
+  bit     edges_aw_seen;
+  bit     edges_w_seen;
+  bit     edges_ar_taken;
+
+  always @(posedge clk) begin
+    edges_aw_seen  = rst_ni === 1'b1 && axi_if.aw_valid === 1'b1;
+    edges_w_seen   = rst_ni === 1'b1 && axi_if.w_valid === 1'b1;
+    edges_ar_taken = rst_ni === 1'b1 && axi_if.ar_valid === 1'b1 && axi_if.ar_ready === 1'b1;
+    #1;
+    if (edges_log_on) begin
+      if (edges_aw_seen) edges_aw.push_back(cycle);
+      if (edges_w_seen) edges_w.push_back(cycle);
+      if (edges_ar_taken) edges_ar.push_back(cycle);
+    end
+  end
+
+  function automatic void edges_clear_log();
+    edges_aw.delete();
+    edges_w.delete();
+    edges_ar.delete();
+  endfunction
+
+  // First cycle with AW or a W beat valid, -1 for none
+  function automatic longint edges_first_write();
+    longint first = -1;
+    foreach (edges_aw[i]) if (first < 0 || edges_aw[i] < first) first = edges_aw[i];
+    foreach (edges_w[i]) if (first < 0 || edges_w[i] < first) first = edges_w[i];
+    return first;
+  endfunction
+
+  function automatic string edges_cycles(longint cycles [$], longint base);
+    string line = "";
+    foreach (cycles[i]) line = {line, $sformatf(" %0d", cycles[i] - base)};
+    return line.len() > 0 ? line : " none";
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Squash of the ROB head around the hand-over of an AtomicCompare
+  // ---------------------------------------------------------------------------
+  // A store at the retire pointer walks a clean leaf, takes its commit walk
+  // and sends an AtomicCompare whose AW or first W beat is valid in cycle N.
+  // Each round starts from reset with the same input, and every read and
+  // AtomicCompare is answered 6 cycles later, in order, so the rounds repeat
+  // cycle for cycle until the squash. A squash of the head presented in N-2
+  // or N-1 must leave no AW or W beat of the AtomicCompare after its cycle
+  // and the PTE clean. One presented in N may let it complete, and the write
+  // then stands.
+  localparam int unsigned SquashAtomicStartRob = 37;
+
+  vaddr_t    squash_atomic_va;
+  paddr_t    squash_atomic_leaf;
+  bit [63:0] squash_atomic_clean;
+  longint    squash_atomic_rise;   // acceptance, from the cycle rst_ni rose
+  longint    squash_atomic_n;      // N, from the acceptance
+  longint    squash_atomic_ar [$];  // AR transfers of the first round, from the acceptance
+
+  task automatic squash_atomic_setup();
+    tb_core cm = env.cores[0];
+    build_tables(4, 0);
+    squash_atomic_va    = 64'h0000_3a00_0000_5000;
+    squash_atomic_leaf  = atomic_page(0, squash_atomic_va, 0, PteV | PteR | PteW, 0);
+    squash_atomic_clean = pte_of(squash_atomic_leaf);
+    cm.csr.mstatus_sum  = 0;
+    cm.start_rob        = SquashAtomicStartRob;
+    axi_latency(6, 6);
+    env.axi.in_order           = 1;
+    env.axi.aw_ready_pct       = 100;
+    env.axi.w_ready_pct        = 100;
+    env.axi.atomic_latency_min = 6;
+    env.axi.atomic_latency_max = 6;
+    env.axi.atomic_order       = 1;
+  endtask
+
+  // offset: cycle of the squash from N, or no squash when none is set
+  task automatic squash_atomic_round(bit squash, int offset);
+    tb_core    cm = env.cores[0];
+    tb_instr   store;
+    tb_instr   later;
+    longint    accept;
+    longint    squash_cycle;
+    longint    first_write;
+    longint    later_start;
+    int        atomics_before;
+    bit        sent;
+    string     what = squash ? $sformatf("squash of the head in N%s%0d", offset < 0 ? "" : "+", offset) :
+                               "no squash";
+
+    env.mem.write(squash_atomic_leaf, squash_atomic_clean);
+    reset_cluster();
+    tick(4);
+    write_ctrl(0, 1);
+    edges_clear_log();
+    edges_log_on = 1;
+    store = cm.alloc_mem(squash_atomic_va + 64'h18, AccStore, PrivS, what);
+    require(store.rob == cm.retire_ptr, $sformatf("%s: store not at the retire pointer", what));
+    wait_accepted(store, 200);
+    accept = store.accept_cycle;
+
+    if (!squash) begin
+      wait_done(store, 2000);
+      first_write = edges_first_write();
+      squash_atomic_rise = accept - rise_cycle;
+      squash_atomic_n    = first_write - accept;
+      foreach (edges_ar[i]) squash_atomic_ar.push_back(edges_ar[i] - accept);
+      $display("%s: accepted %0d cycles after reset rose, AW at%s, W at%s, AR at%s (cycles from acceptance), answered %s after %0d",
+               what, squash_atomic_rise, edges_cycles(edges_aw, accept), edges_cycles(edges_w, accept),
+               edges_cycles(edges_ar, accept), store.rsp.cause.name(), store.answer_cycle - accept);
+      require(first_write > accept, $sformatf("%s: no AtomicCompare was sent", what));
+      require(store.rsp.cause == CauseNone, $sformatf("%s: the store answered %s", what,
+                                                      store.rsp.cause.name()));
+      require(pte_of(squash_atomic_leaf) == with_flags(squash_atomic_clean, PteA | PteD),
+              $sformatf("%s: PTE %h, expected %h", what, pte_of(squash_atomic_leaf),
+                        with_flags(squash_atomic_clean, PteA | PteD)));
+      drain(5000, 20);
+      edges_log_on = 0;
+      return;
+    end
+
+    // the same input up to the squash
+    require(accept - rise_cycle == squash_atomic_rise,
+            $sformatf("%s: accepted %0d cycles after reset rose, the first round %0d", what,
+                      accept - rise_cycle, squash_atomic_rise));
+    squash_cycle = accept + squash_atomic_n + offset;
+    while (cycle < squash_cycle - 1) tick();
+    atomics_before = env.axi.atomic_log.size();
+    cm.squash_all();
+    tick();
+    require(store.squashed && cm.squashed_at[store.rob] == squash_cycle,
+            $sformatf("%s: squash presented in cycle %0d, expected %0d", what,
+                      store.squashed ? cm.squashed_at[store.rob] - accept : -1,
+                      squash_cycle - accept));
+    begin
+      longint seen [$];
+      foreach (edges_ar[i]) if (edges_ar[i] <= squash_cycle) seen.push_back(edges_ar[i] - accept);
+      foreach (squash_atomic_ar[i])
+        if (accept + squash_atomic_ar[i] <= squash_cycle &&
+            (i >= seen.size() || seen[i] != squash_atomic_ar[i])) begin
+          fail($sformatf("%s: AR transfers before the squash differ from the first round", what));
+          break;
+        end
+    end
+
+    // nothing after the squash cycle, unless it was already sent in it
+    tick(300);
+    first_write = edges_first_write();
+    sent = first_write >= 0 && first_write <= squash_cycle;
+    $display("%s: squash in cycle %0d from acceptance, AW at%s, W at%s, PTE %h", what,
+             squash_cycle - accept, edges_cycles(edges_aw, accept), edges_cycles(edges_w, accept),
+             pte_of(squash_atomic_leaf));
+    if (!sent) begin
+      foreach (edges_aw[i])
+        fail($sformatf("%s: AW valid in cycle S+%0d after the squash in cycle S = %0d", what,
+                       edges_aw[i] - squash_cycle, squash_cycle - accept));
+      foreach (edges_w[i])
+        fail($sformatf("%s: W valid in cycle S+%0d after the squash in cycle S = %0d", what,
+                       edges_w[i] - squash_cycle, squash_cycle - accept));
+      require(pte_of(squash_atomic_leaf) == squash_atomic_clean,
+              $sformatf("%s: PTE %h, expected %h unchanged", what, pte_of(squash_atomic_leaf),
+                        squash_atomic_clean));
+    end else begin
+      require(offset >= 0, $sformatf("%s: AtomicCompare sent before N", what));
+      require(env.axi.atomic_log.size() - atomics_before == 1,
+              $sformatf("%s: %0d AtomicCompares for one store", what,
+                        env.axi.atomic_log.size() - atomics_before));
+      require(pte_of(squash_atomic_leaf) == with_flags(squash_atomic_clean, PteA | PteD),
+              $sformatf("%s: the AtomicCompare was sent, but the PTE is %h", what,
+                        pte_of(squash_atomic_leaf)));
+    end
+    require(!store.answered, $sformatf("%s: the squashed store was answered", what));
+
+    // a later store at the retire pointer makes the update itself, or finds it made
+    atomics_before = env.axi.atomic_log.size();
+    edges_clear_log();
+    later = cm.alloc_mem(squash_atomic_va + 64'h20, AccStore, PrivS, {what, ", later store"});
+    require(later.rob == cm.retire_ptr, $sformatf("%s: later store not at the retire pointer", what));
+    later_start = cycle;
+    wait_done(later, 2000);
+    require(later.rsp.cause == CauseNone,
+            $sformatf("%s: the later store answered %s", what, later.rsp.cause.name()));
+    require(pte_of(squash_atomic_leaf) == with_flags(squash_atomic_clean, PteA | PteD),
+            $sformatf("%s: PTE %h after the later store", what, pte_of(squash_atomic_leaf)));
+    require(env.axi.atomic_log.size() - atomics_before == (sent ? 0 : 1),
+            $sformatf("%s: the later store made %0d AtomicCompares", what,
+                      env.axi.atomic_log.size() - atomics_before));
+    $display("%s: later store answered after %0d cycles, AtomicCompares %0d", what,
+             later.answer_cycle - later_start, env.axi.atomic_log.size() - atomics_before);
+    drain(5000, 20);
+    edges_log_on = 0;
+  endtask
+
+  task automatic test_squash_atomic_head();
+    squash_atomic_setup();
+    squash_atomic_round(0, 0);
+    squash_atomic_round(1, -2);
+    squash_atomic_round(1, -1);
+    squash_atomic_round(1, 0);
+    env.ad_check_end();
+  endtask
+
+  task automatic run_edges_test(string name, output bit found);
+    found = 1;
+    case (name)
+      "squash_atomic_head": test_squash_atomic_head();
+      default: found = 0;
+    endcase
+  endtask
