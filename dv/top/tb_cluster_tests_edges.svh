@@ -208,10 +208,186 @@
     env.ad_check_end();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Outputs toward the APB requester and the fabric when rst_ni falls
+  // ---------------------------------------------------------------------------
+  // rst_ni falls between two edges in the access phase of an APB transfer,
+  // with a broadcast flit of the cluster waiting at fabric_tx and remote
+  // fences on their way in. Until the next rising edge none of the outputs
+  // may change, a read that completes at that edge returns the value from
+  // before the reset, and from the second edge on PREADY and the fabric
+  // valid and ready are low. The models sit out the two edges and are
+  // reset after them.
+  localparam int unsigned ClockPeriod = 10;
+  localparam int unsigned ClockRise = 5;
+
+  bit     fall_watch;
+  longint fall_changes [$];
+
+  always @(apb_if.pready or apb_if.prdata or apb_if.pslverr or fabric_tx_valid or fabric_tx_data or
+           fabric_rx_ready)
+    if (fall_watch) fall_changes.push_back(longint'($time));
+
+  function automatic bit at_rising_edge(longint t);
+    return t % ClockPeriod == ClockRise;
+  endfunction
+
+  function automatic string fall_outputs();
+    return $sformatf("pready %b prdata %h pslverr %b tx_valid %b tx_data %h rx_ready %b",
+                     apb_if.pready, apb_if.prdata, apb_if.pslverr, fabric_tx_valid, fabric_tx_data,
+                     fabric_rx_ready);
+  endfunction
+
+  int unsigned fall_tx_valid;   // rounds with a flit waiting at the fall
+  int unsigned fall_rx_ready;   // rounds with rx ready high at the fall
+  int unsigned fall_completed;  // transfers completed at the first edge
+
+  // delay: time units from the edge that starts the access phase to the fall
+  task automatic fall_round(int round, int delay, bit write, logic [ApbAddrWidth-1:0] addr,
+                            logic [31:0] wdata, logic [31:0] prior, logic [31:0] reset_value,
+                            string name);
+    longint      fall_time;
+    longint      first_edge;
+    logic [31:0] value;
+    bit          completed;
+    logic [31:0] edge_data;
+    logic        edge_err;
+    bit          tx_at_fall;
+    bit          rx_at_fall;
+    string       at_fall;
+    string       what = $sformatf("%s of %s with rst_ni falling %0d/%0d into the access phase",
+                                  write ? "write" : "read", name, delay, ClockPeriod);
+
+    // traffic both ways, then a broadcast flit held at the port
+    fabric_traffic_on(6);
+    tick($urandom_range(200, 120));
+    for (int i = 0; i < 3; i++) peer_fence_random();
+    void'(env.cores[Cores - 1].alloc_fence(1, 0, 1, 0));
+    for (int wait_cycles = 0; wait_cycles < 200 && fabric_tx_valid !== 1'b1; wait_cycles++) tick();
+    fabric.tx_ready_pct = 0;
+    tick(2);
+
+    // setup phase, then the access phase from the next edge
+    apb_if.psel    = 1'b1;
+    apb_if.penable = 1'b0;
+    apb_if.pwrite  = write;
+    apb_if.paddr   = addr;
+    apb_if.pwdata  = wdata;
+    apb_if.pstrb   = write ? 4'hf : 4'h0;
+    tick();
+    apb_if.penable = 1'b1;
+    at_fall        = fall_outputs();
+    tx_at_fall     = fabric_tx_valid === 1'b1;
+    rx_at_fall     = fabric_rx_ready === 1'b1;
+    if (!write && apb_if.prdata !== prior)
+      fail($sformatf("%s: PRDATA %h in the access phase before the fall, expected %h", what,
+                     apb_if.prdata, prior));
+
+    // The edge is one unit behind, so the fall comes delay - 1 units on. The
+    // models sit out the next two edges, so the inputs hold their values of
+    // this cycle, except that the peers neither take nor offer a flit.
+    loop_on         = 0;
+    fabric_tx_ready = 1'b0;
+    fabric_rx_valid = 1'b0;
+    fall_changes.delete();
+    #(delay - 1);
+    fall_watch = 1;
+    rst_ni     = 1'b0;
+    fall_time  = $time;
+
+    // first edge
+    @(posedge clk);
+    first_edge = $time;
+    completed  = apb_if.pready === 1'b1;
+    edge_data  = apb_if.prdata;
+    edge_err   = apb_if.pslverr;
+    #1;
+    apb_idle();
+    begin
+      int early [$] = fall_changes.find_index() with (item < first_edge);
+      if (early.size() > 0)
+        fail($sformatf("%s: outputs changed %0d times before the next rising edge, first %0d units after rst_ni fell (at the fall: %s; at the edge: %s)",
+                       what, early.size(), fall_changes[early[0]] - fall_time, at_fall,
+                       fall_outputs()));
+    end
+    if (!completed) begin
+      fail($sformatf("%s: PREADY low at the first edge after the fall, so the transfer did not complete", what));
+    end else begin
+      fall_completed++;
+      if (edge_err !== 1'b0) fail($sformatf("%s: PSLVERR at the first edge after the fall", what));
+      if (!write && edge_data !== prior)
+        fail($sformatf("%s: read completed at the first edge after the fall with %h, expected %h",
+                       what, edge_data, prior));
+    end
+    if (tx_at_fall) fall_tx_valid++;
+    if (rx_at_fall) fall_rx_ready++;
+
+    // low from the second edge until rst_ni rises
+    @(posedge clk);
+    #1;
+    env.reset_models();
+    loop_on = 1;
+    for (int i = 0; i < 5; i++) begin
+      if (apb_if.pready !== 1'b0 || fabric_tx_valid !== 1'b0 || fabric_rx_ready !== 1'b0)
+        fail($sformatf("%s: %0d edges after the second edge in reset: %s", what, i, fall_outputs()));
+      tick();
+    end
+    rst_ni     = 1'b1;
+    rise_cycle = cycle;
+    env.note_reset();
+    fall_watch = 0;
+    begin
+      int between [$] = fall_changes.find_index() with (item >= first_edge && !at_rising_edge(item));
+      if (between.size() > 0)
+        fail($sformatf("%s: outputs changed %0d times between later edges, first %0d units after rst_ni fell",
+                       what, between.size(), fall_changes[between[0]] - fall_time));
+    end
+    fabric.tx_ready_pct = 80;
+    foreach (env.cores[c]) env.cores[c].random_on = 0;
+    $display("%0d: reset %0d, %s: flit waiting %0d, rx ready %0d, %s at the first edge (%h), %0d output changes in reset",
+             cycle, round, what, tx_at_fall, rx_at_fall, completed ? "completed" : "not completed",
+             edge_data, fall_changes.size());
+
+    // the register after the reset
+    tick(3);
+    apb_read(addr, value);
+    if (value !== reset_value)
+      fail($sformatf("%s: %s reads %h after the reset, expected %h", what, name, value, reset_value));
+    fabric_enable();
+  endtask
+
+  task automatic test_reset_fall_outputs();
+    localparam int Delays [5] = '{2, 3, 5, 7, 9};
+    int round = 0;
+    fabric.late_ack_pct = 10;
+    fabric_setup(10);
+    axi_latency(10, 80, 70, 20);
+    foreach (Delays[i]) begin
+      fall_round(round++, Delays[i], 0, RegClusterMask, '0, 32'(fabric.mask_for(ClusterId)), 32'h0,
+                 "CLUSTER_MASK");
+      apb_write(reg_load(2), 32'h0001_0101);
+      fall_round(round++, Delays[i], 0, reg_load(2), '0, 32'h0001_0101, load_reset_word(2), "LOAD_2");
+      fall_round(round++, Delays[i], 1, reg_load(5), 32'h0001_0101, '0, load_reset_word(5), "LOAD_5");
+      fall_round(round++, Delays[i], 1, RegCtrl, 32'h0000_0003, '0, 32'h0, "CTRL");
+    end
+    fabric_traffic_on(6);
+    tick(300);
+    drain(40000, 50);
+    fabric_settle();
+    $display("%0d resets: a broadcast flit waiting at %0d, rx ready at %0d, the transfer completed at the first edge in %0d",
+             round, fall_tx_valid, fall_rx_ready, fall_completed);
+    require(fall_tx_valid * 2 > round, "too few resets fell with a flit waiting at fabric_tx");
+    require(fall_rx_ready * 2 > round, "too few resets fell with fabric_rx_ready high");
+  endtask
+
   task automatic run_edges_test(string name, output bit found);
     found = 1;
     case (name)
       "squash_atomic_head": test_squash_atomic_head();
+      "reset_fall_outputs": begin
+        port_start = 2;
+        test_reset_fall_outputs();
+      end
       default: found = 0;
     endcase
   endtask
