@@ -216,8 +216,8 @@
   // fences on their way in. Until the next rising edge none of the outputs
   // may change, a read that completes at that edge returns the value from
   // before the reset, and from the second edge on PREADY and the fabric
-  // valid and ready are low. The models sit out the two edges and are
-  // reset after them.
+  // valid and ready are low, so nothing completes there. The models sit out
+  // the two edges and are reset after them.
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned ClockRise = 5;
 
@@ -322,15 +322,17 @@
     if (tx_at_fall) fall_tx_valid++;
     if (rx_at_fall) fall_rx_ready++;
 
-    // low from the second edge until rst_ni rises
+    // low from the second edge until rst_ni rises, so nothing completes there
     @(posedge clk);
-    #1;
-    env.reset_models();
-    loop_on = 1;
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 6; i++) begin
       if (apb_if.pready !== 1'b0 || fabric_tx_valid !== 1'b0 || fabric_rx_ready !== 1'b0)
-        fail($sformatf("%s: %0d edges after the second edge in reset: %s", what, i, fall_outputs()));
-      tick();
+        fail($sformatf("%s: at edge %0d after the fall: %s", what, i + 2, fall_outputs()));
+      #1;
+      if (i == 0) begin
+        env.reset_models();
+        loop_on = 1;
+      end
+      if (i < 5) @(posedge clk);
     end
     rst_ni     = 1'b1;
     rise_cycle = cycle;
