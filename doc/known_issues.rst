@@ -18,6 +18,12 @@ Failing tests
   comparison is exact only while the source slice keeps the translation
   between the two lookups, and the design keeps the older access's claim
   (doc/design_review.rst, RV-8).
+- ``top_shootdown_behind_group``: a fence whose retire pointer reaches it
+  1 to 10 cycles after another core's takes 34 down to 25 cycles against the
+  24-cycle target, a listed missed target (Missed targets).
+- ``top_shootdown_broadcast``: with broadcast on and two other clusters
+  acknowledging after 400 cycles, the sixth of eight address fences takes
+  333 cycles against 24, a listed missed target (Missed targets).
 
 Missed targets
 --------------
