@@ -210,6 +210,7 @@ module gdt_fence_walk_fv
   logic        [NumCores-1:0][MaxMissEntries-1:0] miss_live;
   // A/D update is off (ctrl_i is zero), so no AtomicCompare is asked for
   logic                       at_req_valid;
+  logic                       at_req_spec;
   ctx_id_t                    at_req_ctx;
   pa_t                        at_req_addr;
   logic        [XLEN-1:0]     at_req_compare;
@@ -252,6 +253,7 @@ module gdt_fence_walk_fv
     .rd_rsp_error_i    (rd_rsp_error_i),
     .at_req_valid_o    (at_req_valid),
     .at_req_ready_i    (1'b0),
+    .at_req_spec_o     (at_req_spec),
     .at_req_ctx_o      (at_req_ctx),
     .at_req_addr_o     (at_req_addr),
     .at_req_compare_o  (at_req_compare),

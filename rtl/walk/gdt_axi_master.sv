@@ -3,8 +3,10 @@
 // ID-to-context table and steers every R beat back to its context. A/D
 // updates go out as one AtomicCompare at a time on AW and W, with an ID from
 // the same pool, and the context is answered once its R beat and its B are
-// both in. An ID stays taken until its last response arrives, so only a
-// reset of the memory side together with the cluster retires one early.
+// both in. An AtomicCompare handed over as speculative is withdrawn before
+// AW and W go valid, and its context is answered without error. An ID stays
+// taken until its last response arrives, so only a reset of the memory side
+// together with the cluster retires one early.
 module gdt_axi_master
   import gdt_pkg::*;
 #(
@@ -29,6 +31,7 @@ module gdt_axi_master
   // AtomicCompare from the walk scheduler
   input  logic               at_req_valid_i,
   output logic               at_req_ready_o,
+  input  logic               at_req_spec_i,
   input  ctx_id_t            at_req_ctx_i,
   input  pa_t                at_req_addr_i,
   input  logic    [XLEN-1:0] at_req_compare_i,
@@ -202,9 +205,14 @@ module gdt_axi_master
       at_r_done_q <= 1'b0;
       at_b_done_q <= 1'b0;
     end else if (at_issue) begin
+      // The speculative mark carries the port squash of the requester's
+      // core, which arrives late, so it reaches only these flags and the AW
+      // and W valids. A withdrawn AtomicCompare counts as answered and
+      // completes in the next cycle with nothing sent. Its context is
+      // abandoned by then, and the data of its answer means nothing.
       at_busy_q   <= 1'b1;
-      at_r_done_q <= 1'b0;
-      at_b_done_q <= 1'b0;
+      at_r_done_q <= at_req_spec_i;
+      at_b_done_q <= at_req_spec_i;
     end else begin
       if (at_complete) at_busy_q <= 1'b0;
       if (r_atomic) at_r_done_q <= 1'b1;
@@ -231,7 +239,7 @@ module gdt_axi_master
     if (!rst_ni) begin
       axi_aw_valid_o <= 1'b0;
     end else if (at_issue) begin
-      axi_aw_valid_o <= 1'b1;
+      axi_aw_valid_o <= !at_req_spec_i;
     end else if (aw_fire) begin
       axi_aw_valid_o <= 1'b0;
     end
@@ -262,7 +270,7 @@ module gdt_axi_master
     if (!rst_ni) begin
       axi_w_valid_o <= 1'b0;
     end else if (at_issue) begin
-      axi_w_valid_o <= 1'b1;
+      axi_w_valid_o <= !at_req_spec_i;
     end else if (w_fire && axi_w_o.last) begin
       axi_w_valid_o <= 1'b0;
     end
@@ -394,7 +402,10 @@ module gdt_axi_master
     axi_w_valid_o |-> w_beats_q < 2'd2 && axi_w_o.last == (w_beats_q == 2'd1));
   a_w_first_with_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    at_issue |=> axi_aw_valid_o && axi_w_valid_o);
+    at_issue && !at_req_spec_i |=> axi_aw_valid_o && axi_w_valid_o);
+  a_withdrawn_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    at_issue && at_req_spec_i |=> !axi_aw_valid_o && !axi_w_valid_o && at_complete);
   a_w_swap_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     w_fire && !axi_w_o.last |=> axi_w_valid_o && axi_w_o.last && axi_w_o.data == at_swap_q);

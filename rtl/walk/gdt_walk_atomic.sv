@@ -15,10 +15,12 @@ module gdt_walk_atomic
   input  logic    [  XLEN-1:0] pte_i,
   // A and D of the PTE with its update
   input  logic    [       1:0] ad_new_i,
-  // contexts waiting to hand over, those abandoned in this cycle, and
-  // their PTE addresses
+  // contexts waiting to hand over, those abandoned in this cycle, those
+  // whose requesters are all speculative in this cycle, and their PTE
+  // addresses
   input  logic    [NumCtx-1:0] want_i,
   input  logic    [NumCtx-1:0] abandon_i,
+  input  logic    [NumCtx-1:0] spec_i,
   input  pa_t     [NumCtx-1:0] ctx_addr_i,
   output logic    [NumCtx-1:0] handed_o,
   output logic    [NumCtx-1:0] answer_o,
@@ -27,6 +29,7 @@ module gdt_walk_atomic
   // toward gdt_axi_master
   output logic                 at_req_valid_o,
   input  logic                 at_req_ready_i,
+  output logic                 at_req_spec_o,
   output ctx_id_t              at_req_ctx_o,
   output pa_t                  at_req_addr_o,
   output logic    [  XLEN-1:0] at_req_compare_o,
@@ -72,8 +75,12 @@ module gdt_walk_atomic
   );
 
   // The pick ignores the abandon, which arrives late, and an abandoned
-  // pick hands nothing over in that cycle.
+  // pick hands nothing over in that cycle. A squash of the requester's ROB
+  // head in this cycle only marks the hand-over speculative, and the AXI
+  // master withdraws it, because the abandon sees that squash one cycle
+  // later.
   assign at_req_valid_o   = (grant & ~abandon_i) != '0;
+  assign at_req_spec_o    = (grant & spec_i) != '0;
   assign at_req_ctx_o     = ctx_id_t'(grant_idx);
   assign at_req_addr_o    = ctx_addr_i[grant_idx];
   assign at_req_compare_o = compare_q[grant_idx];
@@ -97,12 +104,15 @@ module gdt_walk_atomic
 
 `ifndef SYNTHESIS
   logic [NumCtx-1:0] outstanding_q;
+  logic [NumCtx-1:0] withdrawn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
+      withdrawn_q   <= '0;
     end else begin
       outstanding_q <= (outstanding_q | handed_o) & ~answer_o;
+      withdrawn_q   <= at_req_spec_o ? handed_o : '0;
     end
   end
 
@@ -120,6 +130,9 @@ module gdt_walk_atomic
   assert property (@(posedge clk_i) disable iff (!rst_ni) (handed_o & outstanding_q) == '0);
   a_no_take_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take_i & outstanding_q) == '0);
+  // the squash that withdrew a hand-over reaches the abandon next
+  a_withdrawn_abandoned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (withdrawn_q & ~abandon_i) == '0);
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !at_req_valid_o);
 `endif

@@ -49,6 +49,7 @@ module gdt_walk_scheduler
   // AtomicCompare toward gdt_axi_master (present/admit)
   output logic                                               at_req_valid_o,
   input  logic                                               at_req_ready_i,
+  output logic                                               at_req_spec_o,
   output ctx_id_t                                            at_req_ctx_o,
   output pa_t                                                at_req_addr_o,
   output logic        [        XLEN-1:0]                     at_req_compare_o,
@@ -463,6 +464,7 @@ module gdt_walk_scheduler
     .ad_new_i        (done_pte_new_i),
     .want_i          (ctx_atomic),
     .abandon_i       (abandon),
+    .spec_i          (ctx_spec),
     .ctx_addr_i      (ctx_addr),
     .handed_o        (handed),
     .answer_o        (atomic_answer),
@@ -470,6 +472,7 @@ module gdt_walk_scheduler
     .answer_match_o  (atomic_match),
     .at_req_valid_o  (at_req_valid_o),
     .at_req_ready_i  (at_req_ready_i),
+    .at_req_spec_o   (at_req_spec_o),
     .at_req_ctx_o    (at_req_ctx_o),
     .at_req_addr_o   (at_req_addr_o),
     .at_req_compare_o(at_req_compare_o),

@@ -62,6 +62,7 @@ module gdt_walk_unit
   logic                    rd_rsp_error;
   logic                    at_req_valid;
   logic                    at_req_ready;
+  logic                    at_req_spec;
   ctx_id_t                 at_req_ctx;
   pa_t                     at_req_addr;
   logic [XLEN-1:0]         at_req_compare;
@@ -123,6 +124,7 @@ module gdt_walk_unit
     .rd_rsp_error_i    (rd_rsp_error),
     .at_req_valid_o    (at_req_valid),
     .at_req_ready_i    (at_req_ready),
+    .at_req_spec_o     (at_req_spec),
     .at_req_ctx_o      (at_req_ctx),
     .at_req_addr_o     (at_req_addr),
     .at_req_compare_o  (at_req_compare),
@@ -192,6 +194,7 @@ module gdt_walk_unit
     .rd_rsp_error_o     (rd_rsp_error),
     .at_req_valid_i     (at_req_valid),
     .at_req_ready_o     (at_req_ready),
+    .at_req_spec_i      (at_req_spec),
     .at_req_ctx_i       (at_req_ctx),
     .at_req_addr_i      (at_req_addr),
     .at_req_compare_i   (at_req_compare),

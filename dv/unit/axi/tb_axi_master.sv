@@ -60,6 +60,7 @@ module tb_axi_master;
     bit                    error;
     bit                    answer_due;
     longint                due;
+    bit                    withdrawn;  // handed over as speculative
   } atomic_t;
 
   logic                          clk;
@@ -76,6 +77,7 @@ module tb_axi_master;
   logic                          rd_rsp_error;
   logic                          at_req_valid;
   logic                          at_req_ready;
+  logic                          at_req_spec;
   ctx_id_t                       at_req_ctx;
   pa_t                           at_req_addr;
   logic         [XLEN-1:0]       at_req_compare;
@@ -118,6 +120,7 @@ module tb_axi_master;
       .rd_rsp_error_o     (rd_rsp_error),
       .at_req_valid_i     (at_req_valid),
       .at_req_ready_o     (at_req_ready),
+      .at_req_spec_i      (at_req_spec),
       .at_req_ctx_i       (at_req_ctx),
       .at_req_addr_i      (at_req_addr),
       .at_req_compare_i   (at_req_compare),
@@ -162,6 +165,7 @@ module tb_axi_master;
   int read_rate;  // percent of cycles a new read is presented
   int atomic_rate;
   int drop_rate;  // percent of refused cycles in which valid drops
+  int withdraw_rate;  // percent of cycles an offered AtomicCompare is marked speculative
   int reset_every;  // cycles between resets of master and slave, 0 for none
 
   initial begin
@@ -176,6 +180,7 @@ module tb_axi_master;
     if (!$value$plusargs("READS=%d", read_rate)) read_rate = 60;
     if (!$value$plusargs("ATOMICS=%d", atomic_rate)) atomic_rate = 30;
     if (!$value$plusargs("DROP=%d", drop_rate)) drop_rate = 10;
+    if (!$value$plusargs("WITHDRAW=%d", withdraw_rate)) withdraw_rate = 0;
     if (!$value$plusargs("RESET_EVERY=%d", reset_every)) reset_every = 0;
   end
 
@@ -236,6 +241,7 @@ module tb_axi_master;
   int      incr_bursts;
   int      ids_full;
   int      atomic_drops;
+  int      withdrawals;
   int      resets;
   int      atomic_id_waits;
   int      resets_under_atomic;
@@ -305,6 +311,13 @@ module tb_axi_master;
     if (at_rsp_valid) begin
       if (!at.answer_due) begin
         $error("cycle %0d: atomic answer before its R and B were both taken", cycle);
+      end else if (at.withdrawn) begin
+        // nothing was sent, so the answer carries no data
+        if (at_rsp_ctx !== at.ctx || at_rsp_error !== 1'b0) begin
+          $error("cycle %0d: withdrawn atomic answered for ctx %0d error %b, expected ctx %0d",
+                 cycle, at_rsp_ctx, at_rsp_error, at.ctx);
+        end
+        at = '{default: '0};
       end else begin
         if (at_rsp_ctx !== at.ctx || at_rsp_data !== at.r_data || at_rsp_error !== at.error) begin
           $error("cycle %0d: atomic answer ctx %0d data %h error %b, expected ctx %0d data %h error %b",
@@ -337,6 +350,12 @@ module tb_axi_master;
       at.addr    = at_req_addr;
       at.compare = at_req_compare;
       at.swap    = at_req_swap;
+      if (at_req_spec) begin
+        at.withdrawn  = 1;
+        at.answer_due = 1;
+        at.due        = cycle + AnswerWithin;
+        withdrawals++;
+      end
     end
   endtask
 
@@ -374,6 +393,10 @@ module tb_axi_master;
       $error("cycle %0d: AW dropped or changed while waiting", cycle);
     end
     if (!aw_valid) return;
+    if (at.withdrawn) begin
+      $error("cycle %0d: AW of a withdrawn AtomicCompare", cycle);
+      return;
+    end
     if (!at.open || at.aw_done) begin
       $error("cycle %0d: AW with no AtomicCompare handed over", cycle);
       return;
@@ -403,6 +426,7 @@ module tb_axi_master;
     if (w_waiting && !(w_valid && w === w_held)) begin
       $error("cycle %0d: W dropped or changed while waiting", cycle);
     end
+    if (w_valid && at.withdrawn) $error("cycle %0d: W of a withdrawn AtomicCompare", cycle);
     if (!(w_valid && w_ready)) return;
     if (!at.open || at.w_beats >= 2) begin
       $error("cycle %0d: W beat with no AtomicCompare beat owed", cycle);
@@ -570,6 +594,7 @@ module tb_axi_master;
     end
 
     if (at_req_valid && !at_taken && !at.open) atomic_id_waits++;
+    if (withdraw_rate != 0) at_req_spec <= $urandom_range(0, 99) < withdraw_rate;
 
     // an AtomicCompare held without a pause is never refused for long
     if (at_req_valid && !at_taken) atomic_wait++;
@@ -604,6 +629,7 @@ module tb_axi_master;
     w_ready      <= 1'b0;
     rd_req_valid <= 1'b0;
     at_req_valid <= 1'b0;
+    at_req_spec  <= 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -683,6 +709,7 @@ module tb_axi_master;
     rst_n        = 1'b0;
     rd_req_valid = 1'b0;
     at_req_valid = 1'b0;
+    at_req_spec  = 1'b0;
     ar_ready     = 1'b0;
     aw_ready     = 1'b0;
     w_ready      = 1'b0;
@@ -717,7 +744,8 @@ module tb_axi_master;
              incr_bursts, wrap_bursts, atomic_r_errors, atomic_b_errors, stray_r, second_r, stray_b);
     $display("both answers in one cycle %0d, cycles with every ID reading %0d, AtomicCompare refused with none outstanding %0d",
              answers_together, ids_full, atomic_id_waits);
-    $display("resets %0d (%0d under an atomic)", resets, resets_under_atomic);
+    $display("resets %0d (%0d under an atomic), withdrawn atomics %0d", resets, resets_under_atomic,
+             withdrawals);
 
     need(atomics_done >= 20, "twenty AtomicCompares");
     need(reads_done >= 100, "a hundred reads");
@@ -732,6 +760,7 @@ module tb_axi_master;
     need(w_with_aw > 0, "W with AW");
     need(answers_together > 0, "read and atomic answers in one cycle");
     if (reset_every > 0) need(resets_under_atomic > 0, "a reset with an AtomicCompare open");
+    if (withdraw_rate > 0) need(withdrawals >= 20, "twenty withdrawn AtomicCompares");
     if (error_rate > 0) begin
       need(read_errors > 0, "a read error");
       need(atomic_r_errors > 0, "an atomic R error");

@@ -58,6 +58,7 @@ module tb_walk;
   logic                                             rd_rsp_error;
   logic                                             at_req_valid;
   logic                                             at_req_ready;
+  logic                                             at_req_spec;
   ctx_id_t                                          at_req_ctx;
   pa_t                                              at_req_addr;
   logic      [        XLEN-1:0]                     at_req_compare;
@@ -141,6 +142,7 @@ module tb_walk;
       .rd_rsp_error_i  (rd_rsp_error),
       .at_req_valid_o  (at_req_valid),
       .at_req_ready_i  (at_req_ready),
+      .at_req_spec_o   (at_req_spec),
       .at_req_ctx_o    (at_req_ctx),
       .at_req_addr_o   (at_req_addr),
       .at_req_compare_o(at_req_compare),
@@ -210,6 +212,7 @@ module tb_walk;
       .rd_rsp_error_o     (rd_rsp_error),
       .at_req_valid_i     (at_req_valid),
       .at_req_ready_o     (at_req_ready),
+      .at_req_spec_i      (at_req_spec),
       .at_req_ctx_i       (at_req_ctx),
       .at_req_addr_i      (at_req_addr),
       .at_req_compare_i   (at_req_compare),
@@ -1704,9 +1707,10 @@ module tb_walk;
         req_valid[k] = 1'b1;
         req[k]       = request_of(k, presenting[k]);
       end
+      // a commit walk's requester is at the head of its ROB
       for (int m = 0; m < Entries; m++) begin
         live[k][m]    = ent[k][m].busy && ent[k][m].live;
-        nonspec[k][m] = ent[k][m].busy && ent[k][m].live && ent[k][m].nonspec;
+        nonspec[k][m] = ent[k][m].busy && ent[k][m].live && (ent[k][m].nonspec || ent[k][m].commit);
       end
     end
     // A held request must not change while it waits
@@ -3087,6 +3091,70 @@ module tb_walk;
     end
   endtask
 
+  // The core squashes the ROB head in the cycle in which a commit walk hands
+  // its AtomicCompare over. Its entry shows speculative in that cycle and no
+  // longer live from the next, as the core TLB drives them. Neither AW nor W
+  // of that AtomicCompare may become valid, and the PTE keeps its value. In
+  // the second round the hand-over follows a wait behind another core's
+  // AtomicCompare.
+  task automatic test_ad_squash_handover();
+    lat_min        = 20;
+    lat_max        = 20;
+    atomic_r_delay = 40;
+    atomic_b_delay = 40;
+    for (int round = 0; round < 2; round++) begin
+      mapping_t      m;
+      mapping_t      other_map;
+      atomic_t       other_update;
+      atomic_t       expected[$];
+      logic   [63:0] old;
+      int            k;
+      int            first;
+      int            i;
+      int            seen_aw;
+      int            seen_w;
+      first = atomic_log_addr.size();
+      if (round == 0) begin
+        m = pick_fresh(0);
+        mem[m.slot][1] = 1'b1;
+        mem[m.slot][6] = 1'b0;
+        k = 0;
+        expected.delete();
+        @(negedge clk);
+        present(k, 0, 0, m.base, 0, 8'd0, 1);
+        ent[k][0].commit = 1;
+      end else begin
+        two_commits(0, other_map, m, k, other_update);
+        expected = '{other_update};
+      end
+      old = mem[m.slot];
+      for (i = 0; i < 3000 && !(at_req_valid && at_req_ready && at_req_addr == pa_t'(m.slot)); i++)
+        @(negedge clk);
+      if (i == 3000) $fatal(1, "round %0d: the commit walk never hands over", round);
+
+      // head squash in the hand-over cycle
+      miss_nonspec[k] <= '0;
+      ent[k][0].live = 0;
+      seen_aw = 0;
+      seen_w  = 0;
+      repeat (60) begin
+        @(negedge clk);
+        if (aw_valid) seen_aw++;
+        if (w_valid) seen_w++;
+      end
+      if (seen_aw != 0 || seen_w != 0) begin
+        $error("round %0d: %0d cycles of AW and %0d of W after the squash of the hand-over cycle",
+               round, seen_aw, seen_w);
+      end
+      wait_result(k, 0, 100);
+      if (!last_rsp[k][0].dropped) $error("round %0d: the squashed commit walk was not dropped", round);
+      wait_result(1 - k, 0, 2000);
+      drain(2000);
+      check_atomics($sformatf("round %0d", round), first, expected);
+      if (mem[m.slot] != old) $error("round %0d: the squashed commit walk wrote its PTE", round);
+    end
+  endtask
+
   // A fence covers a commit walk that waits to hand over its AtomicCompare.
   // The walk restarts from the root instead. Unchanged, it reaches the
   // leaf again and then updates it. With A set meanwhile by another agent,
@@ -3460,6 +3528,7 @@ module tb_walk;
       "ad_single": test_ad_single();
       "ad_order": test_ad_order();
       "ad_abandon": test_ad_abandon();
+      "ad_squash_handover": test_ad_squash_handover();
       "ad_fence": test_ad_fence();
       "ad_gwrite": test_ad_gwrite();
       "ad_bare": test_ad_bare();
