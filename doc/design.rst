@@ -211,15 +211,17 @@ leaves one cycle later. Request ready compares the request's ROB index with
 the port's retire pointer for the reserve. A squash of the ROB head (index
 retire pointer minus one) holds off, in its own cycle, the start of a fence,
 the A/D turn of a commit walk and the non-speculative mark of every walk
-read of the core, because the registered copies still show the head as live
-then. The head squash is registered as one bit, and the non-speculative
-mark stays off in the next cycle too, until the miss handler's own state has
-caught up. A commit walk that the miss handler loaded in the squash cycle is
-hidden from the walk scheduler and withdrawn in the next cycle, and the
-walks of the core stop counting as live from that cycle on, so the walk
-scheduler abandons them before any further AtomicCompare. We keep the port
+read and AtomicCompare of the core, because the registered copies still show
+the head as live then. The head squash is registered as one bit, and the
+non-speculative mark stays off in the next cycle too, until the miss
+handler's own state has caught up. A commit walk that the miss handler
+loaded in the squash cycle is hidden from the walk scheduler and withdrawn
+in the next cycle, and the walks of the core stop counting as live from that
+cycle on, so the walk scheduler abandons them. An AtomicCompare handed to
+the AXI master in the squash cycle itself lacks the non-speculative mark,
+and the master withdraws it before AW and W go valid. We keep the port
 squash off the walk request enables and the walk scheduler's abandon path,
-which were long.
+which were long, and off the AXI master's hand-over.
 
 The port squash has one more short job. The miss handler judges its waiter
 slots against the registered squash, and that age compare lay on its
@@ -529,9 +531,11 @@ commit walk with that waiter's access, privilege, SUM and MXR. A commit walk
 belongs to that one waiter. It never merges with another walk in either
 direction, its entry takes no new waiters, and the entry shows the walk live
 only while that waiter is. A commit request that the scheduler has not yet
-taken is withdrawn when its waiter is squashed, and a commit walk already
-taken is abandoned, so no AtomicCompare is sent after its access is
-squashed. An AtomicCompare already sent completes, and its write stands.
+taken is withdrawn when its waiter is squashed, a commit walk already taken
+is abandoned, and an AtomicCompare handed over in the squash cycle is
+withdrawn by the AXI master, so no AtomicCompare is sent after the cycle in
+which its access is squashed. An AtomicCompare already sent completes, and
+its write stands.
 
 A commit walk starts from the root, and at the first PTE that needs an
 update the walker judges the one requester itself. If the update is needed,
@@ -546,6 +550,16 @@ The AXI master takes one AtomicCompare at a time and shares the eight IDs
 with the reads. Reads take the lowest free ID and the AtomicCompare the
 highest. When only one is free, a read gets it unless an AtomicCompare was
 refused in the cycle before, so neither side can starve the other.
+
+An AtomicCompare comes with the same non-speculative mark as a read, taken
+from its commit walk's one requester, which is at the head of its ROB. The
+mark is off only in a cycle whose port squash, or the registered squash of
+the cycle before, takes that head. An AtomicCompare handed over without it
+sets neither AW nor W valid. It keeps its ID for one cycle and is answered
+without error, and by then its context is abandoned, so the answer is
+discarded. The mark reaches only the AW and W valid flags and the two flags
+that record the R and B of the AtomicCompare, as the read's mark reaches
+only ARCACHE and ARUSER.
 
 A nested walk therefore makes its updates in walk order without any extra
 sequencing. The one extra step is the write of a VS-stage leaf. Its PTE sits
