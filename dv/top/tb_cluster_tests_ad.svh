@@ -760,8 +760,6 @@
           wait_done(load);
         end
       end
-      // The store at the head is squashed during its update. Only the run
-      // with the squash makes the store, so its update may stand there.
       // The store at the head is squashed during its update, at a fixed
       // delay or a few cycles after its AtomicCompare appeared. Only the run
       // with the squash makes the store, so its update may stand there. It
@@ -813,7 +811,7 @@
     end else begin
       $display("ad_head_squash: page %0d, no AtomicCompare before the squash at %0d", pick, squash_cycle);
       if (ad_aw_first.exists(pte))
-        require(ad_aw_first[pte] <= squash_cycle + 2,
+        require(ad_aw_first[pte] <= squash_cycle,
                 $sformatf("page %0d: AtomicCompare sent at %0d, after the squash at %0d", pick,
                           ad_aw_first[pte], squash_cycle));
       require(env.mem.read_now(pte) == ad_image[pte] || ad_aw_first.exists(pte),
