@@ -483,7 +483,9 @@ Two rules decide this:
 * Every shadow entry keeps its source slice, the slice to which the lookup
   that created it went. A request hits the entry only when the slice of its
   own 4 KiB page is the source slice. The slice of a page is bits 1:0 XOR
-  bits 9:8 XOR bits 17:16 XOR bits 25:24 of its VPN (VA bits 49:12).
+  bits 9:8 XOR bits 17:16 XOR bits 25:24 of its VPN (VA bits 49:12),
+  reduced modulo the slice count (``CONFIG.SLICES``), so with one slice
+  every page selects slice 0.
 
 A request that the second rule turns away misses the shadow buffer, looks
 up its own slice or walks, and its result becomes a second shadow entry of

@@ -719,7 +719,7 @@ module gdt_core_tlb_fv
   slice_id_t                source_slice_q [ShadowEntries];
 
   assign s1_l1_match = u_dut.s1_fetch ? (|u_dut.u_itlb.usable) : (|u_dut.u_dtlb.usable);
-  assign s1_slice    = slice_hash(u_dut.s1_vpn);
+  assign s1_slice    = slice_hash(u_dut.s1_vpn, Cfg.NumSlices);
 
   // A claim names the T+1 lookup as a new owner of an entry that stays
   always_comb begin
@@ -813,11 +813,13 @@ module gdt_core_tlb_fv
 `endif
 
   // An access meets an entry of its page that it could take over, while its
-  // own L1 matches, or from a page of another slice
+  // own L1 matches, or from a page of another slice where there is one
   c_l1_hit_meets_entry : cover property (@(posedge clk_i)
     rst_ni && u_dut.s1_lookup && s1_l1_match && (page_match & own_slice & claimable) != '0);
-  c_other_slice_meets_entry : cover property (@(posedge clk_i)
-    rst_ni && u_dut.s1_lookup && !s1_l1_match && (page_match & ~own_slice & claimable) != '0);
+  if (Cfg.NumSlices > 1) begin : g_other_slice
+    c_other_slice_meets_entry : cover property (@(posedge clk_i)
+      rst_ni && u_dut.s1_lookup && !s1_l1_match && (page_match & ~own_slice & claimable) != '0);
+  end
 
   // ---------------------------------------------------------------------------
   // Epoch of walk inserts
@@ -1334,7 +1336,9 @@ module tb_core_tlb_fv
       if (!Prompt && squashes_live == 0) $error("the tracked index was never squashed while live");
       if (!Prompt && squash_promotions == 0) $error("nothing was promoted after a squash of the tracked index");
       if (l1_hit_meets == 0) $error("no lookup with an L1 match met a shadow entry it could take over");
-      if (other_slice_meets == 0) $error("no lookup of another slice met a shadow entry of its page");
+      if (FormalCfg.NumSlices > 1 && other_slice_meets == 0) begin
+        $error("no lookup of another slice met a shadow entry of its page");
+      end
     end
     if (promotions == 0) $error("nothing was promoted");
     $display("TEST PASSED");

@@ -67,7 +67,7 @@
 
   // Slice of a lookup, by the hash of its 4 KiB VPN
   function automatic slice_id_t port_slice(vaddr_t va);
-    return slice_hash(vpn_t'(va >> 12));
+    return slice_hash(vpn_t'(va >> 12), ReleaseCfg.NumSlices);
   endfunction
 
   // Pages in core 0's DTLB: walked by a load and promoted

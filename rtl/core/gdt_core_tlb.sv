@@ -231,7 +231,7 @@ module gdt_core_tlb
     if (accept_lookup) begin
       s1_req_q    <= req_i;
       s1_decode_q <= decode;
-      s1_slice_q  <= slice_hash(req_i.va[PageOffWidth+:VpnWidth]);
+      s1_slice_q  <= slice_hash(req_i.va[PageOffWidth+:VpnWidth], Cfg.NumSlices);
     end
   end
 
@@ -677,6 +677,14 @@ module gdt_core_tlb
   ));
   a_inflight_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight <= 2'd2);
+
+  // lookups and promotions name a configured slice
+  a_lookup_slice_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slc_req_valid_o |-> int'(slc_req_o.slice) < Cfg.NumSlices);
+  a_promotion_slice_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prm_valid_o |-> int'(prm_o.slice) < Cfg.NumSlices);
 `endif
 
 endmodule

@@ -377,7 +377,8 @@ module gdt_miss_handler
   gdt_miss_lookup #(
     .Entries(Entries),
     .Waiters(Waiters),
-    .CoreId (CoreId)
+    .CoreId (CoreId),
+    .Slices (Cfg.NumSlices)
   ) u_lookup (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -432,7 +433,8 @@ module gdt_miss_handler
   gdt_miss_result #(
     .Entries(Entries),
     .Waiters(Waiters),
-    .CoreId (CoreId)
+    .CoreId (CoreId),
+    .Slices (Cfg.NumSlices)
   ) u_result (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -535,7 +537,7 @@ module gdt_miss_handler
     .slice_valid_i     (slice_answer),
     .slice_waiters_i   (wt_member[slice_entry]),
     .slice_entry_i     (slc_rsp_i.entry),
-    .slice_id_i        (slice_hash(ent_vpn[slice_entry])),
+    .slice_id_i        (slice_hash(ent_vpn[slice_entry], Cfg.NumSlices)),
     .slice_set_i       (slc_rsp_i.set),
     .slice_way_i       (slc_rsp_i.way),
     .slice_epoch_i     (epoch_i),

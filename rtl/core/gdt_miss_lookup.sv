@@ -10,6 +10,7 @@ module gdt_miss_lookup
   parameter  int unsigned Entries       = 8,
   parameter  int unsigned Waiters       = 16,
   parameter  int unsigned CoreId        = 0,
+  parameter  int unsigned Slices        = 4,
   localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
   localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
 ) (
@@ -124,7 +125,7 @@ module gdt_miss_lookup
     retry_index_q <= retry_index_d;
     retry_vpn_q   <= vpn_i[retry_index_d];
     retry_ctx_q   <= ctx_i[retry_index_d];
-    retry_slice_q <= slice_hash(vpn_i[retry_index_d]);
+    retry_slice_q <= slice_hash(vpn_i[retry_index_d], Slices);
   end
 
   // Lookups present in allocation order. A retry waits while an older entry
@@ -139,7 +140,7 @@ module gdt_miss_lookup
   assign admit_index_o = retry_found_q ? retry_index_q : new_index_i;
 
   assign slc_req_valid_o      = retry_present || present_new_o;
-  assign slc_req_o.slice      = retry_found_q ? retry_slice_q : slice_hash(new_vpn_i);
+  assign slc_req_o.slice      = retry_found_q ? retry_slice_q : slice_hash(new_vpn_i, Slices);
   assign slc_req_o.core       = core_id_t'(CoreId);
   assign slc_req_o.miss       = miss_id_t'(admit_index_o);
   assign slc_req_o.vpn        = retry_found_q ? retry_vpn_q : new_vpn_i;
@@ -298,7 +299,7 @@ module gdt_miss_lookup
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_found_q |-> retry_vpn_q == vpn_i[retry_index_q] && retry_ctx_q == ctx_i[retry_index_q] &&
                       retry_slice_q == slice_hash(
-    vpn_i[retry_index_q]
+    vpn_i[retry_index_q], Slices
   ));
 
   a_slice_answer_timing :

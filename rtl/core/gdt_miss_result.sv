@@ -11,7 +11,8 @@ module gdt_miss_result
 #(
   parameter int unsigned Entries = 8,
   parameter int unsigned Waiters = 16,
-  parameter int unsigned CoreId  = 0
+  parameter int unsigned CoreId  = 0,
+  parameter int unsigned Slices  = 4
 ) (
   input logic      clk_i,             // for the checks only
   input logic      rst_ni,
@@ -85,7 +86,7 @@ module gdt_miss_result
       if (target_o[e]) waiters_o = waiters_o | member_i[e];
     end
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (target_o[e]) slice_o = slice_hash(vpn_i[e]);
+      if (target_o[e]) slice_o = slice_hash(vpn_i[e], Slices);
     end
   end
 

@@ -196,13 +196,18 @@ package gdt_xlate_pkg;
   // ---------------------------------------------------------------------------
   // Hashes
   // ---------------------------------------------------------------------------
-  function automatic slice_id_t slice_hash(vpn_t vpn);
-    return slice_id_t'(vpn[1:0] ^ vpn[9:8] ^ vpn[17:16] ^ vpn[25:24]);
+  // The slice number keeps the low hash bits that the slice count, a power
+  // of two, selects by, so a cluster of one slice sends every page to slice 0
+  function automatic slice_id_t slice_hash(vpn_t vpn, int unsigned slices);
+    slice_id_t hash;
+    hash = slice_id_t'(vpn[1:0] ^ vpn[9:8] ^ vpn[17:16] ^ vpn[25:24]);
+    return hash & slice_id_t'(slices - 1);
   endfunction
 
-  // Each page size hashes the VPN bits above its own page offset. The two
-  // slice-select bits are skipped for 4 KiB pages, so a slice uses all of
-  // its sets.
+  // Each page size hashes the VPN bits above its own page offset. VPN bits
+  // 1:0, which pick one of four slices, are skipped for 4 KiB pages, so each
+  // of four slices uses all of its sets. With one slice, four neighbouring
+  // pages share a set, and the whole VPN kept in each way tells them apart.
   function automatic set_idx_t set_hash_4k(vpn_t vpn);
     return set_idx_t'(vpn[9:2] ^ vpn[17:10] ^ vpn[25:18]);
   endfunction

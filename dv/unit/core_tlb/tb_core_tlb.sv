@@ -511,7 +511,7 @@ module tb_core_tlb;
     bit        found;
     bit        same_page;
     vpn   = requests[id].req.va[PageOffWidth+:VpnWidth];
-    slice = slice_hash(vpn);
+    slice = slice_hash(vpn, Cfg.NumSlices);
     found = 1'b0;
     same_page = 1'b0;
     foreach (sources[k]) begin
@@ -1094,7 +1094,7 @@ module tb_core_tlb;
       if (walk_rsp.update) walk_rsp.fills = '0;
       if (!walk_rsp.dropped && !walk_rsp.fault && !walk_rsp.update) begin
         sources.push_back('{entry: walk_rsp.entry, vpn: walk_jobs[i].vpn,
-                            slice: slice_hash(walk_jobs[i].vpn), walk: 1'b1, set: '0, way: '0});
+                            slice: slice_hash(walk_jobs[i].vpn, Cfg.NumSlices), walk: 1'b1, set: '0, way: '0});
       end
       walk_jobs.delete(i);
       break;
@@ -1184,7 +1184,7 @@ module tb_core_tlb;
         p = find_page(requests[rob_id[retire_q]].req.va[PageOffWidth+:VpnWidth]);
         if (p >= 0) page_retired[p] = cycle;
         if (p >= 0) begin
-          retired_slices[p][slice_hash(requests[rob_id[retire_q]].req.va[PageOffWidth+:VpnWidth])] =
+          retired_slices[p][slice_hash(requests[rob_id[retire_q]].req.va[PageOffWidth+:VpnWidth], Cfg.NumSlices)] =
             1'b1;
         end
       end
@@ -1292,7 +1292,7 @@ module tb_core_tlb;
     if (slc_req_valid && slc_req_ready) begin
       slice_job_t sj;
       int p;
-      if (slc_req.core != core_id_t'(CoreId) || slc_req.slice != slice_hash(slc_req.vpn) ||
+      if (slc_req.core != core_id_t'(CoreId) || slc_req.slice != slice_hash(slc_req.vpn, Cfg.NumSlices) ||
           slc_req.ctx.asid != asid_t'(Asid)) begin
         $error("cycle %0d: malformed slice lookup", cycle);
         errors++;

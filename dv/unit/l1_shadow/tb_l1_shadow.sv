@@ -9,6 +9,7 @@ module tb_l1_shadow;
   parameter int unsigned Cycles        = 20000;
 
   localparam int unsigned CoreId   = 1;
+  localparam int unsigned Slices   = ReleaseCfg.NumSlices;
   localparam int unsigned MaxL1    = (ItlbEntries > DtlbEntries) ? ItlbEntries : DtlbEntries;
   localparam int unsigned Watchdog = Cycles + 5000;
 
@@ -899,7 +900,7 @@ module tb_l1_shadow;
     lk_ctx    = ctx;
     lk_access = access;
     lk_rob    = rob;
-    lk_slice  = slice_hash(vpn);
+    lk_slice  = slice_hash(vpn, Slices);
   endfunction
 
   function automatic tlb_ctx_t make_ctx(asid_t asid, logic virt, vmid_t vmid);
@@ -921,7 +922,7 @@ module tb_l1_shadow;
     ins.dtlb_owner_valid = dtlb_valid;
     ins.dtlb_owner       = dtlb_rob;
     ins.from_walk        = $urandom_range(0, 1);
-    ins.slice            = slice_hash(entry.vpn);
+    ins.slice            = slice_hash(entry.vpn, Slices);
     ins.set              = set_idx_t'($urandom);
     ins.way              = way_t'($urandom);
     ins.epoch            = epoch;

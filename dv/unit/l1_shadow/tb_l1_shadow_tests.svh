@@ -496,7 +496,7 @@ task automatic random_cycles(int count, output int hits, output int promotions);
       drive_insert(random_entry(), $urandom_range(0, 1), live_rob(), $urandom_range(0, 4) != 0,
                    live_rob());
       // the miss came from some 4 KiB page of the translation
-      ins.slice = slice_hash(ins.entry.vpn | (random_vpn() & ~level_mask(ins.entry.level)));
+      ins.slice = slice_hash(ins.entry.vpn | (random_vpn() & ~level_mask(ins.entry.level)), Slices);
       if (ins.from_walk) ins.fills = random_fills(ins.entry);
       if ($urandom_range(0, 19) == 0) ins.epoch = epoch - 1'b1;
     end
@@ -769,7 +769,7 @@ task automatic test_rv2();
           young_page = page_inside(base, level);
           do old_page = page_inside(base, level);
           while (old_page == young_page ||
-                 ((slice_hash(old_page) == slice_hash(young_page)) != same_slice));
+                 ((slice_hash(old_page, Slices) == slice_hash(young_page, Slices)) != same_slice));
           what = $sformatf("%s %s entry, %s owner, %s slice", size ? "1 GiB" : "2 MiB",
                            from_walk ? "walk" : "L2-hit", unit == UnitItlb ? "ITLB" : "DTLB",
                            same_slice ? "same" : "other");
@@ -781,7 +781,7 @@ task automatic test_rv2();
           head    = retire_ptr + 12;
           drive_insert(page, unit == UnitItlb, younger, unit == UnitDtlb, younger);
           ins.from_walk = from_walk;
-          ins.slice     = slice_hash(young_page);
+          ins.slice     = slice_hash(young_page, Slices);
           if (from_walk) ins.fills = random_fills(page);
           source = ins.slice;
           set    = ins.set;
@@ -852,7 +852,7 @@ task automatic test_rv2_tie();
     base       = vpn_t'({$urandom, $urandom}) & level_mask(Level1G);
     data_page  = page_inside(base, Level2M);
     do fetch_page = page_inside(base, Level2M);
-    while (fetch_page == data_page || slice_hash(fetch_page) != slice_hash(data_page));
+    while (fetch_page == data_page || slice_hash(fetch_page, Slices) != slice_hash(data_page, Slices));
     from_walk  = variant >= 3;
     fetch_rob  = retire_ptr + ((variant % 3 == 0) ? 2 : (variant % 3 == 1) ? 4 : 3);
     data_rob   = retire_ptr + ((variant % 3 == 0) ? 4 : (variant % 3 == 1) ? 2 : 3);
@@ -863,7 +863,7 @@ task automatic test_rv2_tie();
     page = make_entry(data_page, Level2M, 1, 1'b0, 1'b0, '0);
     drive_insert(page, 1'b0, '0, 1'b1, data_rob);
     ins.from_walk = from_walk;
-    ins.slice     = slice_hash(data_page);
+    ins.slice     = slice_hash(data_page, Slices);
     source        = ins.slice;
     set           = ins.set;
     way           = ins.way;
@@ -954,7 +954,7 @@ task automatic test_l1_gate();
       expect_true(count_valid(UnitItlb) == l1_before[0] && count_valid(UnitDtlb) == l1_before[1],
                   {what, ": L1 promotion"});
     end else begin
-      expect_record(slice_hash(vpn), from_walk, page, set, way, what);
+      expect_record(slice_hash(vpn, Slices), from_walk, page, set, way, what);
     end
     repeat (6) step();
     expect_true(count_valid(UnitShadow) == 0 && !prm_valid, {what, ": entry not freed"});
@@ -988,7 +988,7 @@ task automatic test_source_slice();
     owner = retire_ptr + 20;
     head  = retire_ptr + 30;
     drive_insert(page, 1'b1, owner, 1'b1, owner);
-    ins.slice = slice_hash(first);
+    ins.slice = slice_hash(first, Slices);
     source    = ins.slice;
     step();
     for (int k = 0; k < 16; k++) begin
@@ -996,11 +996,11 @@ task automatic test_source_slice();
       rob_idx_t rob;
       bit       want;
       string    what;
-      do vpn = page_inside(base, level); while (slice_hash(vpn) != slice_id_t'(k % 4));
+      do vpn = page_inside(base, level); while (slice_hash(vpn, Slices) != slice_id_t'(k % 4));
       rob  = (k < 8) ? retire_ptr + 25 : retire_ptr + rob_idx_t'(1 + k);
-      want = slice_hash(vpn) == source;
+      want = slice_hash(vpn, Slices) == source;
       what = $sformatf("%s entry from slice %0d, lookup from slice %0d, %s",
-                       size ? "1 GiB" : "2 MiB", source, slice_hash(vpn),
+                       size ? "1 GiB" : "2 MiB", source, slice_hash(vpn, Slices),
                        (k < 8) ? "younger" : "older");
       drive_lookup(vpn, ctx, (k % 2) ? AccLoad : AccFetch, rob);
       step();
