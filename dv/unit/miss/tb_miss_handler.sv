@@ -98,6 +98,12 @@ module tb_miss_handler
     return -1;
   endfunction
 
+  // Slice of a 4 KiB page, by the hash of the interface specification taken
+  // modulo the slice count
+  function automatic int expected_slice(vpn_t vpn);
+    return int'(vpn[1:0] ^ vpn[9:8] ^ vpn[17:16] ^ vpn[25:24]) % Cfg.NumSlices;
+  endfunction
+
   function automatic tlb_entry_t page_entry(page_t pg);
     tlb_entry_t entry;
     entry       = '0;
@@ -580,6 +586,11 @@ module tb_miss_handler
     end
     pg = page_at(pg_index, cycle - 1);
     expected = page_entry(pg);
+    if (int'(shadow_ins.slice) >= Cfg.NumSlices ||
+        (pg.level == Level4K && int'(shadow_ins.slice) != expected_slice(pg.base))) begin
+      $error("cycle %0d: shadow insert names slice %0d as its source", cycle, shadow_ins.slice);
+      errors++;
+    end
     // a translation read before a commit walk set D is still good
     if (ad_mode && !shadow_ins.entry.perm.d) expected.perm.d = 1'b0;
     if (shadow_ins.entry.ppn == (pg.ppn ^ UpdateMarker)) begin
@@ -1314,7 +1325,8 @@ module tb_miss_handler
     if (slc_req_valid && slc_req_ready) begin
       slice_job_t sj;
       int p;
-      if (slc_req.slice != slice_hash(slc_req.vpn) || slc_req.core != core_id_t'(CoreId)) begin
+      if (int'(slc_req.slice) != expected_slice(slc_req.vpn) ||
+          slc_req.core != core_id_t'(CoreId)) begin
         $error("cycle %0d: lookup sent to the wrong slice", cycle);
         errors++;
       end
