@@ -149,6 +149,7 @@ module tb_slice;
   int          widenings;
   int          last_scope_cycle;
   bit          last_answer_hit  [NumCores];
+  tlb_entry_t  last_answer_entry[NumCores];
   int          last_answer_cycle[NumCores];
 
   // ---------------------------------------------------------------------------
@@ -541,6 +542,7 @@ module tb_slice;
         if (rsp.hit) hits_seen++;
         else         misses_seen++;
         last_answer_hit[m_lookups[i].req.core]   = rsp.hit;
+        last_answer_entry[m_lookups[i].req.core] = rsp.entry;
         last_answer_cycle[m_lookups[i].req.core] = cycle;
         latency = cycle - m_lookups[i].first;
         latency_hist[latency] = latency_hist.exists(latency) ? latency_hist[latency] + 1 : 1;
@@ -1526,6 +1528,54 @@ module tb_slice;
     end
   endtask
 
+  // Four 4 KiB pages that differ only in VPN bits 1:0 share a 4 KiB set,
+  // because the set hash skips the bits that pick one of four slices. A
+  // cluster of one slice sends all four here, so the set must hold and
+  // answer each with its own translation.
+  int neighbour_rounds;
+
+  task automatic neighbours(int rounds);
+    localparam int Pages = 4;
+    tlb_entry_t entries[Pages];
+    tlb_ctx_t   ctx;
+    bit         hit;
+    int         answered;
+    int         set;
+    for (int round = 0; round < rounds; round++) begin
+      entries[0]       = make_entry();
+      entries[0].level = Level4K;
+      entries[0].vpn   = {$urandom(), $urandom()};
+      entries[0]       = settled_entry(entries[0]);
+      set              = set_4k_of(entries[0].vpn);
+      for (int i = 0; i < Pages; i++) begin
+        entries[i]          = entries[0];
+        entries[i].vpn[1:0] = 2'(i);
+        entries[i].ppn      = {$urandom(), $urandom()};
+        push_fill(entries[i], i % NumCores);
+        settle();
+      end
+      for (int i = 0; i < Pages; i++) begin
+        if (set_4k_of(entries[i].vpn) != set || model_way(set, entries[i]) < 0) begin
+          fail($sformatf("round %0d: page %h is not held in set %0d", round, entries[i].vpn, set));
+        end
+      end
+      for (int i = 0; i < Pages; i++) begin
+        ctx      = '0;
+        ctx.virt = entries[i].virt;
+        ctx.asid = entries[i].asid;
+        ctx.vmid = entries[i].vmid;
+        lookup_answer(int'(entries[i].core), entries[i].vpn, ctx, hit, answered);
+        if (!hit || last_answer_entry[entries[i].core].vpn !== entries[i].vpn ||
+            last_answer_entry[entries[i].core].ppn !== entries[i].ppn) begin
+          fail($sformatf("round %0d: page %h answered with %s", round, entries[i].vpn,
+                         hit ? $sformatf("the PPN of page %h", last_answer_entry[entries[i].core].vpn)
+                             : "a miss"));
+        end
+      end
+      neighbour_rounds++;
+    end
+  endtask
+
   // One core looks up through long sweeps while the others stay idle. Each
   // idle core is admitted once before the active one, so every idle core
   // is ahead of it in the least recently admitted order. Random gaps
@@ -1616,7 +1666,7 @@ module tb_slice;
         touch_pct = 5;
         stale_pct = 0;
       end
-      "double_1g", "dup_clear", "guest_scopes", "fill_touch": begin
+      "double_1g", "dup_clear", "guest_scopes", "fill_touch", "neighbours": begin
         hot_pct = 0;
       end
       "stale": begin
@@ -1648,6 +1698,7 @@ module tb_slice;
     guest_edge_hits = 0;
     guest_edge_misses = 0;
     touch_rounds  = 0;
+    neighbour_rounds = 0;
     last_scope_cycle = -10;
     for (int c = 0; c < NumCores; c++) begin
       last_answer_hit[c]   = 1'b0;
@@ -1684,6 +1735,7 @@ module tb_slice;
       "double_1g": double_1g(16);
       "guest_scopes": guest_scopes();
       "fill_touch": fill_touch(32);
+      "neighbours": neighbours(16);
       "sweep_idle": idle_rounds(cycles / NumCores);
       "dup_clear": dup_clear(16);
       "scopes": begin
@@ -1769,6 +1821,7 @@ module tb_slice;
       fail("guest scopes never met a lookup on both sides of the filter");
     end
     if (test_name == "fill_touch" && touch_rounds < 32) fail("too few fills of a present entry");
+    if (test_name == "neighbours" && neighbour_rounds < 16) fail("too few rounds of neighbouring pages");
     if (guest_sweeps && hits_seen == 0) fail("no hit during the sweeps");
     if (test_name == "sweep_idle") begin
       $display("lookups started in a sweep: %0d on even cycles, %0d on odd", swept_starts[0],
