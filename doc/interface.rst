@@ -706,7 +706,7 @@ Bounds
 
 A fence is counted from the cycle the retire pointer reaches it, or from its
 acceptance when that comes later, to its acknowledgment. A SINVAL form
-counts from the cycle it leaves the queue. The targets below hold with all
+counts from the cycle it leaves the queue. The targets below apply with all
 eight walks in flight and all shadow buffers full, whether
 ``CTRL.BROADCAST`` is set or not. Only SFENCE.W.INVAL and SFENCE.INVAL.IR
 have no bound while it is set, because they wait for other clusters. Up to

@@ -122,6 +122,13 @@ Weaknesses
   request's n and then counts the fence stream in its c through it, so the
   row would not catch the hold as the review describes it. It guards the
   fix rather than proving it.
+- The formal build has one slice, so every page selects slice 0 there and
+  the core TLB harness cannot build an access whose page selects another
+  slice than a shadow entry's source slice. The other-slice half of the
+  own-path rule is proved only by the shadow buffer and fill harnesses,
+  whose slice inputs are free, and its cover point in the core TLB harness
+  is built only for more than one slice. A core TLB task at four slices
+  would bring it back at a cost in CI time.
 - Unbounded proofs: the switches, the engine (its part of the fence
   property, and an answer to every fence within 35 cycles), the walk
   cache's squash property, and the refill lane's wait bound at the formal
