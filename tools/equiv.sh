@@ -38,11 +38,15 @@ gatesyn ref --top "$top" "${lib_args[@]}" --blackbox fakeram7_64x256 \
   exit 2
 }
 
-# The reset synchronizer's last flop drives every clear, and eqcheck 0.14
-# finds no partner of its own for it in the word-level reference (the
-# synchronizer is one two-bit register there), so the rule against pulses on
-# clears is turned off. The reset net behind that flop holds only buffers and
-# inverters, and the layout times its recovery and removal.
+# In the shootdown unit the reset synchronizer's last flop drives every
+# clear, and eqcheck 0.14 finds no partner of its own for it in the
+# word-level reference (the synchronizer is one two-bit register there), so
+# the rule against pulses on clears is turned off for a top that holds the
+# synchronizer. The reset net behind that flop holds only buffers and
+# inverters, and the layout times its recovery and removal. The other units
+# take their reset at rst_ni and keep the rule.
+control_rule=on
+grep -q 'rst_sync' "$work/in/ref.v" && control_rule=off
 lib_list=$(printf "'%s', " "${libs[@]}")
 
 # A top without flops (the slice crossbar) has no clock port to name.
@@ -56,7 +60,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
-control_rule: off
+control_rule: $control_rule
 golden_x: free
 coarse_cells: true
 clock: $clocks
