@@ -10,7 +10,7 @@ export PLATFORM        = asap7
 # The flow starts from a netlist of our own synthesis
 export SYNTH_NETLIST_FILES ?= $(REPO_DIR)/build/synth/gdt_cluster.v
 export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
-export SDC_FILE             = $(SYN_DIR)/gdt_cluster.sdc
+export SDC_FILE            ?= $(SYN_DIR)/gdt_cluster.sdc
 
 # Slice banks
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
@@ -26,6 +26,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# A unit's ports are plain nets between units in the cluster, whose timing
+# gives the port budgets, so the layout puts no buffers on them.
+ifneq ($(filter gdt_layout_%,$(DESIGN_NAME)),)
+export DONT_BUFFER_PORTS = 1
+endif
 
 # The slice crossbar has some 3,100 ports and only a few thousand cells, so
 # its die is sized for the pins along its edge, not for its cells.

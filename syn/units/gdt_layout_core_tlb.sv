@@ -1,5 +1,5 @@
-// Core TLB of core 0 at the layout configuration, behind its own reset
-// synchronizer as in the cluster
+// Core TLB of core 0 at the layout configuration. Its reset arrives already
+// synchronized, from the shootdown unit as in the cluster.
 module gdt_layout_core_tlb
   import gdt_pkg::*;
 (
@@ -58,14 +58,6 @@ module gdt_layout_core_tlb
   output core_events_t              events_o
 );
 
-  logic rst_n;
-
-  gdt_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
-  );
-
   gdt_core_tlb #(
     .Cfg   (LayoutCfg),
     .CoreId(0),
@@ -73,7 +65,7 @@ module gdt_layout_core_tlb
     .rsp_t (core_rsp_t)
   ) u_core_tlb (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_ni),
     .ctrl_i          (ctrl_i),
     .req_valid_i     (req_valid_i),
     .req_ready_o     (req_ready_o),

@@ -1,5 +1,6 @@
-// L2 slice 0 at the layout configuration, with its four banks of macros and
-// its own reset synchronizer
+// L2 slice 0 at the layout configuration, with its four banks of macros. Its
+// reset arrives already synchronized, from the shootdown unit as in the
+// cluster.
 module gdt_layout_slice
   import gdt_pkg::*;
 (
@@ -26,20 +27,12 @@ module gdt_layout_slice
   output logic                                   sweep_busy_o
 );
 
-  logic rst_n;
-
-  gdt_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
-  );
-
   gdt_l2_slice #(
     .Cfg    (LayoutCfg),
     .SliceId(0)
   ) u_slice (
     .clk_i       (clk_i),
-    .rst_ni      (rst_n),
+    .rst_ni      (rst_ni),
     .ctrl_i      (ctrl_i),
     .lk_valid_i  (lk_valid_i),
     .lk_ready_o  (lk_ready_o),

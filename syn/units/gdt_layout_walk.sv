@@ -1,5 +1,5 @@
-// Walk unit at the layout configuration. In the cluster its reset comes from
-// the shootdown unit, so here it gets a synchronizer of its own.
+// Walk unit at the layout configuration. Its reset arrives already
+// synchronized, from the shootdown unit as in the cluster.
 module gdt_layout_walk
   import gdt_pkg::*;
 (
@@ -47,19 +47,11 @@ module gdt_layout_walk
   output logic    err_response_o
 );
 
-  logic rst_n;
-
-  gdt_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
-  );
-
   gdt_walk_unit #(
     .Cfg(LayoutCfg)
   ) u_walk (
     .clk_i              (clk_i),
-    .rst_ni             (rst_n),
+    .rst_ni             (rst_ni),
     .ctrl_i             (ctrl_i),
     .retire_ptr_i       (retire_ptr_i),
     .walk_req_valid_i   (walk_req_valid_i),

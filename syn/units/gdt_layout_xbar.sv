@@ -1,5 +1,5 @@
 // Slice crossbar at the layout configuration. It holds no flops, so its
-// paths run from port to port within the cluster's budgets.
+// paths run from port to port within the budgets of its neighbours.
 module gdt_layout_xbar
   import gdt_pkg::*;
 (
