@@ -12,6 +12,3 @@ PNR_EQUIV_CMD ?= bash tools/equiv.sh
 GATE_SIM_CMD ?= poppy sim -nospecify
 GATE_CELLS   ?= $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 PNR_WIRING_HOOK ?= $(abspath tools/wiring_check.tcl)
-# Port budgets refer to a virtual clock, which laypnr keeps at the latency of
-# the unit's clock tree, so they count from the clock at the registers.
-PNR_FLOW_OPTIONS ?= POST_SYNTH_TCL=$(abspath tools/align_ports.tcl)
