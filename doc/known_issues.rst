@@ -38,20 +38,61 @@ Missed targets
 Layout
 ------
 
-- Layout is done unit by unit (README, Measured results). The five units hold
-  every cell of the cluster, but the cluster is never laid out as a whole, so
-  port delays stand in for the neighbouring units and the wires between units
-  are not measured.
-- The slice crossbar holds no flops, so it is timed port to port against a
-  virtual clock within the cluster's port budgets. Its ports set its die
-  (4% utilization), so its area says nothing about its real footprint between
-  the cores and the slices.
-- The equivalence check of the routed netlists runs with the rule on pulses
-  at clears turned off, because the reference holds the reset synchronizer
-  as one two-bit register. The clear pins of the routed netlists were once
-  checked apart (each reached only through buffers and inverters from the
-  synchronizer's last flop, a tie cell or ``rst_ni``), but not on the
-  netlists of the release run. The crossbar has no flops.
+- Layout is done unit by unit (README, Measured results). Each unit port
+  takes its budget from the timing of the full-size cluster netlist, shared
+  so that the budgets along every path add up to the period. That timing
+  has buffers but no wires, and the wires between the units, the 115
+  inverters that the cluster top holds and the skew between the units'
+  clock trees are not laid out, so a unit layout shows 533 MHz only as far
+  as these take no more than the slack that the flat timing leaves them.
+- The figures of the README's layout table were measured with budgets of a
+  fifth of the period at every unit port, which did not compose. No
+  complete ``make pnr`` has run with the cluster's budgets yet.
+- On the current RTL two units were laid out with these budgets (three
+  router threads each, side by side). Both routed every net with no DRC
+  violation and were proved equal to their RTL, and both miss their
+  budgets:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - unit
+       - WC setup, hold
+       - BC setup, hold
+       - worst path
+       - run
+     * - slice crossbar
+       - -8.1, +5.2
+       - +21.4, -1.9
+       - setup from ``slc_rsp_i`` to ``core_rsp_o`` (the slice answer,
+         202.8 ps for 181.8 ps of flat delay). Hold on a request bit that
+         only passes through, whose synthesis buffer the layout removes
+         (12.0 ps needed, 10.1 ps of wire)
+       - ``make pnr-xbar``
+     * - L2 slice (slice 0)
+       - -17.9, +18.4
+       - +44.6, +17.4
+       - ``rsp_o[105]`` from its register, due at 106.9 ps after a flat
+         arrival of 81.8 ps
+       - ``make pnr-slice``
+
+  Both misses lie on the slice answer, which reaches the miss handlers of
+  all cores through the crossbar in the cycle it leaves its register. The
+  slack is shared in proportion to flat delays that hold no wires, so a
+  piece with little logic gets little of it: ``rsp_o[105]`` keeps 25 ps
+  above its clock-to-output, less than the wire and clock skew that the
+  layout adds between the register and the port, while the crossbar and
+  the core TLB behind it keep 1,769.1 ps for 1,353.7 ps of flat delay.
+- The slice crossbar holds no flops, so it is timed port to port against
+  the virtual clock. Its ports set its die (4% utilization), so its area
+  says nothing about its real footprint between the cores and the slices.
+- The equivalence check of the routed shootdown unit runs with the rule on
+  pulses at clears turned off, because the reference holds the reset
+  synchronizer as one two-bit register. The clear pins of its routed
+  netlist were once checked apart (each reached only through buffers and
+  inverters from the synchronizer's last flop, a tie cell or ``rst_ni``),
+  but not on the netlists of the release run. The other units take their
+  reset at ``rst_ni`` and are checked with the rule on.
 
 Checks outside CI
 -----------------
@@ -59,7 +100,9 @@ Checks outside CI
 - ``make coverage`` over every row, ``make synth``, ``make pnr``, ``make
   model`` and ``make xcheck`` run from make but not in CI, because of their
   run time. On release 1.1 ``make synth`` took 7 minutes and ``make pnr``
-  48 minutes of wall time. CI runs every task of ``make formal`` as ``make
+  48 minutes of wall time. On the current RTL the synthesis of ``make
+  synth`` took 2.7 minutes (7 CPU minutes) and its port budgets (``make
+  budgets``) 3 to 4 minutes and 5.5 GB on one thread. CI runs every task of ``make formal`` as ``make
   formal-ci``, and ``make coverage-ci`` in place of ``make coverage``.
 - ``make coverage`` over every row ran to its end on the release 1.1 RTL
   and failed. Lines reached 99.9% (3,330 of 3,332) and branches 99.9%
