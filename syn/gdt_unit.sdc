@@ -7,9 +7,17 @@ create_clock -name clk -period $clock_period [get_ports -quiet clk_i]
 
 # Port budgets count from the clock edge at the registers, as in the
 # cluster's own timing, where every register sees the same ideal clock. They
-# refer to this virtual clock, whose latency the layout sets to that of the
-# unit's clock tree.
-create_clock -name clk_ports -period $clock_period
+# refer to the clock's arrival at one register of the unit, so they follow
+# the unit's clock tree at each corner, which a virtual clock with one
+# latency for both corners cannot. The crossbar has no register and refers
+# to a virtual clock.
+set port_registers [all_registers -clock_pins]
+if {[llength $port_registers] > 0} {
+  set port_clock [list -clock clk -reference_pin [lindex $port_registers 0]]
+} else {
+  create_clock -name clk_ports -period $clock_period
+  set port_clock [list -clock clk_ports]
+}
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

@@ -78,7 +78,7 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%: $(BUDGET_MARK)
 	  SYNTH_NETLIST_FILES=$(PNR_ABS)/$*/synth/gdt_layout_$*.v \
 	  SDC_FILE=$(PNR_SDC) \
 	  OPENROAD_EXE=$(PNR_EXE) \
-	  SIGNOFF_WIRING_TCL=$(PNR_WIRING_HOOK) $(PNR_FLOW_OPTIONS) \
+	  SIGNOFF_WIRING_TCL=$(PNR_WIRING_HOOK) \
 	  NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
 

@@ -217,18 +217,18 @@ dict for {unit ports} $budgets {
     if {$late eq ""} {
       lappend untimed $port
     } elseif {$direction eq "input"} {
-      puts $sdc [format "set_input_delay -clock clk_ports -max %.1f %s" $late $object]
+      puts $sdc [format "set_input_delay {*}\$port_clock -max %.1f %s" $late $object]
     } else {
-      puts $sdc [format "set_output_delay -clock clk_ports -max %.1f %s" [expr {$period - $late}] $object]
+      puts $sdc [format "set_output_delay {*}\$port_clock -max %.1f %s" [expr {$period - $late}] $object]
     }
     if {$late ne "" && ($late < $arrival || $late > $required)} {
       lappend short [format "%s %.1f outside %.1f to %.1f" $port $late $arrival $required]
     }
     if {$early ne ""} {
       if {$direction eq "input"} {
-        puts $sdc [format "set_input_delay -clock clk_ports -min %.1f %s" $early $object]
+        puts $sdc [format "set_input_delay {*}\$port_clock -min %.1f %s" $early $object]
       } else {
-        puts $sdc [format "set_output_delay -clock clk_ports -min %.1f %s" [expr {-$early}] $object]
+        puts $sdc [format "set_output_delay {*}\$port_clock -min %.1f %s" [expr {-$early}] $object]
       }
     }
     set cells {}
