@@ -376,42 +376,48 @@ module gdt_apb_regs
 
   // Assertions
 `ifndef SYNTHESIS
+  // Checks run while both resets are released: the port reset leaves its
+  // power-up value only at the first clock edge in reset.
+  logic checks_on;
+
+  assign checks_on = rst_ni && port_rst_n;
+
   // Protocol of the requester
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) setup |=> access)
+  assert property (@(posedge clk_i) disable iff (!checks_on) setup |=> access)
   else $error("APB setup phase not followed by an access phase");
 
   logic [ApbAddrWidth+ApbDataWidth:0] request;
 
   assign request = {paddr_i, pwrite_i, pwdata_i};
 
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) setup |=> $stable(request))
+  assert property (@(posedge clk_i) disable iff (!checks_on) setup |=> $stable(request))
   else $error("APB address or data changed in the access phase");
 
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) access && !pready_o |=> access && $stable(
+  assert property (@(posedge clk_i) disable iff (!checks_on) access && !pready_o |=> access && $stable(
     request
   ))
   else $error("APB transfer dropped or changed in a wait state");
 
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) access |-> $past(psel_i))
+  assert property (@(posedge clk_i) disable iff (!checks_on) access |-> $past(psel_i))
   else $error("APB access phase without a setup phase");
 
   // Wait states only for a setup phase missed in reset
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) access && $past(
+  assert property (@(posedge clk_i) disable iff (!checks_on) access && $past(
     setup && port_rst_n
   ) |-> pready_o)
   else $error("APB wait state");
 
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) port_rst_n && access && !pready_o |=> pready_o)
+  assert property (@(posedge clk_i) disable iff (!checks_on) port_rst_n && access && !pready_o |=> pready_o)
   else $error("APB transfer with more than one wait state");
 
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) pslverr_o |-> access)
+  assert property (@(posedge clk_i) disable iff (!checks_on) pslverr_o |-> access)
   else $error("PSLVERR outside an access phase");
 
   // Only the bank-conflict event counts more than one per cycle
   for (genvar c = 0; c < Cfg.NumCores; c++) begin : g_assert_event
     for (genvar e = 0; e < NumEvents; e++) begin : g_event
       if (e != EventBankConflicts) begin : g_single
-        assert property (@(posedge clk_i) disable iff (!port_rst_n)
+        assert property (@(posedge clk_i) disable iff (!checks_on)
             g_core[c].g_event[e].amount_q <= ConflictCountWidth'(1))
         else $error("core %0d event %0d counts more than one per cycle", c, e);
       end
@@ -424,7 +430,7 @@ module gdt_apb_regs
       if (s < Cfg.NumSwitches) begin : g_used
         localparam logic [CountWidth-1:0] Limit = CountWidth'(clamp_limit(s, o));
 
-        assert property (@(posedge clk_i) disable iff (!port_rst_n)
+        assert property (@(posedge clk_i) disable iff (!checks_on)
             load[s][o] != '0 && load[s][o] <= Limit)
         else $error("switch %0d output %0d load out of range", s, o);
       end

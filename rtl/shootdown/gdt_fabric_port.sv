@@ -444,38 +444,53 @@ module gdt_fabric_port
   assign synced_o = synced_q;
 
 `ifndef SYNTHESIS
+  // A reset net that starts low at power-up gives the simulator no edge, so
+  // the flops behind it clear only at the first clock edge: the check of
+  // reset starts at the second.
+  bit first_edge_seen;
+
+  initial first_edge_seen = 1'b0;
+
+  always @(posedge clk_i) first_edge_seen <= 1'b1;
+
+  // Checks run while both resets are released: the port reset leaves its
+  // power-up value only at the first clock edge in reset.
+  logic checks_on;
+
+  assign checks_on = rst_ni && port_rst_n;
+
   a_one_group :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) group_end |-> !ack_pending_q);
+  assert property (@(posedge clk_i) disable iff (!checks_on) group_end |-> !ack_pending_q);
   a_frame_to_us :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
     inv_valid_i && inv_flit_i.kind == FlitFrame |-> int'(inv_flit_i.leaf) == FabricLeaf);
   a_answer_with_credit :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) answer_in |-> !credit_q);
+  assert property (@(posedge clk_i) disable iff (!checks_on) answer_in |-> !credit_q);
   a_up_held :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
     ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(
     ack_flit_o
   ));
   a_ring_bounds :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
     ring_count_q <= ring_count_t'(RemoteDepth) && ring_applied_q <= ring_count_q);
   a_ring_push_room :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) ring_push |-> !ring_full);
+  assert property (@(posedge clk_i) disable iff (!checks_on) ring_push |-> !ring_full);
   a_owed_once :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
     head_applied && ring_want_q[ring_head_q] |->
       !owed_q[ring_source_q[ring_head_q]][ring_tag_q[ring_head_q]]);
   a_applied_one :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) ring_applied_q <= 1);
+  assert property (@(posedge clk_i) disable iff (!checks_on) ring_applied_q <= 1);
   a_credit_in_use :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) !credit_q |-> ring_queued);
+  assert property (@(posedge clk_i) disable iff (!checks_on) !credit_q |-> ring_queued);
   a_talk_ok_current :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
     talk_ok_q == (synced_q & present & ~notice_due_q & ~answer_due_q));
   a_synced_present :
-  assert property (@(posedge clk_i) disable iff (!port_rst_n) (synced_q & ~joined_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!checks_on) (synced_q & ~joined_q) == '0);
   a_reset_quiet :
-  assert property (@(posedge clk_i) !port_rst_n |-> !ack_valid_o);
+  assert property (@(posedge clk_i) first_edge_seen && !port_rst_n |-> !ack_valid_o);
 `endif
 
 endmodule

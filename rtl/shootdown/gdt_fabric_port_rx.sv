@@ -221,6 +221,15 @@ module gdt_fabric_port_rx
   assign err_malformed_o = malformed_q;
 
 `ifndef SYNTHESIS
+  // A reset net that starts low at power-up gives the simulator no edge, so
+  // the flops behind it clear only at the first clock edge: the check of
+  // reset starts at the second.
+  bit first_edge_seen;
+
+  initial first_edge_seen = 1'b0;
+
+  always @(posedge clk_i) first_edge_seen <= 1'b1;
+
   // The sampled reset is in the antecedent as well. The disable condition
   // reads the reset after the synchronizer has released it, while ready is
   // sampled from the cycle before, when it was still held low by reset.
@@ -232,7 +241,7 @@ module gdt_fabric_port_rx
     {rx_header, rx_address, rx_ack, rx_notice, rx_answer, rx_malformed}
   ));
   a_rx_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !rx_ready_o);
+  assert property (@(posedge clk_i) first_edge_seen && !rst_ni |-> !rx_ready_o);
 `endif
 
 endmodule

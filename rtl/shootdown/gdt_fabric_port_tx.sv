@@ -209,6 +209,15 @@ module gdt_fabric_port_tx
   assign request_peer_pick_o  = request_peer_pick;
 
 `ifndef SYNTHESIS
+  // A reset net that starts low at power-up gives the simulator no edge, so
+  // the flops behind it clear only at the first clock edge: the check of
+  // reset starts at the second.
+  bit first_edge_seen;
+
+  initial first_edge_seen = 1'b0;
+
+  always @(posedge clk_i) first_edge_seen <= 1'b1;
+
   a_tx_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(
@@ -218,7 +227,7 @@ module gdt_fabric_port_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     send_header |-> to_send_i[request_entry][request_peer] && present_i[request_peer]);
   a_tx_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !tx_valid_o);
+  assert property (@(posedge clk_i) first_edge_seen && !rst_ni |-> !tx_valid_o);
 `endif
 
 endmodule

@@ -502,6 +502,10 @@ module tb_fabric;
     rst_n[0] = 1'b0;
     rst_n[1] = 1'b0;
     repeat (3) @(posedge clk);
+    // The fabric is reset with the chip, so what the ports showed from their
+    // power-up state is dropped
+    link[0].delete();
+    link[1].delete();
     #1 rst_n[0] = 1'b1;
     rst_n[1] = 1'b1;
     start_links();
