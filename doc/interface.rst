@@ -1457,7 +1457,8 @@ and stay low until the ports start. A transfer can therefore still complete
 at the edge at which they go low. An APB read that completes then returns
 the register's value from before the reset, an APB write that completes then
 has no effect, and a flit taken then in either direction is lost in the
-reset.
+reset. At power-up these outputs are defined from the first rising edge with
+``rst_ni`` low.
 
 A reset in mid-traffic drops every request and fence in flight without an
 answer. A reset of another cluster is seen only through its reset notice
