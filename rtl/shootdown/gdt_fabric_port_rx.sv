@@ -234,10 +234,10 @@ module gdt_fabric_port_rx
   // reads the reset after the synchronizer has released it, while ready is
   // sampled from the cycle before, when it was still held low by reset.
   a_rx_refuse_address :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
     rst_ni && rx_valid_i && !rx_ready_o |-> rx_pin_flit.kind == FabAddress);
   a_one_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen) $onehot0(
     {rx_header, rx_address, rx_ack, rx_notice, rx_answer, rx_malformed}
   ));
   a_rx_reset_quiet :

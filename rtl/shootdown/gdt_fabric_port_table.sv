@@ -167,18 +167,27 @@ module gdt_fabric_port_table
   assign outstanding_o = (TagWidth + 1)'($countones(entry_valid_q));
 
 `ifndef SYNTHESIS
+  // A reset net that starts low at power-up gives the simulator no edge, so
+  // the flops behind it clear only at the first clock edge: the check of
+  // reset starts at the second.
+  bit first_edge_seen;
+
+  initial first_edge_seen = 1'b0;
+
+  always @(posedge clk_i) first_edge_seen <= 1'b1;
+
   a_room_on_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
     local_scope && broadcast_i && (present_i != '0) |-> alloc_any);
   // a table entry waits only for present clusters, so its count of owed
   // acknowledgments never exceeds them
   for (genvar e = 0; e < TableEntries; e++) begin : g_entry_check
     for (genvar p = 0; p < NumClusters; p++) begin : g_peer
       a_state_known :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
         entry_state_q[e][p] inside {PeerDone, PeerToSend, PeerSent});
       a_wait_present :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
         entry_valid_q[e] && entry_state_q[e][p] != PeerDone |-> joined_i[p]);
     end
   end

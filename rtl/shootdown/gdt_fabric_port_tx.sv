@@ -219,12 +219,12 @@ module gdt_fabric_port_tx
   always @(posedge clk_i) first_edge_seen <= 1'b1;
 
   a_tx_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
     tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(
     tx_data_o
   ));
   a_header_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
     send_header |-> to_send_i[request_entry][request_peer] && present_i[request_peer]);
   a_tx_reset_quiet :
   assert property (@(posedge clk_i) first_edge_seen && !rst_ni |-> !tx_valid_o);
