@@ -278,6 +278,11 @@ class tb_env;
   int fence_bound_wide = 300;
   int fence_bound_group = 48;
 
+  // fences with the broadcast table short, so not bounded, and those of
+  // them that took longer than the bound
+  int unsigned fences_table_short [NumCores];
+  int unsigned fences_table_short_late [NumCores];
+
   function bit fence_in_flight(tb_core self);
     foreach (cores[c])
       foreach (cores[c].rob_q[i])
@@ -302,6 +307,15 @@ class tb_env;
     if (in.overlapped && bound < fence_bound_group) bound = fence_bound_group;
     if (!(in.req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}))
       bound += fence_bound_group * svinval_ahead[core.id];
+    // While fewer than four broadcast entries are free, a local fence can
+    // wait for a peer's acknowledgment, and that wait has no bound. SINVAL
+    // forms are answered from their queue and keep their bound.
+    if (!(in.req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}) && fabric != null &&
+        fabric.table_short_between(fabric_port, cycle - latency, cycle)) begin
+      fences_table_short[core.id]++;
+      if (latency > bound) fences_table_short_late[core.id]++;
+      return;
+    end
     if (latency > bound)
       fail($sformatf("core %0d: fence ROB %0d (rs1 %s, rs2 %s) acknowledged %0d cycles after it started, bound %0d",
                      core.id, in.rob, in.req.rs1_zero ? "x0" : "va", in.req.rs2_zero ? "x0" : "asid",
@@ -803,9 +817,10 @@ class tb_env;
     if (guest_hist.counts.size() > 0) guest_hist.print({title, ", guest translations"});
     if (combo_seen.size() > 0 || cause_seen.size() > 0) print_coverage();
     foreach (cores[c])
-      $display("  core %0d: accepted %0d answered %0d squashed %0d retired %0d fences %0d",
+      $display("  core %0d: accepted %0d answered %0d squashed %0d retired %0d fences %0d, %0d with the broadcast table short (%0d past the bound)",
                c, cores[c].accepted_count, cores[c].answered_count, cores[c].squashed_count,
-               cores[c].retired_count, cores[c].fences_done);
+               cores[c].retired_count, cores[c].fences_done, fences_table_short[c],
+               fences_table_short_late[c]);
     $display("  AXI reads %0d (speculative %0d), most outstanding %0d; answers checked %0d",
              axi.reads, axi.reads_spec, axi.max_outstanding, answers_checked);
     $display("  walk answers at a latency of 8 + 2k: %0d; walk answers merged after the last read: %0d",

@@ -31,6 +31,15 @@ typedef struct {
 // Eight broadcast table entries, so tags 0 to 7
 localparam int unsigned FabricTags = 8;
 
+// The engine starts local fences only while this many entries are free
+localparam int unsigned FabricStartFree = 4;
+
+// Cycles first to last, last -1 while open
+typedef struct {
+  longint first;
+  longint last;
+} cycle_span_t;
+
 function automatic fabric_flit_t fabric_make(fabric_kind_e kind, int destination, int source,
                                              int tag, logic [FabricBodyWidth-1:0] body = '0);
   fabric_flit_t flit;
@@ -194,6 +203,11 @@ class tb_fabric;
   bit              header_waiting [NumClusters][NumClusters];
   bit              remote_open [NumClusters][NumClusters][FabricTags];
 
+  // Broadcast table of each port as its flits show it. An entry is in use
+  // from its first request to the last acknowledgment owed to it.
+  bit              broadcast_owed [NumClusters][FabricTags][NumClusters];  // [port][tag][destination]
+  cycle_span_t     table_short [NumClusters][$];  // fewer than FabricStartFree entries free
+
   function void add_port(int cluster, tb_env env);
     present[cluster] = 1;
     is_port[cluster] = 1;
@@ -261,7 +275,10 @@ class tb_fabric;
     tx_waiting[cluster]   = 0;
     foreach (present[x]) begin
       header_waiting[cluster][x] = 0;
-      for (int t = 0; t < FabricTags; t++) remote_open[cluster][x][t] = 0;
+      for (int t = 0; t < FabricTags; t++) begin
+        remote_open[cluster][x][t]    = 0;
+        broadcast_owed[cluster][t][x] = 0;
+      end
       mon_partial[cluster][x]    = 0;
       mon_answer_due[cluster][x] = 0;
       mon_synced[cluster][x]     = 0;
@@ -316,6 +333,7 @@ class tb_fabric;
           fail($sformatf("fabric: malformed header %s", what));
         mon_partial[sender][receiver]     = 1;
         mon_partial_tag[sender][receiver] = flit.tag;
+        if (flit.tag < FabricTags) broadcast_owed[sender][flit.tag][receiver] = 1;
       end
       FabAddress: begin
         fabric_address_t address = fabric_address_t'(flit.body);
@@ -371,6 +389,10 @@ class tb_fabric;
     end
     if (flit.kind == FabAnswer) mon_synced[port][source] = 1;
     if (flit.kind == FabAck) acks_in[port]++;
+    // an acknowledgment from a cluster that has not answered our notice is
+    // discarded and frees nothing
+    if (flit.kind == FabAck && flit.tag < FabricTags && mon_synced[port][source])
+      broadcast_owed[port][flit.tag][source] = 0;
     // the bound of L2 answers counts remote requests from the address flit
     // to the acknowledgment
     if (flit.kind == FabHeader) taken_header[port][source] = flit;
@@ -410,6 +432,34 @@ class tb_fabric;
     return 0;
   endfunction
 
+  function int broadcast_in_use(int port);
+    int in_use = 0;
+    for (int t = 0; t < FabricTags; t++) begin
+      bit owed = 0;
+      foreach (present[d]) owed |= broadcast_owed[port][t][d];
+      in_use += owed;
+    end
+    return in_use;
+  endfunction
+
+  // Once per cycle, after the port's flits
+  function void note_table(int port);
+    bit short_now = FabricTags - broadcast_in_use(port) < FabricStartFree;
+    bit open      = table_short[port].size() > 0 && table_short[port][$].last < 0;
+    if (short_now && !open) table_short[port].push_back('{cycle, -1});
+    if (!short_now && open) table_short[port][$].last = cycle - 1;
+  endfunction
+
+  // Fewer than FabricStartFree entries were free in some cycle from first
+  // to last
+  function bit table_short_between(int port, longint first, longint last);
+    foreach (table_short[port][i])
+      if (table_short[port][i].first <= last &&
+          (table_short[port][i].last < 0 || table_short[port][i].last >= first))
+        return 1;
+    return 0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Design ports
   // ---------------------------------------------------------------------------
@@ -426,6 +476,7 @@ class tb_fabric;
         fail($sformatf("fabric: cluster %0d rx ready during reset", port));
       if (!in_reset[port]) port_reset(port);
       in_reset[port] = 1;
+      note_table(port);
       return;
     end
     if (in_reset[port]) rise_cycle[port] = cycle;
@@ -454,6 +505,7 @@ class tb_fabric;
       monitor(port, flit);
       if (present[flit.destination] && flit.destination != port) push(port, flit.destination, flit);
     end
+    note_table(port);
   endfunction
 
   function void drive_port(int port, bit rst_active, output bit tx_ready_o, output bit rx_valid_o,
