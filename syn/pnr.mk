@@ -66,12 +66,14 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%: $(BUDGET_MARK)
 	@# A miss by the layout estimate (exit 1) is left to the router to repair.
 	$(SYNTH_REPORT) $(PNR_DIR)/$*/synth || test $$? -eq 1
 
-# The flow starts from the netlist above and redoes every stage.
+# The flow starts from the netlist above and redoes every stage. It runs
+# without the -k and -j of the make above it, because its stages leave some
+# of their outputs to later rules, which fail when make keeps going.
 $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%: $(BUDGET_MARK)
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/flow
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile finish \
+	MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile finish \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  DESIGN_NAME=gdt_layout_$* \
 	  WORK_HOME=$(PNR_ABS)/$*/flow \
