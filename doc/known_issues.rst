@@ -28,18 +28,15 @@ Failing tests
 Missed targets
 --------------
 
-- Clock guide of the core port change. ``make synth`` meets 533 MHz by
-  36 ps by the layout estimate, so the clock target holds. The guide that
-  the core TLB's worst path before buffering repair should come within about
-  150 ps of the clock, as the other units do, is missed: it stands at
-  -312 ps. The core TLB registers its retire pointer, squash and scope flit,
-  and the squash coverage of each miss handler waiter is registered as one
-  bit per slot, so no failing path starts at a core port or at the
-  registered squash index any more. The worst paths run from a slice answer
-  into the miss handler's shadow insert register (-312), waiters (-268) and
-  entry states (-234), then come the fence slot (-116), the shadow buffer
-  (-100) and the DTLB (-82). Outside the core TLB the walk scheduler is at
-  -55. Figures move by tens of ps from run to run on the same RTL.
+- Clock guide of the core TLB. ``make synth`` meets 533 MHz by 56 ps by
+  the layout estimate, so the clock target holds. The guide that the core
+  TLB's worst path before buffering repair should come within about 150 ps
+  of the clock, as the other units do, is missed: it stands at -472 ps. The
+  worst paths run from the registered squash index into the miss handler's
+  waiters (-472) and entries (-412), then come the fence slot (-280), the
+  shadow buffer (-162), the DTLB (-151) and the ITLB (-58). Outside the core
+  TLB the walk unit is at -38. Figures move by tens of ps from run to run on
+  the same RTL.
 
 - Address-scoped fence behind another core's group. The requirements ask
   for every address-scoped fence to be acknowledged within 24 cycles with
@@ -64,20 +61,12 @@ Missed targets
 Layout
 ------
 
-- Layout is done unit by unit (README, Measured results). Each unit port
-  takes its budget from the timing of the full-size cluster netlist, shared
-  so that the budgets along every path add up to the period. That timing
-  has buffers but no wires, and the wires between the units, the 115
-  inverters that the cluster top holds and the skew between the units'
-  clock trees are not laid out, so a unit layout shows 533 MHz only as far
-  as these take no more than the slack that the flat timing leaves them.
-- The figures of the README's layout table were measured with budgets of a
-  fifth of the period at every unit port, which did not compose. No
-  complete ``make pnr`` has run with the cluster's budgets yet.
-- On the current RTL two units were laid out with these budgets (three
-  router threads each, side by side). Both routed every net with no DRC
-  violation and were proved equal to their RTL, and both miss their
-  budgets:
+- Clock after layout, a missed target. Layout is done unit by unit
+  (README, Measured results), and each unit port takes its budget from the
+  timing of the full-size cluster netlist, shared so that the budgets along
+  every path add up to the period. The ``make pnr`` run on the current RTL
+  routed every unit with no DRC violation and proved each equal to its RTL,
+  and four of the five units miss their budgets:
 
   .. list-table::
      :header-rows: 1
@@ -85,30 +74,42 @@ Layout
      * - unit
        - WC setup, hold
        - BC setup, hold
-       - worst path
-       - run
-     * - slice crossbar
-       - -8.1, +5.2
-       - +21.4, -1.9
-       - setup from ``slc_rsp_i`` to ``core_rsp_o`` (the slice answer,
-         202.8 ps for 181.8 ps of flat delay). Hold on a request bit that
-         only passes through, whose synthesis buffer the layout removes
-         (12.0 ps needed, 10.1 ps of wire)
-       - ``make pnr-xbar``
+       - worst paths
+     * - core TLB (core 0)
+       - -26.4, +7.1
+       - +22.8, -1.9
+       - setup from a walk request register to ``walk_req_o[12]``, hold
+         from ``ctrl_i[126]`` to ``slc_req_o[0]``
      * - L2 slice (slice 0)
-       - -17.9, +18.4
-       - +44.6, +17.4
-       - ``rsp_o[105]`` from its register, due at 106.9 ps after a flat
-         arrival of 81.8 ps
-       - ``make pnr-slice``
+       - -18.8, +13.0
+       - +40.3, +13.3
+       - ``rsp_o[152]`` from its register
+     * - slice crossbar
+       - -17.6, +4.7
+       - +21.2, -1.4
+       - setup from ``slc_req_ready_i[2]`` to ``core_req_ready_o[2]``, hold
+         on ``core_req_i[18]``, which only passes through to
+         ``slc_req_o[18]``
+     * - walk unit
+       - -3.5, +19.2
+       - +57.3, +14.5
+       - ``walk_rsp_o[4]`` from its register
 
-  Both misses lie on the slice answer, which reaches the miss handlers of
-  all cores through the crossbar in the cycle it leaves its register. The
-  slack is shared in proportion to flat delays that hold no wires, so a
-  piece with little logic gets little of it: ``rsp_o[105]`` keeps 25 ps
-  above its clock-to-output, less than the wire and clock skew that the
-  layout adds between the register and the port, while the crossbar and
-  the core TLB behind it keep 1,769.1 ps for 1,353.7 ps of flat delay.
+  Every setup miss lies on a short piece between a register and a unit
+  port, or on the crossbar's ready select, and every hold miss on a bit
+  that passes a unit without logic. The flat timing has buffers but no
+  wires and an ideal clock, and the slack is shared in proportion to its
+  delays, so such a piece gets less room than the wires and clock tree of
+  its own layout take. Two rules were tried. The one in use (proportional
+  shares, half the earliest arrival for early data) gave the figures above.
+  A second one, which gave each port 40 ps for its wire before sharing and
+  a floor for hold, met every budget of the crossbar (WC +44.6 and +5.1, BC
+  +103.1 and +0.7) but left the slice at -39.5 ps at the slow corner and
+  took room from the core TLB, so the first rule stays. The wires between
+  the units, the 115 inverters that the cluster top holds and the skew
+  between the units' clock trees are not laid out, so even a unit layout
+  that meets its budgets shows 533 MHz only as far as these take no more
+  than the flat timing leaves them.
 - The slice crossbar holds no flops, so it is timed port to port against
   the virtual clock. Its ports set its die (4% utilization), so its area
   says nothing about its real footprint between the cores and the slices.
@@ -125,11 +126,11 @@ Checks outside CI
 
 - ``make coverage`` over every row, ``make synth``, ``make pnr``, ``make
   model`` and ``make xcheck`` run from make but not in CI, because of their
-  run time. On release 1.1 ``make synth`` took 7 minutes and ``make pnr``
-  48 minutes of wall time. On the current RTL the synthesis of ``make
-  synth`` took 2.7 minutes (7 CPU minutes) and its port budgets (``make
-  budgets``) 3 to 4 minutes and 5.5 GB on one thread. CI runs every task of ``make formal`` as ``make
-  formal-ci``, and ``make coverage-ci`` in place of ``make coverage``.
+  run time. On the current RTL one ``make pnr`` call in a clean build
+  folder (synthesis, port budgets, five unit layouts two at a time and the
+  gate-level step) took 28 minutes, on a machine that also ran tests and
+  proofs. CI runs every task of ``make formal`` as ``make formal-ci``, and
+  ``make coverage-ci`` in place of ``make coverage``.
 - ``make coverage`` over every row ran to its end on the release 1.1 RTL
   and failed. Lines reached 99.9% (3,330 of 3,332) and branches 99.9%
   (993 of 994), but the six guest fence rows (``top_guest_fence_2m_base``
@@ -141,8 +142,8 @@ Checks outside CI
   test name. The dispatch now stops at the file that takes the name. No
   Verilator run has shown the fix yet, because ``make coverage`` has no
   complete run on the current RTL. ``make coverage-ci`` runs in CI.
-- ``make pnr``, ``make xcheck`` and ``make model`` were not run on the
-  current RTL. Their figures in the README are those of release 1.1.
+- ``make xcheck`` and ``make model`` were not run on the current RTL.
+  Their figures in the README are those of release 1.1.
 
 Weaknesses
 ----------
@@ -337,3 +338,19 @@ Weaknesses
   that end in a squash are not counted.
 - ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
   about 45,000 cycles, and is one of the two slowest rows of ``make test``.
+- The APB and fabric ports enter reset through one flop that samples
+  ``rst_ni`` at the clock (interface specification, Reset). A fall of
+  ``rst_ni`` close to an edge can leave that flop metastable for part of a
+  cycle before the clears of the ports act. A second flop would give it a
+  whole cycle, at the cost of one more edge before the outputs go low.
+- The fabric port's assertions start at the second clock edge after power-up,
+  because a simulator gives a reset net that starts low no edge, so the
+  flops behind the port reset clear only at the first one.
+- With broadcast on, the cluster bench applies no fence bound to a local
+  fence if fewer than four broadcast entries were free in any cycle from
+  its start to its acknowledgment. That window also holds the cycle in
+  which the fence's own group takes its entries, so a fence whose group
+  found exactly four free goes unchecked although it never waited. The
+  bench counts such fences and those of them past their bound, and
+  ``top_shootdown_broadcast`` checks its fences against 24 cycles on its
+  own.
