@@ -47,7 +47,12 @@ scopes: timeout 300
 scopescover: timeout 900
 
 [engines]
-bmc: abc bmc3
+hit: abc bmc3
+answer: abc bmc3
+bound: abc bmc3
+squash: abc &get -n; &scorr; &put; bmc3 -g
+epoch: abc bmc3
+scopes: abc bmc3
 cover: smtbmc yices
 squashcover: smtbmc yices
 scopescover: smtbmc yices

@@ -15,7 +15,7 @@ bmc: timeout 300
 cover: timeout 300
 
 [engines]
-bmc: abc bmc3
+bmc: abc bmc3 -c
 cover: smtbmc yices
 
 [script]

@@ -20,7 +20,7 @@ wrapcover: timeout 300
 cover: timeout 300
 
 [engines]
-bmc: abc bmc3
+bmc: abc bmc3 -c
 cover: smtbmc yices
 wrapcover: smtbmc yices
 

@@ -18,14 +18,15 @@ FORMAL_SWITCH_TASKS := $(foreach s,sw0 sw1 sw2 sw3,$(s)_table $(s)_clamp $(s)_wi
 # refill lane at the release size (miss_answer.sby release) do not finish in
 # the time allowed and are left out.
 FORMAL_TASKS := \
-  fence_slice:wrap fence_slice:bmc core_tlb:squash shadow_buffer:bmc core_tlb:cover \
-  fence_walk:stickycover shadow_fill:bmc core_tlb:scopescover fence_walk:bmc \
-  fence_walk:wrapcover core_tlb:bound fence_walk:cover core_tlb:scopes fence_miss:drop \
-  fence_walk:sticky fence_walk:wrap fence_arrays:bmc fence_engine:prove core_tlb:squashcover \
-  core_tlb:epoch core_tlb:answer core_tlb:hit fence_miss:wrap fence_miss:bmc \
-  fence_slice:cover fence_miss:wrapcover fence_slice:wrapcover fence_arrays:cover \
-  fence_miss:cover shadow_buffer:cover shadow_fill:cover walk_cache:prove \
-  fence_engine:cover walk_cache:cover miss_answer:prove miss_answer:cover \
+  core_tlb:squash fence_slice:wrap fence_slice:bmc core_tlb:cover \
+  fence_walk:stickycover fence_walk:wrapcover fence_walk:bmc core_tlb:scopescover \
+  fence_walk:cover core_tlb:bound shadow_buffer:bmc fence_walk:wrap shadow_fill:bmc \
+  fence_walk:sticky fence_arrays:bmc core_tlb:scopes core_tlb:squashcover \
+  core_tlb:epoch fence_engine:prove core_tlb:answer fence_miss:wrapcover core_tlb:hit \
+  fence_miss:cover fence_miss:wrap fence_miss:bmc fence_slice:wrapcover \
+  fence_slice:cover fence_arrays:cover fence_miss:drop shadow_buffer:cover \
+  shadow_fill:cover walk_cache:prove fence_engine:cover walk_cache:cover \
+  miss_answer:prove miss_answer:cover \
   $(addprefix inv_switch:,$(FORMAL_SWITCH_TASKS))
 
 # Every task fits CI's budget (dv/formal/README.rst, CI)

@@ -17,7 +17,7 @@ cover: timeout 300
 
 [engines]
 prove: abc pdr
-bmc: abc bmc3
+bmc: abc bmc3 -c
 cover: smtbmc yices
 
 [script]

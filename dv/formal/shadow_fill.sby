@@ -13,7 +13,7 @@ bmc: timeout 660
 cover: timeout 300
 
 [engines]
-bmc: abc bmc3
+bmc: abc bmc3 -c
 cover: smtbmc yices
 
 [script]
