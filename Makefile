@@ -27,9 +27,8 @@ format-check:
 	  $(FORMAT_CMD) --flagfile=rtl/verible.flags --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; fail=1; }; \
 	done; exit $$fail
 
-# Rows that share a bench and its parameters share one compiled copy of it
 test:
-	SIM_CMD="$(SIM_CMD) $(SIM_CACHE)" dv/run_tests.sh '$(TESTS)'
+	dv/run_tests.sh '$(TESTS)'
 
 elab:
 	$(ELAB_CMD) -f $(TOP_F)
