@@ -1,7 +1,5 @@
 # Tool commands of the flow. Everything that names a particular tool stays here.
 SIM_CMD      ?= poppy sim --threads 1 --build-threads 1
-# compiled benches kept for the rows of make test that share them
-SIM_CACHE    ?= --cache $(abspath $(BUILD_DIR))/simcache
 ELAB_CMD     ?= gatesyn lint --top gdt_cluster --rules chip --no-latches \
                 --ours syn/macros.sv --blackbox fakeram7_64x256
 LINT_VERILATOR ?= verilator --lint-only -Wall
