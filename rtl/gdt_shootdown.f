@@ -1,3 +1,4 @@
++incdir+rtl/shootdown
 rtl/shootdown/gdt_inv_switch.sv
 rtl/shootdown/gdt_inv_tree.sv
 rtl/shootdown/gdt_shootdown_engine.sv

@@ -297,6 +297,7 @@ class tb_env;
 
   function void check_fence_bound(tb_core core, tb_instr in, longint latency);
     int bound;
+    bit queued_form = in.req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma};
     if (in.req.access inside {AccSfenceWInval, AccSfenceInvalIr}) bound = fence_bound_addr;
     else if (in.req.access inside {AccHfenceGvma, AccHinvalGvma}) bound = fence_bound_wide;
     else if (!in.req.rs1_zero) bound = fence_bound_addr;
@@ -305,12 +306,11 @@ class tb_env;
     if (remote_order && in.req.access inside {AccSfenceWInval, AccSfenceInvalIr}) return;
     // queued SINVAL forms go first, one group each
     if (in.overlapped && bound < fence_bound_group) bound = fence_bound_group;
-    if (!(in.req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}))
-      bound += fence_bound_group * svinval_ahead[core.id];
+    if (!queued_form) bound += fence_bound_group * svinval_ahead[core.id];
     // While fewer than four broadcast entries are free, a local fence can
     // wait for a peer's acknowledgment, and that wait has no bound. SINVAL
     // forms are answered from their queue and keep their bound.
-    if (!(in.req.access inside {AccSinvalVma, AccHinvalVvma, AccHinvalGvma}) && fabric != null &&
+    if (!queued_form && fabric != null &&
         fabric.table_short_between(fabric_port, cycle - latency, cycle)) begin
       fences_table_short[core.id]++;
       if (latency > bound) fences_table_short_late[core.id]++;

@@ -444,14 +444,7 @@ module gdt_fabric_port
   assign synced_o = synced_q;
 
 `ifndef SYNTHESIS
-  // A reset net that starts low at power-up gives the simulator no edge, so
-  // the flops behind it clear only at the first clock edge: the check of
-  // reset starts at the second.
-  bit first_edge_seen;
-
-  initial first_edge_seen = 1'b0;
-
-  always @(posedge clk_i) first_edge_seen <= 1'b1;
+  `include "gdt_fabric_first_edge.svh"
 
   // Checks run while both resets are released: the port reset leaves its
   // power-up value only at the first clock edge in reset.

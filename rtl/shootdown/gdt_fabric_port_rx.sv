@@ -221,14 +221,7 @@ module gdt_fabric_port_rx
   assign err_malformed_o = malformed_q;
 
 `ifndef SYNTHESIS
-  // A reset net that starts low at power-up gives the simulator no edge, so
-  // the flops behind it clear only at the first clock edge: the check of
-  // reset starts at the second.
-  bit first_edge_seen;
-
-  initial first_edge_seen = 1'b0;
-
-  always @(posedge clk_i) first_edge_seen <= 1'b1;
+  `include "gdt_fabric_first_edge.svh"
 
   // The sampled reset is in the antecedent as well. The disable condition
   // reads the reset after the synchronizer has released it, while ready is

@@ -167,15 +167,9 @@ module gdt_fabric_port_table
   assign outstanding_o = (TagWidth + 1)'($countones(entry_valid_q));
 
 `ifndef SYNTHESIS
-  // A reset net that starts low at power-up gives the simulator no edge, so
-  // the flops behind it clear only at the first clock edge: the check of
-  // reset starts at the second.
-  bit first_edge_seen;
+  `include "gdt_fabric_first_edge.svh"
 
-  initial first_edge_seen = 1'b0;
-
-  always @(posedge clk_i) first_edge_seen <= 1'b1;
-
+  // Allocation
   a_room_on_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
     local_scope && broadcast_i && (present_i != '0) |-> alloc_any);

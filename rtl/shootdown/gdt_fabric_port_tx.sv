@@ -209,15 +209,9 @@ module gdt_fabric_port_tx
   assign request_peer_pick_o  = request_peer_pick;
 
 `ifndef SYNTHESIS
-  // A reset net that starts low at power-up gives the simulator no edge, so
-  // the flops behind it clear only at the first clock edge: the check of
-  // reset starts at the second.
-  bit first_edge_seen;
+  `include "gdt_fabric_first_edge.svh"
 
-  initial first_edge_seen = 1'b0;
-
-  always @(posedge clk_i) first_edge_seen <= 1'b1;
-
+  // Handshake and reset
   a_tx_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
     tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(
