@@ -1450,15 +1450,17 @@ The APB requester and the fabric keep running through a reset of this
 cluster, so the APB and fabric ports enter reset only at a clock edge. When
 ``rst_ni`` falls, ``apb_pready_o``, ``apb_prdata_o``, ``apb_pslverr_o``,
 ``fabric_tx_valid_o``, ``fabric_tx_data_o`` and ``fabric_rx_ready_o`` change
-only at rising edges of ``clk_i``. ``apb_pready_o``, ``fabric_tx_valid_o``
-and ``fabric_rx_ready_o`` go low at the first rising edge after the fall, or
-at the second when the fall comes too close to the first for it to be seen,
-and stay low until the ports start. A transfer can therefore still complete
-at the edge at which they go low. An APB read that completes then returns
-the register's value from before the reset, an APB write that completes then
-has no effect, and a flit taken then in either direction is lost in the
-reset. At power-up these outputs are defined from the first rising edge with
-``rst_ni`` low.
+only at rising edges of ``clk_i``. The ports take the fall through two
+flops, as a reset synchronizer does, so that a fall close to an edge reaches
+their outputs only once it has settled. ``apb_pready_o``,
+``fabric_tx_valid_o`` and ``fabric_rx_ready_o`` go low at the second rising
+edge after the fall, or at the third when the fall comes too close to the
+first for it to be seen, and stay low until the ports start. A transfer can
+therefore still complete at any edge up to the one at which they go low. An
+APB read that completes then returns the register's value from before the
+reset, an APB write that completes then has no effect, and a flit taken then
+in either direction is lost in the reset. At power-up these outputs are
+defined from the second rising edge with ``rst_ni`` low.
 
 A reset in mid-traffic drops every request and fence in flight without an
 answer. A reset of another cluster is seen only through its reset notice

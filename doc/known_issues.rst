@@ -342,11 +342,6 @@ Weaknesses
   that end in a squash are not counted.
 - ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
   about 45,000 cycles, and is one of the two slowest rows of ``make test``.
-- The APB and fabric ports enter reset through one flop that samples
-  ``rst_ni`` at the clock (interface specification, Reset). A fall of
-  ``rst_ni`` close to an edge can leave that flop metastable for part of a
-  cycle before the clears of the ports act. A second flop would give it a
-  whole cycle, at the cost of one more edge before the outputs go low.
 - The fabric port's assertions start at the second clock edge after power-up,
   because a simulator gives a reset net that starts low no edge, so the
   flops behind the port reset clear only at the first one.

@@ -5,17 +5,23 @@ module gdt_rst_port (
   output logic rst_no
 );
 
-  logic live_q;
+  logic [1:0] live_q;
 
-  // Set while rst_ni is high and cleared only by a clock edge that finds it
-  // low, so the logic behind it leaves reset with the cluster but enters it
-  // only at an edge. An edge close to the fall of rst_ni may miss it, and the
-  // next one catches it.
+  // Both flops are set while rst_ni is high, and every edge that finds it low
+  // shifts in a zero. rst_ni falls at any time, so the first flop can go
+  // metastable at the edge after the fall. The second takes its value a cycle
+  // later, and its own set is removed while its input is still high, so only
+  // a settled value reaches the ports' outputs and clears.
   always_ff @(posedge clk_i or posedge rst_ni) begin
-    if (rst_ni) live_q <= 1'b1;
-    else live_q <= 1'b0;
+    if (rst_ni) live_q <= 2'b11;
+    else live_q <= {live_q[0], 1'b0};
   end
 
-  assign rst_no = live_q;
+  assign rst_no = live_q[1];
+
+`ifndef SYNTHESIS
+  a_released_with_reset :
+  assert property (@(posedge clk_i) rst_ni |-> rst_no);
+`endif
 
 endmodule

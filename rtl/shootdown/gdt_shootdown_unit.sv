@@ -192,14 +192,15 @@ module gdt_shootdown_unit
 
   assign apb_request = {apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i, apb_pprot_i};
 
-  // Quiet in reset. The fabric and APB ports enter reset at the first edge
-  // that finds it asserted, so they are checked from the edge after.
+  // Quiet in reset. The APB and fabric ports enter reset at clock edges
+  // through their own port reset, so they are checked against it.
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_n |-> leaf_valid_o == '0 && leaf_ack_ready_o == '0);
-  a_ports_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_n && $past(
-    !rst_n
-  ) |-> !fabric_tx_valid_o && !fabric_rx_ready_o && !apb_pready_o);
+  a_apb_quiet_in_reset :
+  assert property (@(posedge clk_i) !u_regs.port_rst_n |-> !apb_pready_o);
+  a_fabric_quiet_in_reset :
+  assert property (@(posedge clk_i)
+    !u_fabric.port_rst_n |-> !fabric_tx_valid_o && !fabric_rx_ready_o);
 
   // error pulses become sticky ERR_STATUS bits
   a_axi_unexpected_sticky :
