@@ -1447,10 +1447,12 @@ the ports start, and a transfer that has not completed when reset is
 asserted is dropped.
 
 The APB requester and the fabric keep running through a reset of this
-cluster, so the APB and fabric ports enter reset only at a clock edge. When
-``rst_ni`` falls, ``apb_pready_o``, ``apb_prdata_o``, ``apb_pslverr_o``,
-``fabric_tx_valid_o``, ``fabric_tx_data_o`` and ``fabric_rx_ready_o`` change
-only at rising edges of ``clk_i``. The ports take the fall through two
+cluster, so the APB and fabric ports enter reset only at a clock edge. A
+fall of ``rst_ni`` changes ``apb_pready_o``, ``apb_prdata_o``,
+``apb_pslverr_o``, ``fabric_tx_valid_o``, ``fabric_tx_data_o`` and
+``fabric_rx_ready_o`` only at rising edges of ``clk_i``. Until the ports are
+in reset, ``apb_pready_o`` still follows ``apb_psel_i`` and
+``apb_penable_i`` as at any other time. The ports take the fall through two
 flops, as a reset synchronizer does, so that a fall close to an edge reaches
 their outputs only once it has settled. ``apb_pready_o``,
 ``fabric_tx_valid_o`` and ``fabric_rx_ready_o`` go low at the second rising
