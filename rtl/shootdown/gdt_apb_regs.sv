@@ -91,15 +91,6 @@ module gdt_apb_regs
     return limit;
   endfunction
 
-  // Port reset
-  logic port_rst_n;
-
-  gdt_rst_port u_port_rst (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(port_rst_n)
-  );
-
   // APB phases
   logic  setup;
   logic  access;
@@ -117,11 +108,11 @@ module gdt_apb_regs
   // block misses it. Its access phase then decodes the address itself and
   // completes one cycle later, so every other transfer has no wait state.
   assign decode   = setup || (access && !decoded_q);
-  assign pready_o = port_rst_n && (decoded_q || !access);
+  assign pready_o = rst_ni && (decoded_q || !access);
   assign write    = access && pwrite_i && decoded_q;
 
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       decoded_q <= 1'b0;
     end else if (decode) begin
       decoded_q <= 1'b1;
@@ -162,8 +153,8 @@ module gdt_apb_regs
   end
 
   // Control and cluster mask
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       shared_ids_q   <= 1'b0;
       ad_hardware_q  <= 1'b0;
       broadcast_q    <= 1'b0;
@@ -190,8 +181,8 @@ module gdt_apb_regs
   assign err_set   = {err_fabric_malformed_i, err_axi_response_i, err_axi_unexpected_id_i};
   assign err_clear = (write_err && pstrb_i[0]) ? pwdata_i[NumErrors-1:0] : '0;
 
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       err_q <= '0;
     end else begin
       err_q <= (err_q & ~err_clear) | err_set;
@@ -210,8 +201,8 @@ module gdt_apb_regs
 
         assign written = pwdata_i[o*8+:8];
 
-        always_ff @(posedge clk_i or negedge port_rst_n) begin
-          if (!port_rst_n) begin
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
             load_q <= ResetLoad;
           end else if (write_load[s] && pstrb_i[o]) begin
             if (written == '0) begin
@@ -237,8 +228,8 @@ module gdt_apb_regs
   // drops the event it meets in the register, and a read adds the registered
   // event, so software sees exactly the count of an unregistered event. The
   // bank-conflict event is a count per cycle and adds that many.
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       fence_pulse_q <= 1'b0;
       fence_count_q <= '0;
     end else begin
@@ -268,8 +259,8 @@ module gdt_apb_regs
       logic [ConflictCountWidth-1:0] amount_q;
       data_t                         count_q;
 
-      always_ff @(posedge clk_i or negedge port_rst_n) begin
-        if (!port_rst_n) begin
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
           amount_q <= '0;
           count_q  <= '0;
         end else begin
@@ -342,8 +333,8 @@ module gdt_apb_regs
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       rdata_q  <= '0;
       slverr_q <= 1'b0;
     end else if (decode) begin
@@ -353,8 +344,8 @@ module gdt_apb_regs
   end
 
   // The held event is added after the register, off the address decode path
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       rdata_held_q <= '0;
     end else if (decode) begin
       rdata_held_q <= rdata_held;
@@ -376,11 +367,11 @@ module gdt_apb_regs
 
   // Assertions
 `ifndef SYNTHESIS
-  // Checks run while both resets are released: the port reset leaves its
-  // power-up value only at the first clock edge in reset.
+  `include "gdt_reset_seen.svh"
+
   logic checks_on;
 
-  assign checks_on = rst_ni && port_rst_n;
+  assign checks_on = rst_ni && reset_seen;
 
   // Protocol of the requester
   assert property (@(posedge clk_i) disable iff (!checks_on) setup |=> access)
@@ -403,11 +394,11 @@ module gdt_apb_regs
 
   // Wait states only for a setup phase missed in reset
   assert property (@(posedge clk_i) disable iff (!checks_on) access && $past(
-    setup && port_rst_n
+    setup && rst_ni
   ) |-> pready_o)
   else $error("APB wait state");
 
-  assert property (@(posedge clk_i) disable iff (!checks_on) port_rst_n && access && !pready_o |=> pready_o)
+  assert property (@(posedge clk_i) disable iff (!checks_on) rst_ni && access && !pready_o |=> pready_o)
   else $error("APB transfer with more than one wait state");
 
   assert property (@(posedge clk_i) disable iff (!checks_on) pslverr_o |-> access)

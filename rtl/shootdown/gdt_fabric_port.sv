@@ -57,15 +57,6 @@ module gdt_fabric_port
   typedef logic [RingWidth-1:0] ring_idx_t;
   typedef logic [RingWidth:0] ring_count_t;
 
-  // Port reset
-  logic port_rst_n;
-
-  gdt_rst_port u_port_rst (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(port_rst_n)
-  );
-
   // ---------------------------------------------------------------------------
   // Leaf epoch and group acknowledgment
   // ---------------------------------------------------------------------------
@@ -81,8 +72,8 @@ module gdt_fabric_port
   assign group_end = scope_in && inv_flit_i.last;
   assign answer_in = inv_valid_i && (inv_flit_i.kind == FlitFrame);
 
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       ack_pending_q <= 1'b0;
       epoch_q       <= '0;
     end else begin
@@ -221,8 +212,8 @@ module gdt_fabric_port
     end
   end
 
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       owed_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumClusters; p++) begin
@@ -251,8 +242,8 @@ module gdt_fabric_port
 
   assign frame_first = frame_hold_q || !ack_pending_q;
 
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) frame_hold_q <= 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) frame_hold_q <= 1'b0;
     else frame_hold_q <= frame_first && credit_q && ring_queued && !ack_ready_i;
   end
 
@@ -278,8 +269,8 @@ module gdt_fabric_port
   // ---------------------------------------------------------------------------
   assign ring_pop = head_applied;
 
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       ring_head_q    <= '0;
       ring_issue_q   <= '0;
       ring_count_q   <= '0;
@@ -322,8 +313,8 @@ module gdt_fabric_port
   // ---------------------------------------------------------------------------
   // Peer handshake state
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       joined_q     <= '0;
       synced_q     <= '0;
       notice_due_q <= '0;
@@ -361,7 +352,7 @@ module gdt_fabric_port
     .TableEntries(TableEntries)
   ) u_rx (
     .clk_i          (clk_i),
-    .rst_ni         (port_rst_n),
+    .rst_ni         (rst_ni),
     .rx_valid_i     (rx_valid_i),
     .rx_ready_o     (rx_ready_o),
     .rx_data_i      (rx_data_i),
@@ -387,7 +378,7 @@ module gdt_fabric_port
     .TableEntries(TableEntries)
   ) u_table (
     .clk_i               (clk_i),
-    .rst_ni              (port_rst_n),
+    .rst_ni              (rst_ni),
     .broadcast_i         (ctrl_i.broadcast),
     .scope_valid_i       (scope_in),
     .scope_leaf_i        (inv_flit_i.leaf),
@@ -413,7 +404,7 @@ module gdt_fabric_port
     .TableEntries(TableEntries)
   ) u_tx (
     .clk_i               (clk_i),
-    .rst_ni              (port_rst_n),
+    .rst_ni              (rst_ni),
     .tx_valid_o          (tx_valid_o),
     .tx_ready_i          (tx_ready_i),
     .tx_data_o           (tx_data_o),
@@ -444,13 +435,11 @@ module gdt_fabric_port
   assign synced_o = synced_q;
 
 `ifndef SYNTHESIS
-  `include "gdt_fabric_first_edge.svh"
+  `include "gdt_reset_seen.svh"
 
-  // Checks run while both resets are released: the port reset leaves its
-  // power-up value only at the first clock edge in reset.
   logic checks_on;
 
-  assign checks_on = rst_ni && port_rst_n;
+  assign checks_on = rst_ni && reset_seen;
 
   a_one_group :
   assert property (@(posedge clk_i) disable iff (!checks_on) group_end |-> !ack_pending_q);
@@ -483,7 +472,7 @@ module gdt_fabric_port
   a_synced_present :
   assert property (@(posedge clk_i) disable iff (!checks_on) (synced_q & ~joined_q) == '0);
   a_reset_quiet :
-  assert property (@(posedge clk_i) first_edge_seen && !port_rst_n |-> !ack_valid_o);
+  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !ack_valid_o);
 `endif
 
 endmodule

@@ -221,20 +221,20 @@ module gdt_fabric_port_rx
   assign err_malformed_o = malformed_q;
 
 `ifndef SYNTHESIS
-  `include "gdt_fabric_first_edge.svh"
+  `include "gdt_reset_seen.svh"
 
   // The sampled reset is in the antecedent as well. The disable condition
   // reads the reset after the synchronizer has released it, while ready is
   // sampled from the cycle before, when it was still held low by reset.
   a_rx_refuse_address :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     rst_ni && rx_valid_i && !rx_ready_o |-> rx_pin_flit.kind == FabAddress);
   a_one_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) $onehot0(
     {rx_header, rx_address, rx_ack, rx_notice, rx_answer, rx_malformed}
   ));
   a_rx_reset_quiet :
-  assert property (@(posedge clk_i) first_edge_seen && !rst_ni |-> !rx_ready_o);
+  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !rx_ready_o);
 `endif
 
 endmodule

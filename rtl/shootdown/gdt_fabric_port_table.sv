@@ -167,21 +167,21 @@ module gdt_fabric_port_table
   assign outstanding_o = (TagWidth + 1)'($countones(entry_valid_q));
 
 `ifndef SYNTHESIS
-  `include "gdt_fabric_first_edge.svh"
+  `include "gdt_reset_seen.svh"
 
   // Allocation
   a_room_on_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     local_scope && broadcast_i && (present_i != '0) |-> alloc_any);
   // a table entry waits only for present clusters, so its count of owed
   // acknowledgments never exceeds them
   for (genvar e = 0; e < TableEntries; e++) begin : g_entry_check
     for (genvar p = 0; p < NumClusters; p++) begin : g_peer
       a_state_known :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
         entry_state_q[e][p] inside {PeerDone, PeerToSend, PeerSent});
       a_wait_present :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
         entry_valid_q[e] && entry_state_q[e][p] != PeerDone |-> joined_i[p]);
     end
   end

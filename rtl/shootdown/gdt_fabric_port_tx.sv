@@ -209,19 +209,19 @@ module gdt_fabric_port_tx
   assign request_peer_pick_o  = request_peer_pick;
 
 `ifndef SYNTHESIS
-  `include "gdt_fabric_first_edge.svh"
+  `include "gdt_reset_seen.svh"
 
   // Handshake and reset
   a_tx_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(
     tx_data_o
   ));
   a_header_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !first_edge_seen)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     send_header |-> to_send_i[request_entry][request_peer] && present_i[request_peer]);
   a_tx_reset_quiet :
-  assert property (@(posedge clk_i) first_edge_seen && !rst_ni |-> !tx_valid_o);
+  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !tx_valid_o);
 `endif
 
 endmodule

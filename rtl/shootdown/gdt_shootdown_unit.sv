@@ -77,11 +77,22 @@ module gdt_shootdown_unit
   logic      [   NumLeaves-1:0]        leaf_ack_ready;
   inv_flit_t [   NumLeaves-1:0]        leaf_ack_flit;
 
-  // reset
+  // Reset. The APB and fabric ports keep running while the rest of the
+  // cluster is in reset, so they share one port reset that enters at clock
+  // edges, and the synchronizer releases the cluster only once it has.
+  logic port_rst_n;
+
   gdt_rst_sync u_rst_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .ready_i(!port_rst_n),
+    .rst_no (rst_n)
+  );
+
+  gdt_rst_port u_port_rst (
     .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+    .rst_ni(rst_n),
+    .rst_no(port_rst_n)
   );
 
   assign rst_no = rst_n;
@@ -137,7 +148,7 @@ module gdt_shootdown_unit
     .Cfg(Cfg)
   ) u_fabric (
     .clk_i          (clk_i),
-    .rst_ni         (rst_n),
+    .rst_ni         (port_rst_n),
     .cluster_id_i   (cluster_id_i),
     .ctrl_i         (ctrl),
     .inv_valid_i    (leaf_valid[FabricLeaf]),
@@ -163,7 +174,7 @@ module gdt_shootdown_unit
     .Cfg(Cfg)
   ) u_regs (
     .clk_i                  (clk_i),
-    .rst_ni                 (rst_n),
+    .rst_ni                 (port_rst_n),
     .cluster_id_i           (cluster_id_i),
     .psel_i                 (apb_psel_i),
     .penable_i              (apb_penable_i),
@@ -197,10 +208,9 @@ module gdt_shootdown_unit
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_n |-> leaf_valid_o == '0 && leaf_ack_ready_o == '0);
   a_apb_quiet_in_reset :
-  assert property (@(posedge clk_i) !u_regs.port_rst_n |-> !apb_pready_o);
+  assert property (@(posedge clk_i) !port_rst_n |-> !apb_pready_o);
   a_fabric_quiet_in_reset :
-  assert property (@(posedge clk_i)
-    !u_fabric.port_rst_n |-> !fabric_tx_valid_o && !fabric_rx_ready_o);
+  assert property (@(posedge clk_i) !port_rst_n |-> !fabric_tx_valid_o && !fabric_rx_ready_o);
 
   // error pulses become sticky ERR_STATUS bits
   a_axi_unexpected_sticky :

@@ -1,0 +1,9 @@
+// A reset net that starts low at power-up gives the simulator no edge, and
+// the port reset holds a random value for its first edges, so the flops
+// behind it are known only once an edge has found it low. The checks of
+// reset start after that edge.
+bit reset_seen;
+
+initial reset_seen = 1'b0;
+
+always @(posedge clk_i) if (rst_ni === 1'b0) reset_seen <= 1'b1;
