@@ -418,6 +418,7 @@ module tb_cluster;
 `include "tb_cluster_tests_rv2src.svh"
 `include "tb_cluster_tests_bounds.svh"
 `include "tb_cluster_tests_edges.svh"
+`include "tb_cluster_tests_port_reset.svh"
 
   // Reset is low from time zero. A random start state is only cleared at the
   // first clock edge in reset, so the design's assertions are held off until
@@ -463,6 +464,7 @@ module tb_cluster;
       if (!found) run_l2bound_test(test_name, found);
       if (!found) run_order_test(test_name, found);
       if (!found) run_bounds_test(test_name, found);
+      if (!found) run_port_reset_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
