@@ -1438,7 +1438,10 @@ Reset clears every valid bit, pointer, counter and state machine, and RAM
 contents are never read before they are written. Reset deassertion is
 synchronized inside the cluster, so every port starts two cycles after
 ``rst_ni`` rises. A request presented in the first cycle after that is
-accepted.
+accepted. A pulse on ``rst_ni`` that ends before the APB and fabric ports are
+in reset (see below) is stretched inside the cluster, and the ports then
+start two cycles after the edge at which those ports' outputs go low, so the
+whole cluster is reset together however short the pulse.
 
 The cores and the memory behind AXI are reset together with the cluster
 (see AXI5 master), so the core and AXI ports go quiet as soon as ``rst_ni``
