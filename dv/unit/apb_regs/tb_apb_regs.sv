@@ -160,8 +160,8 @@ module tb_apb_regs;
   endfunction
 
   // Model update at every clock edge, after the read snapshot of a setup phase.
-  // The registers hold until the first edge that finds the reset low, and a
-  // write completing at that edge has no effect.
+  // The model clears at every edge in reset, so a write that completes after
+  // the reset fell has no effect.
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
@@ -224,18 +224,22 @@ module tb_apb_regs;
   int unsigned errors;
   int unsigned cycles;
   int unsigned transfers;
-  int unsigned reset_edges;  // rising edges since the reset fell
 
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // Port in reset. After a fall of the reset, pready is low from the second
+  // rising edge, or the third for a fall too close to the first. At power-up
+  // it is low from the second edge.
+  int unsigned reset_edges;
+  bit          released;
 
-  // pready is low from the second rising edge after the fall of the reset
-  always @(negedge clk) begin
-    cycles++;
-    if (cycles > Watchdog) $fatal(1, "watchdog: %0d cycles", cycles);
-    if (!rst_n && reset_edges >= 2 && pready !== 1'b0) begin
-      $error("pready high from the second edge in reset");
-      errors++;
-    end
+  always @(negedge rst_n) reset_edges = 0;
+  always @(posedge rst_n) released = 1'b1;
+  always @(posedge clk) if (!rst_n) reset_edges++;
+
+  function automatic bit port_in_reset();
+    return !rst_n && reset_edges >= (released ? 3 : 2);
+  endfunction
+
+  function automatic void check_control();
     if (ctrl.shared_ids !== m_shared_ids || ctrl.ad_hardware !== m_ad_hardware ||
         ctrl.broadcast !== m_broadcast || ctrl.cluster_mask !== m_cluster_mask) begin
       $error("control bits %b%b%b mask %h, model %b%b%b mask %h", ctrl.shared_ids,
@@ -253,6 +257,19 @@ module tb_apb_regs;
         end
       end
     end
+  endfunction
+
+  // The block can still take a write or count events from the fall of the
+  // reset until its port reset acts, and the reset then clears them. Its
+  // control outputs are compared with the model only outside that window.
+  always @(negedge clk) begin
+    cycles++;
+    if (cycles > Watchdog) $fatal(1, "watchdog: %0d cycles", cycles);
+    if (port_in_reset() && pready !== 1'b0) begin
+      $error("pready high %0d edges after the reset fell", reset_edges);
+      errors++;
+    end
+    if (rst_n || port_in_reset()) check_control();
   end
 
   // ---------------------------------------------------------------------------
@@ -503,7 +520,7 @@ module tb_apb_regs;
         end
       join_any
       wait (!rst_n);
-      repeat (2) @(posedge clk);
+      repeat (3) @(posedge clk);
       repeat ($urandom_range(4, 1)) @(negedge clk);
       if (pready !== 1'b0) begin
         $error("pready high in reset");
@@ -537,7 +554,7 @@ module tb_apb_regs;
   // Reset falling between the edges of an access phase. The outputs must hold
   // until the next rising edge, where the transfer completes (a read with the
   // value from before the reset, a write without effect), and pready must be
-  // low from the edge after until the reset ends.
+  // low from the third edge until the reset ends.
   task automatic reset_in_access(int unsigned rounds);
     for (int round = 0; round < rounds; round++) begin
       int unsigned offset;
@@ -621,12 +638,12 @@ module tb_apb_regs;
       psel    = 1'b0;
       penable = 1'b0;
 
-      // low from the second edge until the reset ends
-      @(posedge clk);
+      // low from the third edge until the reset ends
+      repeat (2) @(posedge clk);
       repeat ($urandom_range(5, 1) * 10) begin
         #1ns;
         if (pready !== 1'b0) begin
-          $error("round %0d: pready high from the second edge in reset", round);
+          $error("round %0d: pready high from the third edge in reset", round);
           errors++;
           break;
         end
@@ -657,6 +674,8 @@ module tb_apb_regs;
     errors        = 0;
     cycles        = 0;
     transfers     = 0;
+    reset_edges   = 0;
+    released      = 1'b0;
 
     rst_n         = 1'b0;
     repeat (3) @(negedge clk);

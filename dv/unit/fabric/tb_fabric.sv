@@ -93,7 +93,7 @@ module tb_fabric;
   end
 
   // A flit is taken whenever valid and ready meet at an edge, also at the
-  // first edge after the reset of its port fell
+  // edges after the reset of its port fell
   always @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
       if (tx_valid[i] && tx_ready[i]) link[1-i].push_back(tx_data[i]);
@@ -236,10 +236,22 @@ module tb_fabric;
   // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
-  // The reset falls between a falling and the next rising edge, and the tree
-  // side is reset with it. The fabric outputs must hold until that rising
-  // edge and be low from the one after until the reset ends. With `now` set
-  // the caller has just passed a falling edge.
+  // The tree side is reset with the port
+  function automatic void reset_tree_side(int i);
+    inv_valid[i]  = 1'b0;
+    inv_flit[i]   = '0;
+    up_ready[i]   = 1'b0;
+    down_q[i].delete();
+    credit_out[i] = 0;
+    ack_owed[i]   = 0;
+    epoch[i]      = '0;
+    reset_at[i]   = cycle;
+  endfunction
+
+  // The reset falls between a falling and the next rising edge. The fabric
+  // outputs must hold until that rising edge and be low from the third rising
+  // edge after the fall until the reset ends. With `now` set the caller has
+  // just passed a falling edge.
   realtime last_negedge;
 
   always @(negedge clk) last_negedge = $realtime;
@@ -254,18 +266,11 @@ module tb_fabric;
     falling_edge = now ? last_negedge : $realtime;
     edge_time = falling_edge + 5ns;
     #(falling_edge + 0.5ns * $urandom_range(9, 1) - $realtime);
-    held_valid    = tx_valid[i];
-    held_ready    = rx_ready[i];
-    held_data     = tx_data[i];
-    rst_n[i]      = 1'b0;
-    inv_valid[i]  = 1'b0;
-    inv_flit[i]   = '0;
-    up_ready[i]   = 1'b0;
-    down_q[i].delete();
-    credit_out[i] = 0;
-    ack_owed[i]   = 0;
-    epoch[i]      = '0;
-    reset_at[i]   = cycle;
+    held_valid = tx_valid[i];
+    held_ready = rx_ready[i];
+    held_data  = tx_data[i];
+    rst_n[i]   = 1'b0;
+    reset_tree_side(i);
 
     fork
       @(posedge clk);
@@ -283,11 +288,11 @@ module tb_fabric;
     join_any
     disable fork;
 
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     repeat (21) begin
       #1ns;
       if (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0) begin
-        fail($sformatf("port %0d: tx valid %b rx ready %b from the second edge in reset", i,
+        fail($sformatf("port %0d: tx valid %b rx ready %b from the third edge in reset", i,
                        tx_valid[i], rx_ready[i]));
         break;
       end
@@ -496,12 +501,20 @@ module tb_fabric;
       group_acks[i]     = 0;
       groups_sent[i]    = 0;
       reset_at[i]       = 0;
-      rst_n[i]          = 1'b1;
+      rst_n[i]          = 1'b0;
     end
+
+    // at power-up the outputs are low from the second edge
+    repeat (2) @(posedge clk);
     #1;
-    rst_n[0] = 1'b0;
-    rst_n[1] = 1'b0;
-    repeat (3) @(posedge clk);
+    for (int i = 0; i < 2; i++) begin
+      if (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0) begin
+        fail($sformatf("port %0d: tx valid %b rx ready %b from the second edge after power-up", i,
+                       tx_valid[i], rx_ready[i]));
+      end
+    end
+    @(posedge clk);
+
     // The fabric is reset with the chip, so what the ports showed from their
     // power-up state is dropped
     link[0].delete();
