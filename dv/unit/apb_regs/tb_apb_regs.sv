@@ -656,6 +656,168 @@ module tb_apb_regs;
     end
   endtask
 
+  // Reset falling in mid-cycle while a transfer is set up. pready must stay
+  // high through the first edge after the fall, so the transfer completes at
+  // the second (a read with the value from before the reset), and be low from
+  // that edge on.
+  localparam realtime MidCycle[6] = '{2ns, 3ns, 4ns, 6ns, 7ns, 8ns};
+
+  task automatic reset_edge(int unsigned rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned offset;
+      bit          write;
+      logic [31:0] expected;
+      realtime     fall_delay;
+
+      // registers away from their reset values
+      do_write(OffClusterMask, 32'($urandom_range(16'hffff, 1)), 4'h3);
+      do_write(OffLoad + 4 * $urandom_range(Cfg.NumSwitches - 1), 32'h0001_0101, 4'h7);
+
+      offset     = (round % 3 == 2) ? OffLoad + 4 * $urandom_range(Cfg.NumSwitches - 1) :
+                                      OffClusterMask;
+      write      = (round % 2 == 1);
+      fall_delay = MidCycle[round%6];
+
+      @(posedge clk);
+      expected = model_read(offset);
+      fork
+        begin
+          #(fall_delay);
+          rst_n = 1'b0;
+        end
+        begin
+          @(negedge clk);
+          psel    = 1'b1;
+          penable = 1'b0;
+          pwrite  = write;
+          paddr   = ApbAddrWidth'(offset);
+          pwdata  = ~expected;
+          pstrb   = write ? 4'hf : 4'h0;
+        end
+      join
+
+      // first edge after the fall takes the setup phase
+      @(posedge clk);
+      #1ns;
+      if (pready !== 1'b1) begin
+        $error("round %0d: pready low after the first edge after the reset fell %0.1f ns %s",
+               round, fall_delay / 1ns, "into the cycle");
+        errors++;
+      end
+      @(negedge clk);
+      penable = 1'b1;
+      #1ns;
+      if (pready !== 1'b1 || pslverr !== 1'b0 || (!write && prdata !== expected)) begin
+        $error({"round %0d: access phase before the second edge after the reset fell: ",
+                "ready %b err %b data %h, expected ready 1 err 0 data %h"}, round, pready, pslverr,
+               prdata, expected);
+        errors++;
+      end
+      transfers++;
+
+      // the transfer completes at the second edge, and pready goes low there
+      @(posedge clk);
+      #1ns;
+      if (pready !== 1'b0) begin
+        $error("round %0d: pready high after the second edge after the reset fell", round);
+        errors++;
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+
+      // a write had no effect
+      check_read(offset);
+    end
+  endtask
+
+  // Reset released just after an edge and asserted again within the next
+  // cycle, at positions across it. A read set up in that cycle is the first
+  // access after the start and completes at the next edge with the reset
+  // value. pready is low from the second edge after the fall, or the third
+  // for a fall in the last nanosecond before the first.
+  localparam realtime AfterStart[8] = '{0.2ns, 1ns, 2.5ns, 4ns, 6ns, 7.5ns, 9ns, 9.9ns};
+
+  task automatic reset_after_start(int unsigned rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned offset;
+      logic [31:0] expected;
+      realtime     fall_delay;
+      bit          late;
+
+      offset     = (round % 2 == 1) ? OffId : OffLoad + 4 * $urandom_range(Cfg.NumSwitches - 1);
+      fall_delay = AfterStart[round%8];
+      late       = fall_delay > 9ns;
+
+      // three edges in reset, so the port reset has acted
+      @(negedge clk);
+      #1ns;
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+
+      // The unit's reset is the cluster's synchronized reset, so it rises
+      // just after an edge.
+      @(posedge clk);
+      #0.1ns;
+      rst_n    = 1'b1;
+      expected = model_read(offset);
+      fork
+        begin
+          #(fall_delay - 0.1ns);
+          rst_n = 1'b0;
+        end
+        begin
+          @(negedge clk);
+          psel    = 1'b1;
+          penable = 1'b0;
+          pwrite  = 1'b0;
+          paddr   = ApbAddrWidth'(offset);
+        end
+      join
+
+      // first edge after the fall takes the setup phase
+      @(posedge clk);
+      #1ns;
+      if (pready !== 1'b1) begin
+        $error("round %0d: pready low after the first edge after a fall %0.1f ns after the start",
+               round, fall_delay / 1ns);
+        errors++;
+      end
+      @(negedge clk);
+      penable = 1'b1;
+      #1ns;
+      if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== expected) begin
+        $error({"round %0d: first access after the start, reset fell %0.1f ns after it: ",
+                "ready %b err %b data %h, expected ready 1 err 0 data %h"}, round, fall_delay / 1ns,
+               pready, pslverr, prdata, expected);
+        errors++;
+      end
+      transfers++;
+
+      // the read completes at the second edge
+      @(posedge clk);
+      #1ns;
+      if (!late && pready !== 1'b0) begin
+        $error("round %0d: pready high after the second edge after the reset fell", round);
+        errors++;
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      @(posedge clk);
+      #1ns;
+      if (pready !== 1'b0) begin
+        $error("round %0d: pready high after the third edge after the reset fell", round);
+        errors++;
+      end
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      check_read(offset);
+    end
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("TEST=%s", test)) test = "directed";
@@ -698,6 +860,8 @@ module tb_apb_regs;
         event_percent = 30;
         reset_in_access(36);
       end
+      "reset_edge": reset_edge(12);
+      "reset_after_start": reset_after_start(16);
       default: $fatal(1, "unknown test %s", test);
     endcase
 

@@ -324,6 +324,134 @@ module tb_fabric;
     settle();
   endtask
 
+  task automatic wait_synced();
+    for (int n = 0; n < 200; n++) begin
+      if (synced[0] == (NumClusters'(1) << Id[1]) && synced[1] == (NumClusters'(1) << Id[0])) begin
+        return;
+      end
+      @(posedge clk);
+    end
+    fail("the reset notices were not answered");
+  endtask
+
+  // A reset falling in mid-cycle while the port offers a flit that its link
+  // holds back, with nothing on its receive lines. tx valid and rx ready must
+  // stay high through the first edge after the fall and be low from the
+  // second.
+  localparam realtime MidCycle[6] = '{2ns, 3ns, 4ns, 6ns, 7ns, 8ns};
+
+  task automatic reset_edge(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int      i;
+      bit      found;
+      realtime fall_delay;
+      i          = round % 2;
+      fall_delay = MidCycle[(round/2)%6];
+      wait_synced();
+      quiet_links = 1;
+      @(negedge clk);
+      local_scope(i, round % NumCores);
+      found = 0;
+      for (int n = 0; n < 50 && !found; n++) begin
+        @(posedge clk);
+        #0.5ns;
+        found = tx_valid[i] === 1'b1 && rx_ready[i] === 1'b1;
+      end
+      if (!found) begin
+        fail($sformatf("port %0d never offered its broadcast", i));
+      end else begin
+        #(fall_delay - 0.5ns);
+        rst_n[i] = 1'b0;
+        reset_tree_side(i);
+        @(posedge clk);
+        #1ns;
+        if (tx_valid[i] !== 1'b1 || rx_ready[i] !== 1'b1) begin
+          fail($sformatf({"port %0d: tx valid %b rx ready %b after the first edge after its reset ",
+                          "fell %0.1f ns into the cycle, expected both high"}, i, tx_valid[i],
+                         rx_ready[i], fall_delay / 1ns));
+        end
+        @(posedge clk);
+        #1ns;
+        if (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0) begin
+          fail($sformatf({"port %0d: tx valid %b rx ready %b after the second edge after its ",
+                          "reset fell, expected both low"}, i, tx_valid[i], rx_ready[i]));
+        end
+        @(posedge clk);
+        #1ns;
+        rst_n[i] = 1'b1;
+      end
+      quiet_links = 0;
+    end
+
+    // traffic after the resets
+    scope_pct = 30;
+    repeat (300) @(posedge clk);
+    scope_pct = 0;
+    settle();
+  endtask
+
+  // The reset of a port released just after an edge and asserted again
+  // within the next cycle, at positions across it. The port has started, so
+  // rx ready is high at the first edge after the fall. Both outputs are low
+  // from the second edge after the fall, or the third for a fall in the last
+  // nanosecond before the first.
+  localparam realtime AfterStart[8] = '{0.2ns, 1ns, 2.5ns, 4ns, 6ns, 7.5ns, 9ns, 9.9ns};
+
+  task automatic reset_after_start(int rounds);
+    scope_pct      = 30;
+    link_ready_pct = 70;
+    for (int round = 0; round < rounds; round++) begin
+      int      i;
+      realtime fall_delay;
+      bit      late;
+      i          = round % 2;
+      fall_delay = AfterStart[(round/2)%8];
+      late       = fall_delay > 9ns;
+      repeat ($urandom_range(20, 60)) @(posedge clk);
+
+      // three edges in reset, so the port reset has acted
+      @(negedge clk);
+      #1ns;
+      rst_n[i] = 1'b0;
+      reset_tree_side(i);
+      repeat (3) @(posedge clk);
+
+      // The unit's reset is the cluster's synchronized reset, so it rises
+      // just after an edge.
+      @(posedge clk);
+      #0.1ns;
+      rst_n[i] = 1'b1;
+      #(fall_delay - 0.1ns);
+      rst_n[i] = 1'b0;
+      reset_tree_side(i);
+
+      @(posedge clk);
+      #1ns;
+      if (rx_ready[i] !== 1'b1) begin
+        fail($sformatf("port %0d: rx ready low after the first edge after a fall %0.1f ns %s", i,
+                       fall_delay / 1ns, "after the start"));
+      end
+      @(posedge clk);
+      #1ns;
+      if (!late && (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0)) begin
+        fail($sformatf({"port %0d: tx valid %b rx ready %b after the second edge after a fall ",
+                        "%0.1f ns after the start"}, i, tx_valid[i], rx_ready[i], fall_delay / 1ns));
+      end
+      @(posedge clk);
+      #1ns;
+      if (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0) begin
+        fail($sformatf({"port %0d: tx valid %b rx ready %b after the third edge after a fall ",
+                        "%0.1f ns after the start"}, i, tx_valid[i], rx_ready[i], fall_delay / 1ns));
+      end
+      repeat (2) @(posedge clk);
+      #1ns;
+      rst_n[i] = 1'b1;
+    end
+    scope_pct      = 0;
+    link_ready_pct = 90;
+    settle();
+  endtask
+
   task automatic settle(int unsigned limit = Watchdog);
     int unsigned guard;
     guard = 0;
@@ -560,6 +688,10 @@ module tb_fabric;
       end
 
       "reset_transfer": reset_in_transfer(16);
+
+      "reset_edge": reset_edge(12);
+
+      "reset_after_start": reset_after_start(16);
 
       "malformed": begin
         scope_pct = 30;
