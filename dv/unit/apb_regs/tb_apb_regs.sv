@@ -160,8 +160,8 @@ module tb_apb_regs;
   endfunction
 
   // Model update at every clock edge, after the read snapshot of a setup phase.
-  // The registers hold until the first edge that finds the reset low, and a
-  // write completing at that edge has no effect.
+  // The model clears at every edge in reset, so a write that completes after
+  // the reset fell has no effect.
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
@@ -224,18 +224,22 @@ module tb_apb_regs;
   int unsigned errors;
   int unsigned cycles;
   int unsigned transfers;
-  int unsigned reset_edges;  // rising edges since the reset fell
 
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // Port in reset. After a fall of the reset, pready is low from the second
+  // rising edge, or the third for a fall too close to the first. At power-up
+  // it is low from the second edge.
+  int unsigned reset_edges;
+  bit          released;
 
-  // pready is low from the second rising edge after the fall of the reset
-  always @(negedge clk) begin
-    cycles++;
-    if (cycles > Watchdog) $fatal(1, "watchdog: %0d cycles", cycles);
-    if (!rst_n && reset_edges >= 2 && pready !== 1'b0) begin
-      $error("pready high from the second edge in reset");
-      errors++;
-    end
+  always @(negedge rst_n) reset_edges = 0;
+  always @(posedge rst_n) released = 1'b1;
+  always @(posedge clk) if (!rst_n) reset_edges++;
+
+  function automatic bit port_in_reset();
+    return !rst_n && reset_edges >= (released ? 3 : 2);
+  endfunction
+
+  function automatic void check_control();
     if (ctrl.shared_ids !== m_shared_ids || ctrl.ad_hardware !== m_ad_hardware ||
         ctrl.broadcast !== m_broadcast || ctrl.cluster_mask !== m_cluster_mask) begin
       $error("control bits %b%b%b mask %h, model %b%b%b mask %h", ctrl.shared_ids,
@@ -253,6 +257,19 @@ module tb_apb_regs;
         end
       end
     end
+  endfunction
+
+  // The block can still take a write or count events from the fall of the
+  // reset until its port reset acts, and the reset then clears them. Its
+  // control outputs are compared with the model only outside that window.
+  always @(negedge clk) begin
+    cycles++;
+    if (cycles > Watchdog) $fatal(1, "watchdog: %0d cycles", cycles);
+    if (port_in_reset() && pready !== 1'b0) begin
+      $error("pready high %0d edges after the reset fell", reset_edges);
+      errors++;
+    end
+    if (rst_n || port_in_reset()) check_control();
   end
 
   // ---------------------------------------------------------------------------
@@ -503,7 +520,7 @@ module tb_apb_regs;
         end
       join_any
       wait (!rst_n);
-      repeat (2) @(posedge clk);
+      repeat (3) @(posedge clk);
       repeat ($urandom_range(4, 1)) @(negedge clk);
       if (pready !== 1'b0) begin
         $error("pready high in reset");
@@ -537,7 +554,7 @@ module tb_apb_regs;
   // Reset falling between the edges of an access phase. The outputs must hold
   // until the next rising edge, where the transfer completes (a read with the
   // value from before the reset, a write without effect), and pready must be
-  // low from the edge after until the reset ends.
+  // low from the third edge until the reset ends.
   task automatic reset_in_access(int unsigned rounds);
     for (int round = 0; round < rounds; round++) begin
       int unsigned offset;
@@ -621,12 +638,12 @@ module tb_apb_regs;
       psel    = 1'b0;
       penable = 1'b0;
 
-      // low from the second edge until the reset ends
-      @(posedge clk);
+      // low from the third edge until the reset ends
+      repeat (2) @(posedge clk);
       repeat ($urandom_range(5, 1) * 10) begin
         #1ns;
         if (pready !== 1'b0) begin
-          $error("round %0d: pready high from the second edge in reset", round);
+          $error("round %0d: pready high from the third edge in reset", round);
           errors++;
           break;
         end
@@ -636,6 +653,168 @@ module tb_apb_regs;
 
       // the write had no effect and the map is back at its reset values
       check_all_words();
+    end
+  endtask
+
+  // Reset falling in mid-cycle while a transfer is set up. pready must stay
+  // high through the first edge after the fall, so the transfer completes at
+  // the second (a read with the value from before the reset), and be low from
+  // that edge on.
+  localparam realtime MidCycle[6] = '{2ns, 3ns, 4ns, 6ns, 7ns, 8ns};
+
+  task automatic reset_edge(int unsigned rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned offset;
+      bit          write;
+      logic [31:0] expected;
+      realtime     fall_delay;
+
+      // registers away from their reset values
+      do_write(OffClusterMask, 32'($urandom_range(16'hffff, 1)), 4'h3);
+      do_write(OffLoad + 4 * $urandom_range(Cfg.NumSwitches - 1), 32'h0001_0101, 4'h7);
+
+      offset     = (round % 3 == 2) ? OffLoad + 4 * $urandom_range(Cfg.NumSwitches - 1) :
+                                      OffClusterMask;
+      write      = (round % 2 == 1);
+      fall_delay = MidCycle[round%6];
+
+      @(posedge clk);
+      expected = model_read(offset);
+      fork
+        begin
+          #(fall_delay);
+          rst_n = 1'b0;
+        end
+        begin
+          @(negedge clk);
+          psel    = 1'b1;
+          penable = 1'b0;
+          pwrite  = write;
+          paddr   = ApbAddrWidth'(offset);
+          pwdata  = ~expected;
+          pstrb   = write ? 4'hf : 4'h0;
+        end
+      join
+
+      // first edge after the fall takes the setup phase
+      @(posedge clk);
+      #1ns;
+      if (pready !== 1'b1) begin
+        $error("round %0d: pready low after the first edge after the reset fell %0.1f ns %s",
+               round, fall_delay / 1ns, "into the cycle");
+        errors++;
+      end
+      @(negedge clk);
+      penable = 1'b1;
+      #1ns;
+      if (pready !== 1'b1 || pslverr !== 1'b0 || (!write && prdata !== expected)) begin
+        $error({"round %0d: access phase before the second edge after the reset fell: ",
+                "ready %b err %b data %h, expected ready 1 err 0 data %h"}, round, pready, pslverr,
+               prdata, expected);
+        errors++;
+      end
+      transfers++;
+
+      // the transfer completes at the second edge, and pready goes low there
+      @(posedge clk);
+      #1ns;
+      if (pready !== 1'b0) begin
+        $error("round %0d: pready high after the second edge after the reset fell", round);
+        errors++;
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+
+      // a write had no effect
+      check_read(offset);
+    end
+  endtask
+
+  // Reset released just after an edge and asserted again within the next
+  // cycle, at positions across it. A read set up in that cycle is the first
+  // access after the start and completes at the next edge with the reset
+  // value. pready is low from the second edge after the fall, or the third
+  // for a fall in the last nanosecond before the first.
+  localparam realtime AfterStart[8] = '{0.2ns, 1ns, 2.5ns, 4ns, 6ns, 7.5ns, 9ns, 9.9ns};
+
+  task automatic reset_after_start(int unsigned rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned offset;
+      logic [31:0] expected;
+      realtime     fall_delay;
+      bit          late;
+
+      offset     = (round % 2 == 1) ? OffId : OffLoad + 4 * $urandom_range(Cfg.NumSwitches - 1);
+      fall_delay = AfterStart[round%8];
+      late       = fall_delay > 9ns;
+
+      // three edges in reset, so the port reset has acted
+      @(negedge clk);
+      #1ns;
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+
+      // The unit's reset is the cluster's synchronized reset, so it rises
+      // just after an edge.
+      @(posedge clk);
+      #0.1ns;
+      rst_n    = 1'b1;
+      expected = model_read(offset);
+      fork
+        begin
+          #(fall_delay - 0.1ns);
+          rst_n = 1'b0;
+        end
+        begin
+          @(negedge clk);
+          psel    = 1'b1;
+          penable = 1'b0;
+          pwrite  = 1'b0;
+          paddr   = ApbAddrWidth'(offset);
+        end
+      join
+
+      // first edge after the fall takes the setup phase
+      @(posedge clk);
+      #1ns;
+      if (pready !== 1'b1) begin
+        $error("round %0d: pready low after the first edge after a fall %0.1f ns after the start",
+               round, fall_delay / 1ns);
+        errors++;
+      end
+      @(negedge clk);
+      penable = 1'b1;
+      #1ns;
+      if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== expected) begin
+        $error({"round %0d: first access after the start, reset fell %0.1f ns after it: ",
+                "ready %b err %b data %h, expected ready 1 err 0 data %h"}, round, fall_delay / 1ns,
+               pready, pslverr, prdata, expected);
+        errors++;
+      end
+      transfers++;
+
+      // the read completes at the second edge
+      @(posedge clk);
+      #1ns;
+      if (!late && pready !== 1'b0) begin
+        $error("round %0d: pready high after the second edge after the reset fell", round);
+        errors++;
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      @(posedge clk);
+      #1ns;
+      if (pready !== 1'b0) begin
+        $error("round %0d: pready high after the third edge after the reset fell", round);
+        errors++;
+      end
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      check_read(offset);
     end
   endtask
 
@@ -657,6 +836,8 @@ module tb_apb_regs;
     errors        = 0;
     cycles        = 0;
     transfers     = 0;
+    reset_edges   = 0;
+    released      = 1'b0;
 
     rst_n         = 1'b0;
     repeat (3) @(negedge clk);
@@ -679,6 +860,8 @@ module tb_apb_regs;
         event_percent = 30;
         reset_in_access(36);
       end
+      "reset_edge": reset_edge(12);
+      "reset_after_start": reset_after_start(16);
       default: $fatal(1, "unknown test %s", test);
     endcase
 

@@ -93,7 +93,7 @@ module tb_fabric;
   end
 
   // A flit is taken whenever valid and ready meet at an edge, also at the
-  // first edge after the reset of its port fell
+  // edges after the reset of its port fell
   always @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
       if (tx_valid[i] && tx_ready[i]) link[1-i].push_back(tx_data[i]);
@@ -236,10 +236,22 @@ module tb_fabric;
   // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
-  // The reset falls between a falling and the next rising edge, and the tree
-  // side is reset with it. The fabric outputs must hold until that rising
-  // edge and be low from the one after until the reset ends. With `now` set
-  // the caller has just passed a falling edge.
+  // The tree side is reset with the port
+  function automatic void reset_tree_side(int i);
+    inv_valid[i]  = 1'b0;
+    inv_flit[i]   = '0;
+    up_ready[i]   = 1'b0;
+    down_q[i].delete();
+    credit_out[i] = 0;
+    ack_owed[i]   = 0;
+    epoch[i]      = '0;
+    reset_at[i]   = cycle;
+  endfunction
+
+  // The reset falls between a falling and the next rising edge. The fabric
+  // outputs must hold until that rising edge and be low from the third rising
+  // edge after the fall until the reset ends. With `now` set the caller has
+  // just passed a falling edge.
   realtime last_negedge;
 
   always @(negedge clk) last_negedge = $realtime;
@@ -254,18 +266,11 @@ module tb_fabric;
     falling_edge = now ? last_negedge : $realtime;
     edge_time = falling_edge + 5ns;
     #(falling_edge + 0.5ns * $urandom_range(9, 1) - $realtime);
-    held_valid    = tx_valid[i];
-    held_ready    = rx_ready[i];
-    held_data     = tx_data[i];
-    rst_n[i]      = 1'b0;
-    inv_valid[i]  = 1'b0;
-    inv_flit[i]   = '0;
-    up_ready[i]   = 1'b0;
-    down_q[i].delete();
-    credit_out[i] = 0;
-    ack_owed[i]   = 0;
-    epoch[i]      = '0;
-    reset_at[i]   = cycle;
+    held_valid = tx_valid[i];
+    held_ready = rx_ready[i];
+    held_data  = tx_data[i];
+    rst_n[i]   = 1'b0;
+    reset_tree_side(i);
 
     fork
       @(posedge clk);
@@ -283,11 +288,11 @@ module tb_fabric;
     join_any
     disable fork;
 
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     repeat (21) begin
       #1ns;
       if (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0) begin
-        fail($sformatf("port %0d: tx valid %b rx ready %b from the second edge in reset", i,
+        fail($sformatf("port %0d: tx valid %b rx ready %b from the third edge in reset", i,
                        tx_valid[i], rx_ready[i]));
         break;
       end
@@ -313,6 +318,134 @@ module tb_fabric;
       if (!found) fail($sformatf("port %0d never offered a flit while taking one", i));
       else reset_port(i, 1);
       repeat ($urandom_range(0, 40)) @(posedge clk);
+    end
+    scope_pct      = 0;
+    link_ready_pct = 90;
+    settle();
+  endtask
+
+  task automatic wait_synced();
+    for (int n = 0; n < 200; n++) begin
+      if (synced[0] == (NumClusters'(1) << Id[1]) && synced[1] == (NumClusters'(1) << Id[0])) begin
+        return;
+      end
+      @(posedge clk);
+    end
+    fail("the reset notices were not answered");
+  endtask
+
+  // A reset falling in mid-cycle while the port offers a flit that its link
+  // holds back, with nothing on its receive lines. tx valid and rx ready must
+  // stay high through the first edge after the fall and be low from the
+  // second.
+  localparam realtime MidCycle[6] = '{2ns, 3ns, 4ns, 6ns, 7ns, 8ns};
+
+  task automatic reset_edge(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int      i;
+      bit      found;
+      realtime fall_delay;
+      i          = round % 2;
+      fall_delay = MidCycle[(round/2)%6];
+      wait_synced();
+      quiet_links = 1;
+      @(negedge clk);
+      local_scope(i, round % NumCores);
+      found = 0;
+      for (int n = 0; n < 50 && !found; n++) begin
+        @(posedge clk);
+        #0.5ns;
+        found = tx_valid[i] === 1'b1 && rx_ready[i] === 1'b1;
+      end
+      if (!found) begin
+        fail($sformatf("port %0d never offered its broadcast", i));
+      end else begin
+        #(fall_delay - 0.5ns);
+        rst_n[i] = 1'b0;
+        reset_tree_side(i);
+        @(posedge clk);
+        #1ns;
+        if (tx_valid[i] !== 1'b1 || rx_ready[i] !== 1'b1) begin
+          fail($sformatf({"port %0d: tx valid %b rx ready %b after the first edge after its reset ",
+                          "fell %0.1f ns into the cycle, expected both high"}, i, tx_valid[i],
+                         rx_ready[i], fall_delay / 1ns));
+        end
+        @(posedge clk);
+        #1ns;
+        if (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0) begin
+          fail($sformatf({"port %0d: tx valid %b rx ready %b after the second edge after its ",
+                          "reset fell, expected both low"}, i, tx_valid[i], rx_ready[i]));
+        end
+        @(posedge clk);
+        #1ns;
+        rst_n[i] = 1'b1;
+      end
+      quiet_links = 0;
+    end
+
+    // traffic after the resets
+    scope_pct = 30;
+    repeat (300) @(posedge clk);
+    scope_pct = 0;
+    settle();
+  endtask
+
+  // The reset of a port released just after an edge and asserted again
+  // within the next cycle, at positions across it. The port has started, so
+  // rx ready is high at the first edge after the fall. Both outputs are low
+  // from the second edge after the fall, or the third for a fall in the last
+  // nanosecond before the first.
+  localparam realtime AfterStart[8] = '{0.2ns, 1ns, 2.5ns, 4ns, 6ns, 7.5ns, 9ns, 9.9ns};
+
+  task automatic reset_after_start(int rounds);
+    scope_pct      = 30;
+    link_ready_pct = 70;
+    for (int round = 0; round < rounds; round++) begin
+      int      i;
+      realtime fall_delay;
+      bit      late;
+      i          = round % 2;
+      fall_delay = AfterStart[(round/2)%8];
+      late       = fall_delay > 9ns;
+      repeat ($urandom_range(20, 60)) @(posedge clk);
+
+      // three edges in reset, so the port reset has acted
+      @(negedge clk);
+      #1ns;
+      rst_n[i] = 1'b0;
+      reset_tree_side(i);
+      repeat (3) @(posedge clk);
+
+      // The unit's reset is the cluster's synchronized reset, so it rises
+      // just after an edge.
+      @(posedge clk);
+      #0.1ns;
+      rst_n[i] = 1'b1;
+      #(fall_delay - 0.1ns);
+      rst_n[i] = 1'b0;
+      reset_tree_side(i);
+
+      @(posedge clk);
+      #1ns;
+      if (rx_ready[i] !== 1'b1) begin
+        fail($sformatf("port %0d: rx ready low after the first edge after a fall %0.1f ns %s", i,
+                       fall_delay / 1ns, "after the start"));
+      end
+      @(posedge clk);
+      #1ns;
+      if (!late && (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0)) begin
+        fail($sformatf({"port %0d: tx valid %b rx ready %b after the second edge after a fall ",
+                        "%0.1f ns after the start"}, i, tx_valid[i], rx_ready[i], fall_delay / 1ns));
+      end
+      @(posedge clk);
+      #1ns;
+      if (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0) begin
+        fail($sformatf({"port %0d: tx valid %b rx ready %b after the third edge after a fall ",
+                        "%0.1f ns after the start"}, i, tx_valid[i], rx_ready[i], fall_delay / 1ns));
+      end
+      repeat (2) @(posedge clk);
+      #1ns;
+      rst_n[i] = 1'b1;
     end
     scope_pct      = 0;
     link_ready_pct = 90;
@@ -496,12 +629,20 @@ module tb_fabric;
       group_acks[i]     = 0;
       groups_sent[i]    = 0;
       reset_at[i]       = 0;
-      rst_n[i]          = 1'b1;
+      rst_n[i]          = 1'b0;
     end
+
+    // at power-up the outputs are low from the second edge
+    repeat (2) @(posedge clk);
     #1;
-    rst_n[0] = 1'b0;
-    rst_n[1] = 1'b0;
-    repeat (3) @(posedge clk);
+    for (int i = 0; i < 2; i++) begin
+      if (tx_valid[i] !== 1'b0 || rx_ready[i] !== 1'b0) begin
+        fail($sformatf("port %0d: tx valid %b rx ready %b from the second edge after power-up", i,
+                       tx_valid[i], rx_ready[i]));
+      end
+    end
+    @(posedge clk);
+
     // The fabric is reset with the chip, so what the ports showed from their
     // power-up state is dropped
     link[0].delete();
@@ -547,6 +688,10 @@ module tb_fabric;
       end
 
       "reset_transfer": reset_in_transfer(16);
+
+      "reset_edge": reset_edge(12);
+
+      "reset_after_start": reset_after_start(16);
 
       "malformed": begin
         scope_pct = 30;
