@@ -1,6 +1,6 @@
-// A reset net that starts low at power-up gives the simulator no edge, and
-// the port reset holds a random value for its first edges, so the flops
-// behind it are known only once an edge has found it low. The checks of
+// The flops behind a reset are known only once an edge has found it low: a
+// reset net that starts low at power-up gives the simulator no edge, and the
+// port reset can hold a random value for its first edges. The checks of
 // reset start after that edge.
 bit reset_seen;
 

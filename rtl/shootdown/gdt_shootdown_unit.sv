@@ -203,14 +203,17 @@ module gdt_shootdown_unit
 
   assign apb_request = {apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i, apb_pprot_i};
 
+  `include "gdt_reset_seen.svh"
+
   // Quiet in reset. The APB and fabric ports enter reset at clock edges
   // through their own port reset, so they are checked against it.
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_n |-> leaf_valid_o == '0 && leaf_ack_ready_o == '0);
   a_apb_quiet_in_reset :
-  assert property (@(posedge clk_i) !port_rst_n |-> !apb_pready_o);
+  assert property (@(posedge clk_i) reset_seen && !port_rst_n |-> !apb_pready_o);
   a_fabric_quiet_in_reset :
-  assert property (@(posedge clk_i) !port_rst_n |-> !fabric_tx_valid_o && !fabric_rx_ready_o);
+  assert property (@(posedge clk_i)
+    reset_seen && !port_rst_n |-> !fabric_tx_valid_o && !fabric_rx_ready_o);
 
   // error pulses become sticky ERR_STATUS bits
   a_axi_unexpected_sticky :

@@ -349,10 +349,10 @@ module gdt_cluster
                !axi_ar_valid_o && !axi_aw_valid_o && !axi_w_valid_o && !axi_r_ready_o &&
                !axi_b_ready_o);
   a_apb_quiet_in_reset :
-  assert property (@(posedge clk_i) !u_shootdown.port_rst_n |-> !apb_pready_o);
+  assert property (@(posedge clk_i) u_shootdown.reset_seen && !u_shootdown.port_rst_n |-> !apb_pready_o);
   a_fabric_quiet_in_reset :
   assert property (@(posedge clk_i)
-    !u_shootdown.port_rst_n |-> !fabric_tx_valid_o && !fabric_rx_ready_o);
+    u_shootdown.reset_seen && !u_shootdown.port_rst_n |-> !fabric_tx_valid_o && !fabric_rx_ready_o);
 
   // One answer per accepted request. Fences are answered on the refill lane
   // only, and nothing answers an index that a squash of the same cycle

@@ -48,11 +48,20 @@ module tb_apb_regs;
   logic [NumClusters-1:0]            fabric_synced;
   logic [TagWidth:0]                 fabric_outstanding;
 
+  // The block runs on the port reset that the shootdown unit builds from rst_n
+  logic port_rst_n;
+
+  gdt_rst_port u_port_rst (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(port_rst_n)
+  );
+
   gdt_apb_regs #(
       .Cfg(Cfg)
   ) dut (
       .clk_i                  (clk),
-      .rst_ni                 (rst_n),
+      .rst_ni                 (port_rst_n),
       .cluster_id_i           (ClusterId),
       .psel_i                 (psel),
       .penable_i              (penable),

@@ -33,13 +33,22 @@ module tb_fabric;
   logic [TagWidth:0]         outstanding [2];
   logic                      malformed [2];
 
+  // Each port runs on the port reset that its shootdown unit builds from rst_n
   for (genvar i = 0; i < 2; i++) begin : g_port
+    logic port_rst_n;
+
+    gdt_rst_port u_port_rst (
+      .clk_i (clk),
+      .rst_ni(rst_n[i]),
+      .rst_no(port_rst_n)
+    );
+
     gdt_fabric_port #(
       .Cfg         (Cfg),
       .TableEntries(Entries)
     ) u_port (
       .clk_i          (clk),
-      .rst_ni         (rst_n[i]),
+      .rst_ni         (port_rst_n),
       .cluster_id_i   (Id[i]),
       .ctrl_i         (ctrl[i]),
       .inv_valid_i    (inv_valid[i]),
