@@ -144,9 +144,8 @@ class tb_fabric;
 
   // design ports
   bit              in_reset [NumClusters];
-  int              reset_edges [NumClusters];  // rising edges sampled in reset
   bit              rx_valid [NumClusters];
-  longint          rise_cycle [NumClusters];
+  longint          start_cycle [NumClusters];  // first edge after a reset at which the port runs
   bit              tx_waiting [NumClusters];
   longint          tx_since [NumClusters];        // first cycle the current tx flit was valid
   longint          mon_notice_cycle [NumClusters][NumClusters];
@@ -185,6 +184,7 @@ class tb_fabric;
   int unsigned     malformed_sent;
   int unsigned     discarded;
   int unsigned     unrouted;
+  int unsigned     lost;       // flits a port took in reset
   int unsigned     flits;
 
   // A stream of remote fences into one port, one every stream_gap cycles
@@ -463,29 +463,27 @@ class tb_fabric;
   // ---------------------------------------------------------------------------
   // Design ports
   // ---------------------------------------------------------------------------
-  function void sample_port(int port, bit rst_active, bit tx_valid, logic [FabricWidth-1:0] tx_data,
-                            bit rx_ready);
-    // The port enters reset at a clock edge, so its outputs must be low from
-    // the second rising edge in reset. A flit taken at the first edge is not
-    // counted here, and the link presents it again after the reset.
-    if (rst_active) begin
-      reset_edges[port]++;
-      if (reset_edges[port] > 2 && tx_valid === 1'b1)
+  // held: the edge falls in the port's reset, from the first edge after the
+  // fall of rst_ni until the port starts. quiet: the outputs must be low.
+  function void sample_port(int port, bit held, bit quiet, bit tx_valid,
+                            logic [FabricWidth-1:0] tx_data, bit rx_ready);
+    if (held) begin
+      if (quiet && tx_valid === 1'b1)
         fail($sformatf("fabric: cluster %0d tx valid during reset", port));
-      if (reset_edges[port] > 2 && rx_ready === 1'b1)
+      if (quiet && rx_ready === 1'b1)
         fail($sformatf("fabric: cluster %0d rx ready during reset", port));
       if (!in_reset[port]) port_reset(port);
       in_reset[port] = 1;
+      lose_in_reset(port, tx_valid === 1'b1 && tx_ready[port], rx_ready === 1'b1);
       note_table(port);
       return;
     end
-    if (in_reset[port]) rise_cycle[port] = cycle;
-    in_reset[port]    = 0;
-    reset_edges[port] = 0;
+    if (in_reset[port]) start_cycle[port] = cycle;
+    in_reset[port] = 0;
 
     // rx refuses only an address flit, when the remote queue is full
     if (rx_valid[port] && rx_ready !== 1'b1 && rx_flit[port].kind != FabAddress &&
-        cycle > rise_cycle[port] + 3)
+        cycle > start_cycle[port])
       fail($sformatf("fabric: cluster %0d refused %s", port, fabric_flit_text(rx_flit[port])));
     if (tx_waiting[port] && (tx_valid !== 1'b1 || tx_data !== tx_held[port]))
       fail($sformatf("fabric: cluster %0d dropped or changed a flit before it was taken", port));
@@ -508,10 +506,29 @@ class tb_fabric;
     note_table(port);
   endfunction
 
-  function void drive_port(int port, bit rst_active, output bit tx_ready_o, output bit rx_valid_o,
+  // A flit the port takes up to the edge at which its outputs go low is lost
+  // in the reset. The link drops one that a peer offered, so it never comes
+  // again. A notice lost so would leave its sender waiting forever, and a
+  // test must not reset a cluster with one on its way (interface
+  // specification, Reset notices).
+  function void lose_in_reset(int port, bit tx_taken, bit rx_taken);
+    if (tx_taken) lost++;
+    if (rx_valid[port] && rx_taken) begin
+      if (rx_flit[port].kind == FabNotice)
+        $fatal(1, "fabric: cluster %0d took the notice of cluster %0d in reset", port,
+               rx_source[port]);
+      void'(link[rx_source[port]][port].pop_front());
+      rx_valid[port] = 0;
+      lost++;
+    end
+  endfunction
+
+  // held_next: the next edge falls in the port's reset, so the link takes no
+  // flit there. The peers keep offering theirs through the reset.
+  function void drive_port(int port, bit held_next, output bit tx_ready_o, output bit rx_valid_o,
                            output logic [FabricWidth-1:0] rx_data_o);
-    tx_ready[port] = !rst_active && $urandom_range(99) < tx_ready_pct;
-    if (!rx_valid[port] && !rst_active) begin
+    tx_ready[port] = !held_next && $urandom_range(99) < tx_ready_pct;
+    if (!rx_valid[port]) begin
       int sources [$];
       foreach (present[s])
         if (link[s][port].size() > 0 && link[s][port][0].due <= cycle) sources.push_back(s);
@@ -743,8 +760,8 @@ class tb_fabric;
   function void print_report();
     string line = "";
     foreach (ack_latency[l]) line = {line, $sformatf(" %0d:%0d", l, ack_latency[l])};
-    $display("  fabric: %0d flits, peer fences %0d sent %0d acknowledged, %0d broadcasts reached peers, %0d acknowledged by peers, %0d malformed, %0d discarded",
-             flits, peer_sent, peer_acked, seen.size(), acks_sent, malformed_sent, discarded);
+    $display("  fabric: %0d flits, peer fences %0d sent %0d acknowledged, %0d broadcasts reached peers, %0d acknowledged by peers, %0d malformed, %0d discarded, %0d lost in a reset",
+             flits, peer_sent, peer_acked, seen.size(), acks_sent, malformed_sent, discarded, lost);
     $display("  peer fence acknowledgment latency:%s", line);
     line = "";
     foreach (request_latency[l]) line = {line, $sformatf(" %0d:%0d", l, request_latency[l])};

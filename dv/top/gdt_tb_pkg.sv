@@ -76,6 +76,7 @@ package gdt_tb_pkg;
   `include "gdt_tb_axi.svh"
   `include "gdt_tb_core.svh"
   `include "gdt_tb_env.svh"
+  `include "gdt_tb_port_reset.svh"
   `include "gdt_tb_fabric.svh"
   `include "gdt_tb_l2bound.svh"
 

@@ -7,12 +7,14 @@ module tb_cluster;
 
   localparam int unsigned Cores = ReleaseCfg.NumCores;
 
+  localparam int unsigned HalfPeriod = 5;
+
   logic clk;
   logic rst_ni;
 
   initial begin
     clk = 1'b0;
-    forever #5 clk = ~clk;
+    forever #HalfPeriod clk = ~clk;
   end
 
   // ---------------------------------------------------------------------------
@@ -133,7 +135,15 @@ module tb_cluster;
   // exact cycle, the others allow one more.
   int     port_start = 3;
   bit     loop_on;
-  int     rst_low_seen;
+
+  // Reset window of the APB and fabric ports. A fall at time zero is the
+  // power-up, which the window starts with.
+  tb_port_reset port_window = new();
+  longint       edge_time;
+
+  always @(posedge clk) edge_time = $time;
+  always @(negedge rst_ni) if ($time > 0) port_window.fall($time - edge_time, HalfPeriod);
+  always @(posedge rst_ni) port_window.rise();
 
   virtual gdt_tb_core_if core_vifs[Cores];
   for (genvar c = 0; c < Cores; c++) begin : g_vif
@@ -155,7 +165,8 @@ module tb_cluster;
       if (loop_on) begin
         probe_slices();
         env.sample(!rst_ni);
-        fabric.sample_port(ClusterId, !rst_ni, fabric_tx_valid, fabric_tx_data, fabric_rx_ready);
+        fabric.sample_port(ClusterId, port_window.held(cycle), port_window.quiet(cycle),
+                           fabric_tx_valid, fabric_tx_data, fabric_rx_ready);
         fabric.step();
         check_idle_ports();
         watchdog();
@@ -163,7 +174,8 @@ module tb_cluster;
       #2;
       if (loop_on) begin
         env.drive(!rst_ni);
-        fabric.drive_port(ClusterId, !rst_ni, fabric_tx_ready, fabric_rx_valid, fabric_rx_data);
+        fabric.drive_port(ClusterId, port_window.held(cycle + 1), fabric_tx_ready, fabric_rx_valid,
+                          fabric_rx_data);
       end
     end
   endtask
@@ -184,14 +196,11 @@ module tb_cluster;
 `endif
   endtask
 
-  // The APB port enters reset at a clock edge, so pready must be low from the
-  // second rising edge in reset
   task automatic check_idle_ports();
-    rst_low_seen = rst_ni ? 0 : rst_low_seen + 1;
+    if (port_window.quiet(cycle) && apb_if.pready === 1'b1) fail("APB pready high in reset");
     if (!rst_ni) begin
       if (axi_if.ar_valid === 1'b1 || axi_if.r_ready === 1'b1 || axi_if.b_ready === 1'b1)
         fail("AXI valid or ready high during reset");
-      if (rst_low_seen > 2 && apb_if.pready === 1'b1) fail("APB pready high during reset");
     end else if (cycle > rise_cycle + port_start) begin
       if (axi_if.r_ready !== 1'b1) fail("AXI rready low out of reset");
       if (axi_if.b_ready !== 1'b1) fail("AXI bready low out of reset");
@@ -419,13 +428,14 @@ module tb_cluster;
 `include "tb_cluster_tests_bounds.svh"
 `include "tb_cluster_tests_edges.svh"
 
-  // Reset is low from time zero. A random start state is only cleared at the
-  // first clock edge in reset, so the design's assertions are held off until
-  // two edges have passed.
+  // Reset is low from time zero. A random start state of the APB and fabric
+  // ports is only cleared at the second clock edge in reset, so the design's
+  // assertions are held off until three edges have passed and the first
+  // past value they see is known.
   initial begin
     $assertoff(0, u_dut);
     rst_ni = 1'b0;
-    repeat (2) @(posedge clk);
+    repeat (3) @(posedge clk);
     #1 $asserton(0, u_dut);
   end
 

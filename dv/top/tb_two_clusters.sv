@@ -12,12 +12,27 @@ module tb_two_clusters;
   // cluster numbers on the straps
   localparam int unsigned ClusterIds [Clusters] = '{2, 5};
 
+  localparam int unsigned HalfPeriod = 5;
+
   logic clk;
   logic rst_n [Clusters];
 
   initial begin
     clk = 1'b0;
-    forever #5 clk = ~clk;
+    forever #HalfPeriod clk = ~clk;
+  end
+
+  // Reset window of each cluster's fabric port. A fall at time zero is the
+  // power-up, which the window starts with.
+  tb_port_reset port_windows [Clusters];
+  longint       edge_time;
+
+  always @(posedge clk) edge_time = $time;
+
+  for (genvar k = 0; k < Clusters; k++) begin : g_port_window
+    initial port_windows[k] = new();
+    always @(negedge rst_n[k]) if ($time > 0) port_windows[k].fall($time - edge_time, HalfPeriod);
+    always @(posedge rst_n[k]) port_windows[k].rise();
   end
 
   // ---------------------------------------------------------------------------
@@ -165,7 +180,8 @@ module tb_two_clusters;
       if (loop_on) begin
         for (int k = 0; k < Clusters; k++) begin
           envs[k].sample(!rst_n[k]);
-          fabric.sample_port(ClusterIds[k], !rst_n[k], fabric_tx_valid[k], fabric_tx_data[k],
+          fabric.sample_port(ClusterIds[k], port_windows[k].held(cycle),
+                             port_windows[k].quiet(cycle), fabric_tx_valid[k], fabric_tx_data[k],
                              fabric_rx_ready[k]);
         end
         fabric.step();
@@ -178,7 +194,8 @@ module tb_two_clusters;
           bit                     rx_valid;
           logic [FabricWidth-1:0] rx_data;
           envs[k].drive(!rst_n[k]);
-          fabric.drive_port(ClusterIds[k], !rst_n[k], tx_ready, rx_valid, rx_data);
+          fabric.drive_port(ClusterIds[k], port_windows[k].held(cycle + 1), tx_ready, rx_valid,
+                            rx_data);
           fabric_tx_ready[k] = tx_ready;
           fabric_rx_valid[k] = rx_valid;
           fabric_rx_data[k]  = rx_data;
@@ -582,7 +599,7 @@ module tb_two_clusters;
   for (genvar k = 0; k < Clusters; k++) begin : g_assert_hold
     initial begin
       $assertoff(0, g_cluster[k].u_dut);
-      repeat (2) @(posedge clk);
+      repeat (3) @(posedge clk);
       #1 $asserton(0, g_cluster[k].u_dut);
     end
   end

@@ -1,0 +1,37 @@
+// Reset window of the APB and fabric ports of one cluster, in bench cycles
+
+// The ports take the fall of rst_ni through two flops, so pready, tx valid
+// and rx ready go low at the second edge after the fall, or at the third
+// when the fall comes too close to the first. The specification gives no
+// width for "too close", so we take the half period before an edge. A bench
+// samples each edge before it acts, so the outputs it samples at edge
+// fall + 3 are the first that must be low (fall + 4 after a close fall).
+class tb_port_reset;
+  longint fall_cycle;       // last edge before rst_ni fell, 0 at power-up
+  bit     fall_close;
+  longint rise_cycle = -1;  // last edge before rst_ni rose
+  bit     low = 1;
+
+  // since: time from the last rising edge to the fall
+  function void fall(longint since, longint half_period);
+    fall_cycle = cycle;
+    fall_close = since == 0 || since >= half_period;
+    low        = 1;
+  endfunction
+
+  function void rise();
+    rise_cycle = cycle;
+    low        = 0;
+  endfunction
+
+  // From the first edge after the fall until the ports start, two cycles
+  // after the rise. A transfer that completes at such an edge is lost in
+  // the reset.
+  function bit held(longint at);
+    return at > fall_cycle && (low || at <= rise_cycle + 2);
+  endfunction
+
+  function bit quiet(longint at);
+    return held(at) && at >= fall_cycle + (fall_close ? 4 : 3);
+  endfunction
+endclass
