@@ -1,16 +1,17 @@
-// Reset from an unknown state: the cluster starts with every register at x,
-// and every valid and ready of the core, AXI, fabric and APB ports must be
-// known from the cycle the reset synchronizer has asserted the reset, and
-// stay known after it is released. Inputs are idle and known throughout.
+// Reset from an unknown state: every valid and ready of the cluster's ports
+// must be known early in reset and stay known after it. Inputs are idle.
 module tb_gate_reset;
   import gdt_pkg::*;
 
   localparam int unsigned Cores       = ReleaseCfg.NumCores;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned RunCycles   = 40;
-  // the synchronizer asserts the reset at once and the units settle within
-  // one cycle
-  localparam int unsigned SettleCycles = 2;
+  // Edges in reset before the check. The core and AXI ports are quiet as
+  // soon as rst_ni is low, which a register that starts at x has seen by
+  // the first edge. The APB and fabric ports are defined from the second
+  // edge with rst_ni low (interface specification, Reset).
+  localparam int unsigned CoreSettleEdges = 1;
+  localparam int unsigned PortSettleEdges = 2;
 
   logic clk;
   logic rst_ni;
@@ -89,17 +90,18 @@ module tb_gate_reset;
   );
 
   // control outputs, one bit each
-  logic [3*Cores+7:0] control;
-  assign control = {core_req_ready, core_hit_valid, core_refill_valid,
-                    axi_aw_valid, axi_w_valid, axi_b_ready, axi_ar_valid, axi_r_ready,
-                    fabric_tx_valid, fabric_rx_ready, apb_pready};
+  logic [3*Cores+4:0] core_control;
+  logic [2:0]         port_control;
+  assign core_control = {core_req_ready, core_hit_valid, core_refill_valid,
+                         axi_aw_valid, axi_w_valid, axi_b_ready, axi_ar_valid, axi_r_ready};
+  assign port_control = {fabric_tx_valid, fabric_rx_ready, apb_pready};
 
   int errors;
   int checked;
 
-  task automatic check_known(string phase, int cycle);
+  task automatic check_known(string phase, int cycle, bit ports);
     checked++;
-    if ($isunknown(control)) begin
+    if ($isunknown(core_control) || (ports && $isunknown(port_control))) begin
       errors++;
       if (errors <= 10) begin
         $display("%s cycle %0d: unknown control output", phase, cycle);
@@ -120,20 +122,20 @@ module tb_gate_reset;
     for (int cycle = 0; cycle < ResetCycles; cycle++) begin
       @(posedge clk);
       #1;
-      if (cycle >= SettleCycles) check_known("reset", cycle);
+      if (cycle + 1 >= CoreSettleEdges) check_known("reset", cycle, cycle + 1 >= PortSettleEdges);
     end
     rst_ni = 1'b1;
     for (int cycle = 0; cycle < RunCycles; cycle++) begin
       @(posedge clk);
       #1;
-      check_known("run", cycle);
+      check_known("run", cycle, 1);
     end
     // out of reset the read and write response channels are always ready
     if (axi_r_ready !== 1'b1 || axi_b_ready !== 1'b1) begin
       errors++;
       $display("AXI rready %b bready %b out of reset", axi_r_ready, axi_b_ready);
     end
-    if (errors != 0 || checked != ResetCycles - SettleCycles + RunCycles) begin
+    if (errors != 0 || checked != ResetCycles - CoreSettleEdges + 1 + RunCycles) begin
       $error("%0d of %0d checks found an unknown control output", errors, checked);
       $display("TEST FAILED");
     end else begin

@@ -234,9 +234,12 @@ module tb_xcheck;
 
   // CTRL.AD_HARDWARE, CTRL.BROADCAST and CLUSTER_MASK stay clear and no
   // flit arrives, so no AtomicCompare and no flit may ever leave. The
-  // receive side is ready from the third edge after reset rises, as every
-  // port is, and stays ready because only an address flit can be refused.
-  // Each fabric rule is reported once, so a stuck signal cannot flood the log.
+  // receive side is defined from the second edge of the power-up reset, so
+  // it is checked from the third, and it is ready from the third edge after
+  // reset rises, as every port is, and stays ready because only an address
+  // flit can be refused. Each fabric rule is reported once, so a stuck
+  // signal cannot flood the log.
+  int unsigned edges_in_reset;
   int unsigned edges_since_reset;
   bit          tx_reported;
   bit          rx_reported;
@@ -247,12 +250,14 @@ module tb_xcheck;
       report_error($sformatf("xcheck: fabric flit 0x%016h sent with broadcast off", fabric_tx_data));
     end
     if (!rst_ni) begin
+      edges_in_reset++;
       edges_since_reset = 0;
     end else begin
       edges_since_reset++;
       if (axi_aw_valid || axi_w_valid) report_error("xcheck: write channel used");
     end
-    if (fabric_rx_ready !== (edges_since_reset > 2) && !rx_reported) begin
+    if ((rst_ni || edges_in_reset > 2) && fabric_rx_ready !== (edges_since_reset > 2) &&
+        !rx_reported) begin
       rx_reported = 1'b1;
       report_error($sformatf("xcheck: fabric rx ready %b at edge %0d after reset", fabric_rx_ready,
                              edges_since_reset));
