@@ -211,22 +211,27 @@
   // ---------------------------------------------------------------------------
   // Outputs toward the APB requester and the fabric when rst_ni falls
   // ---------------------------------------------------------------------------
-  // rst_ni falls between two edges in the access phase of an APB transfer,
-  // with a broadcast flit of the cluster waiting at fabric_tx and remote
-  // fences on their way in. Until the next rising edge none of the outputs
-  // may change, a read that completes at that edge returns the value from
-  // before the reset, and from the second edge on PREADY and the fabric
-  // valid and ready are low, so nothing completes there. The models sit out
-  // the two edges and are reset after them.
+  // rst_ni falls between two edges, with a broadcast flit of the cluster
+  // waiting at fabric_tx and remote fences on their way in. The fall comes
+  // either in the access phase of an APB transfer, which then completes at
+  // the first edge after it (E1), or in its setup phase, so that it
+  // completes at E2. A read that completes returns the value the earlier
+  // writes left, and a write that completes is gone after the reset. The
+  // outputs change only at rising edges, PREADY and the fabric valid and
+  // ready go low at E2, and they are sampled low from E3 until the ports
+  // start. A flit waiting at the fall must still be offered at E2, which
+  // tells E2 from E1. The models sit out E1 and E2 and are reset after them.
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned ClockRise = 5;
 
   bit     fall_watch;
   longint fall_changes [$];
+  longint fall_pready_changes [$];
 
-  always @(apb_if.pready or apb_if.prdata or apb_if.pslverr or fabric_tx_valid or fabric_tx_data or
-           fabric_rx_ready)
+  always @(apb_if.prdata or apb_if.pslverr or fabric_tx_valid or fabric_tx_data or fabric_rx_ready)
     if (fall_watch) fall_changes.push_back(longint'($time));
+
+  always @(apb_if.pready) if (fall_watch) fall_pready_changes.push_back(longint'($time));
 
   function automatic bit at_rising_edge(longint t);
     return t % ClockPeriod == ClockRise;
@@ -238,25 +243,33 @@
                      fabric_rx_ready);
   endfunction
 
+  function automatic bit fall_outputs_low();
+    return apb_if.pready === 1'b0 && fabric_tx_valid === 1'b0 && fabric_rx_ready === 1'b0;
+  endfunction
+
   int unsigned fall_tx_valid;   // rounds with a flit waiting at the fall
   int unsigned fall_rx_ready;   // rounds with rx ready high at the fall
-  int unsigned fall_completed;  // transfers completed at the first edge
+  int unsigned fall_completed;  // transfers completed at E1 or E2
 
-  // delay: time units from the edge that starts the access phase to the fall
-  task automatic fall_round(int round, int delay, bit write, logic [ApbAddrWidth-1:0] addr,
-                            logic [31:0] wdata, logic [31:0] prior, logic [31:0] reset_value,
-                            string name);
-    longint      fall_time;
-    longint      first_edge;
-    logic [31:0] value;
-    bit          completed;
-    logic [31:0] edge_data;
-    logic        edge_err;
-    bit          tx_at_fall;
-    bit          rx_at_fall;
-    string       at_fall;
-    string       what = $sformatf("%s of %s with rst_ni falling %0d/%0d into the access phase",
-                                  write ? "write" : "read", name, delay, ClockPeriod);
+  // delay: time units from the edge that starts the phase to the fall
+  // setup: the fall comes in the setup phase, not the access phase
+  task automatic fall_round(int round, int delay, bit setup, bit write,
+                            logic [ApbAddrWidth-1:0] addr, logic [31:0] wdata, logic [31:0] prior,
+                            logic [31:0] reset_value, string name);
+    int                     complete_edge = setup ? 2 : 1;
+    longint                 fall_time;
+    longint                 first_edge;
+    logic [31:0]            value;
+    bit                     completed;
+    logic [31:0]            edge_data;
+    logic                   edge_err;
+    bit                     tx_at_fall;
+    logic [FabricWidth-1:0] tx_data_at_fall;
+    bit                     rx_at_fall;
+    string                  at_fall;
+    string                  what = $sformatf("%s of %s with rst_ni falling %0d/%0d into the %s phase",
+                                             write ? "write" : "read", name, delay, ClockPeriod,
+                                             setup ? "setup" : "access");
 
     // traffic both ways, then a broadcast flit held at the port
     fabric_traffic_on(6);
@@ -267,116 +280,148 @@
     fabric.tx_ready_pct = 0;
     tick(2);
 
-    // setup phase, then the access phase from the next edge
+    // setup phase, and the access phase from the next edge unless the fall
+    // comes first
     apb_if.psel    = 1'b1;
     apb_if.penable = 1'b0;
     apb_if.pwrite  = write;
     apb_if.paddr   = addr;
     apb_if.pwdata  = wdata;
     apb_if.pstrb   = write ? 4'hf : 4'h0;
-    tick();
-    apb_if.penable = 1'b1;
-    at_fall        = fall_outputs();
-    tx_at_fall     = fabric_tx_valid === 1'b1;
-    rx_at_fall     = fabric_rx_ready === 1'b1;
-    if (!write && apb_if.prdata !== prior)
+    if (!setup) begin
+      tick();
+      apb_if.penable = 1'b1;
+    end
+    at_fall         = fall_outputs();
+    tx_at_fall      = fabric_tx_valid === 1'b1;
+    tx_data_at_fall = fabric_tx_data;
+    rx_at_fall      = fabric_rx_ready === 1'b1;
+    if (!setup && !write && apb_if.prdata !== prior)
       fail($sformatf("%s: PRDATA %h in the access phase before the fall, expected %h", what,
                      apb_if.prdata, prior));
 
     // The edge is one unit behind, so the fall comes delay - 1 units on. The
-    // models sit out the next two edges, so the inputs hold their values of
-    // this cycle, except that the peers neither take nor offer a flit.
+    // models sit out E1 and E2, so the inputs hold their values of this
+    // cycle, except that the peers neither take nor offer a flit.
     loop_on         = 0;
     fabric_tx_ready = 1'b0;
     fabric_rx_valid = 1'b0;
     fall_changes.delete();
+    fall_pready_changes.delete();
     #(delay - 1);
     fall_watch = 1;
     rst_ni     = 1'b0;
     fall_time  = $time;
 
-    // first edge
-    @(posedge clk);
-    first_edge = $time;
-    completed  = apb_if.pready === 1'b1;
-    edge_data  = apb_if.prdata;
-    edge_err   = apb_if.pslverr;
-    #1;
-    apb_idle();
-    begin
-      int early [$] = fall_changes.find_index() with (item < first_edge);
-      if (early.size() > 0)
-        fail($sformatf("%s: outputs changed %0d times before the next rising edge, first %0d units after rst_ni fell (at the fall: %s; at the edge: %s)",
-                       what, early.size(), fall_changes[early[0]] - fall_time, at_fall,
-                       fall_outputs()));
+    // E1 and E2, the transfer completing at one of them
+    for (int edge_number = 1; edge_number <= 2; edge_number++) begin
+      @(posedge clk);
+      if (edge_number == 1) first_edge = $time;
+      if (edge_number == complete_edge) begin
+        completed = apb_if.pready === 1'b1;
+        edge_data = apb_if.prdata;
+        edge_err  = apb_if.pslverr;
+      end
+      if (edge_number == 2 && tx_at_fall &&
+          (fabric_tx_valid !== 1'b1 || fabric_tx_data !== tx_data_at_fall))
+        fail($sformatf("%s: the flit waiting at the fall (%h) is no longer offered at E2: %s", what,
+                       tx_data_at_fall, fall_outputs()));
+      #1;
+      if (edge_number == complete_edge) apb_idle();
+      else if (setup) apb_if.penable = 1'b1;
     end
     if (!completed) begin
-      fail($sformatf("%s: PREADY low at the first edge after the fall, so the transfer did not complete", what));
+      fail($sformatf("%s: PREADY low at E%0d, so the transfer did not complete", what,
+                     complete_edge));
     end else begin
       fall_completed++;
-      if (edge_err !== 1'b0) fail($sformatf("%s: PSLVERR at the first edge after the fall", what));
+      if (edge_err !== 1'b0) fail($sformatf("%s: PSLVERR at E%0d", what, complete_edge));
       if (!write && edge_data !== prior)
-        fail($sformatf("%s: read completed at the first edge after the fall with %h, expected %h",
-                       what, edge_data, prior));
+        fail($sformatf("%s: read completed at E%0d with %h, expected %h", what, complete_edge,
+                       edge_data, prior));
     end
     if (tx_at_fall) fall_tx_valid++;
     if (rx_at_fall) fall_rx_ready++;
 
-    // low from the second edge until rst_ni rises, so nothing completes there
-    @(posedge clk);
-    for (int i = 0; i < 6; i++) begin
-      if (apb_if.pready !== 1'b0 || fabric_tx_valid !== 1'b0 || fabric_rx_ready !== 1'b0)
-        fail($sformatf("%s: at edge %0d after the fall: %s", what, i + 2, fall_outputs()));
+    // Low right after E2, then at every edge up to the start of the ports.
+    // In simulation even a fall one unit ahead of E1 is seen there, so we
+    // never allow the third edge that a fall that close may take in silicon.
+    if (!fall_outputs_low()) fail($sformatf("%s: not low after E2: %s", what, fall_outputs()));
+    env.reset_models();
+    loop_on = 1;
+    for (int edge_number = 3; edge_number <= 8; edge_number++) begin
+      @(posedge clk);
+      if (!fall_outputs_low()) fail($sformatf("%s: at E%0d: %s", what, edge_number, fall_outputs()));
       #1;
-      if (i == 0) begin
-        env.reset_models();
-        loop_on = 1;
-      end
-      if (i < 5) @(posedge clk);
     end
     rst_ni     = 1'b1;
     rise_cycle = cycle;
     env.note_reset();
+    for (int edge_number = 1; edge_number <= 2; edge_number++) begin
+      @(posedge clk);
+      if (!fall_outputs_low())
+        fail($sformatf("%s: at edge %0d after rst_ni rose: %s", what, edge_number, fall_outputs()));
+      #1;
+    end
     fall_watch = 0;
+
+    // Until E2 the port runs as before, so PREADY may answer the bus
+    // going idle, or into its access phase, one unit after E1. Every other
+    // change must come at an edge.
     begin
-      int between [$] = fall_changes.find_index() with (item >= first_edge && !at_rising_edge(item));
+      longint between [$] = fall_changes.find(item) with (!at_rising_edge(item));
+      between = {between, fall_pready_changes.find(item) with (!at_rising_edge(item) &&
+                                                               item != first_edge + 1)};
+      between.sort();
       if (between.size() > 0)
-        fail($sformatf("%s: outputs changed %0d times between later edges, first %0d units after rst_ni fell",
-                       what, between.size(), fall_changes[between[0]] - fall_time));
+        fail($sformatf("%s: outputs changed %0d times between edges, first %0d units after rst_ni fell (at the fall: %s)",
+                       what, between.size(), between[0] - fall_time, at_fall));
     end
     fabric.tx_ready_pct = 80;
     foreach (env.cores[c]) env.cores[c].random_on = 0;
-    $display("%0d: reset %0d, %s: flit waiting %0d, rx ready %0d, %s at the first edge (%h), %0d output changes in reset",
+    $display("%0d: reset %0d, %s: flit waiting %0d, rx ready %0d, %s at E%0d (%h), %0d output changes in reset",
              cycle, round, what, tx_at_fall, rx_at_fall, completed ? "completed" : "not completed",
-             edge_data, fall_changes.size());
+             complete_edge, edge_data, fall_changes.size() + fall_pready_changes.size());
 
     // the register after the reset
-    tick(3);
+    tick();
     apb_read(addr, value);
     if (value !== reset_value)
       fail($sformatf("%s: %s reads %h after the reset, expected %h", what, name, value, reset_value));
     fabric_enable();
   endtask
 
+  // One register per round, in turn, so each is met at several fall
+  // positions in both phases
+  task automatic fall_register_round(int round, int delay, bit setup, int register_kind);
+    case (register_kind)
+      0: fall_round(round, delay, setup, 0, RegClusterMask, '0, 32'(fabric.mask_for(ClusterId)),
+                    32'h0, "CLUSTER_MASK");
+      1: begin
+        apb_write(reg_load(2), 32'h0001_0101);
+        fall_round(round, delay, setup, 0, reg_load(2), '0, 32'h0001_0101, load_reset_word(2),
+                   "LOAD_2");
+      end
+      2: fall_round(round, delay, setup, 1, reg_load(5), 32'h0001_0101, '0, load_reset_word(5),
+                    "LOAD_5");
+      default: fall_round(round, delay, setup, 1, RegCtrl, 32'h0000_0003, '0, 32'h0, "CTRL");
+    endcase
+  endtask
+
   task automatic test_reset_fall_outputs();
-    localparam int Delays [5] = '{2, 3, 5, 7, 9};
     int round = 0;
     fabric.late_ack_pct = 10;
     fabric_setup(10);
     axi_latency(10, 80, 70, 20);
-    foreach (Delays[i]) begin
-      fall_round(round++, Delays[i], 0, RegClusterMask, '0, 32'(fabric.mask_for(ClusterId)), 32'h0,
-                 "CLUSTER_MASK");
-      apb_write(reg_load(2), 32'h0001_0101);
-      fall_round(round++, Delays[i], 0, reg_load(2), '0, 32'h0001_0101, load_reset_word(2), "LOAD_2");
-      fall_round(round++, Delays[i], 1, reg_load(5), 32'h0001_0101, '0, load_reset_word(5), "LOAD_5");
-      fall_round(round++, Delays[i], 1, RegCtrl, 32'h0000_0003, '0, 32'h0, "CTRL");
+    for (int delay = 1; delay < ClockPeriod; delay++) begin
+      fall_register_round(round++, delay, 0, (delay - 1) % 4);
+      fall_register_round(round++, delay, 1, (delay + 1) % 4);
     end
     fabric_traffic_on(6);
     tick(300);
     drain(40000, 50);
     fabric_settle();
-    $display("%0d resets: a broadcast flit waiting at %0d, rx ready at %0d, the transfer completed at the first edge in %0d",
+    $display("%0d resets: a broadcast flit waiting at %0d, rx ready at %0d, the transfer completed in %0d",
              round, fall_tx_valid, fall_rx_ready, fall_completed);
     require(fall_tx_valid * 2 > round, "too few resets fell with a flit waiting at fabric_tx");
     require(fall_rx_ready * 2 > round, "too few resets fell with fabric_rx_ready high");
