@@ -179,9 +179,9 @@ Weaknesses
   would bring it back at a cost in CI time.
 - Unbounded proofs: the switches, the engine (its part of the fence
   property, and an answer to every fence within 35 cycles), the walk
-  cache's squash property, and the refill lane's wait bound at the formal
-  size. Bounded: core TLB hit 20, answer 11, bound 26 (T+22 with SINVAL
-  forms, lookups accepted up to cycle 3), squash 18, stale walk insert 16;
+  cache's squash property, and the refill lane's part of its wait bound at
+  the formal size. Bounded: core TLB hit 20, answer 11, bound 26 (T+22 with
+  SINVAL forms, lookups accepted up to cycle 3), squash 18, stale walk insert 16;
   the fence property at the core arrays 10, miss handler 16, slice 17, walk
   scheduler 18 (12 with three contexts), the epoch-wrap tasks 14 to 17; the
   shadow buffer 10 and its fill stream 10. PDR on the core TLB squash and
@@ -189,10 +189,21 @@ Weaknesses
   converge in 10 minutes, and k-induction on them did not finish building
   its model. So the L2 bound with c of one or more and a sweep-length W
   rests on simulation.
-- The refill lane's wait bound (R + 20 + s, interface specification,
-  Answers) is proved at the formal size only. At the release size (16
-  waiters) the k-induction did not finish in 40 minutes, and the bound is
-  checked by the simulation row ``formal_miss_answer_release_18``.
+- The refill lane's wait bound (B + 32 + s, interface specification,
+  Answers) is proved only in part, and only at the formal size. The
+  ``miss_answer`` proof (``f_wait_bound``, k-induction at depth 4) covers
+  the wait on the lane itself: once a waiter holds its walk result, its
+  answer loses at most W - 1 + 4 + s cycles, with W waiter slots, the four
+  entries of the fence queue and s the scopes applied while it waits. With
+  the 16 slots of the release size this is the 15 + 4 + s of the bound, but
+  the proof runs with the formal size's four slots and two miss entries,
+  where it is 3 + 4 + s. The cycles from B until the waiter holds its
+  result, in which the result reaches the core by B + 11, are outside the
+  proof. At the release size the induction step did not finish within the
+  task's 20-minute limit (``miss_answer.sby release``), and the simulation
+  row ``formal_miss_answer_release_18`` checks the 15 + 4 + s there, on
+  random traffic where the longest wait of the followed waiter is six lost
+  cycles.
 - The engine's 35-cycle answer bound assumes that every leaf acknowledges a
   group within 12 cycles of its last scope, which is not proved for the
   whole tree. The fence property at the core arrays runs without an epoch
@@ -287,10 +298,10 @@ Weaknesses
   their cycles and the L1, slice and walk-cache state are unchanged, but the
   shadow slots themselves differ, so the slot-by-slot comparison of the
   other squash tests would not hold in that case.
-- The Registers document gives no delay from an error event to its
-  ``ERR_STATUS`` bit. A stray R beat taken in cycle T is seen by a read
-  whose setup phase is in cycle T + 2 but not T + 1, so
-  ``top_reset_axi_first`` reads the bit four cycles after the beat.
+- No row reads an error bit at the delays that the Registers document gives
+  (Error status). ``top_reset_axi_first`` is the only row that times its
+  read of ``ERR_STATUS``, and its setup phase is in T + 5 for a stray beat
+  taken in cycle T.
 - The fabric reset rule (a cluster must not be reset again while its
   handshake is open) cannot be checked by the cluster. ``FABRIC_STATUS``
   shows the notices answered but not the answers this cluster still owes.
