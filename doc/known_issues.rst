@@ -353,9 +353,6 @@ Weaknesses
   that end in a squash are not counted.
 - ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
   about 45,000 cycles, and is one of the two slowest rows of ``make test``.
-- The fabric port's assertions start at the second clock edge after power-up,
-  because a simulator gives a reset net that starts low no edge, so the
-  flops behind the port reset clear only at the first one.
 - With broadcast on, the cluster bench applies no fence bound to a local
   fence if fewer than four broadcast entries were free in any cycle from
   its start to its acknowledgment. That window also holds the cycle in

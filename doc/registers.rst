@@ -3,7 +3,7 @@ Registers
 
 The register block sits on the APB4 port and runs on the cluster clock. Every register is 32 bits wide and word aligned, and address bits 1 and 0 are ignored. A transfer completes in its first access cycle, without wait states. The block decodes the address in the setup phase and returns the value the register had in that cycle, and a write takes effect at the end of the access phase. PSTRB selects the byte lanes a write changes, and PPROT is not checked. An access to an address that is not in the map below completes with PSLVERR, reads as zero and changes nothing. A write to a read-only register is ignored without an error.
 
-PREADY around a reset, and what a transfer that completes as reset is asserted returns, are given in the interface specification under Reset. The block misses a setup phase that falls in reset or in the two cycles after ``rst_ni`` rises (the reset synchronizer), so it decodes that transfer in its first cycle out of reset and completes it in the cycle after, with the same data and PSLVERR as any other transfer. Only such a transfer sees wait states.
+PREADY around a reset, and what a transfer that completes as reset is asserted returns, are given in the interface specification under Reset. The block is held in reset from the edge at which PREADY goes low until the ports start, two cycles after ``rst_ni`` rises (the reset synchronizer). It misses a setup phase that ends at any edge in that time, so it decodes that transfer in its first cycle out of reset and completes it in the cycle after, with the same data and PSLVERR as any other transfer. Only such a transfer sees wait states.
 
 The C header ``include/gdt_regs.h`` gives the same offsets, fields and reset values.
 
