@@ -1401,7 +1401,8 @@ is given nowhere else are stated here.
        cycle of a counter clear is not counted (Registers document)
    * - reset in mid-traffic
      - everything in flight is dropped without an answer (Reset)
-   * - an APB transfer whose setup phase falls in reset
+   * - an APB transfer whose setup phase ends while the APB port is in
+       reset
      - it completes one cycle after reset with the register's value, or
        PSLVERR for an unmapped address (Registers document)
 

@@ -24,11 +24,18 @@ class tb_port_reset;
     low        = 0;
   endfunction
 
-  // From the first edge after the fall until the ports start, two cycles
-  // after the rise. A transfer that completes at such an edge is lost in
-  // the reset.
+  // The edge from which the cluster counts the two cycles to its start: the
+  // rise, or the edge at which the APB and fabric outputs go low when the
+  // pulse ended before it (the cluster stretches such a pulse)
+  function longint start_base();
+    longint low_edge = fall_cycle + (fall_close ? 3 : 2);
+    return rise_cycle > low_edge ? rise_cycle : low_edge;
+  endfunction
+
+  // From the first edge after the fall until the ports start. A transfer
+  // that completes at such an edge is lost in the reset.
   function bit held(longint at);
-    return at > fall_cycle && (low || at <= rise_cycle + 2);
+    return at > fall_cycle && (low || at <= start_base() + 2);
   endfunction
 
   function bit quiet(longint at);

@@ -233,12 +233,16 @@ module tb_cluster;
     end
   endtask
 
+  // A reset of one cycle ends before the APB and fabric ports are in reset,
+  // so the cluster stretches it by a cycle, and the bench counts the start
+  // from the end of the stretch.
   task automatic reset_cluster(int cycles = 8);
     rst_ni = 1'b0;
     env.reset_models();
     tick(cycles);
     rst_ni = 1'b1;
-    rise_cycle = cycle;
+    rise_cycle = cycle + (cycles < 2 ? 2 - cycles : 0);
+    tick(int'(rise_cycle - cycle));
     env.note_reset();
   endtask
 
@@ -429,13 +433,16 @@ module tb_cluster;
 `include "tb_cluster_tests_edges.svh"
 `include "tb_cluster_tests_port_reset.svh"
 
-  // Reset is low from time zero. A random start state of the APB and fabric
-  // ports is only cleared at the second clock edge in reset, so the design's
-  // assertions are held off until three edges have passed and the first
-  // past value they see is known.
+  // Reset falls one time unit after zero, so that it clears a random start
+  // state of the synchronizer by its fall, as a reset held from power-up
+  // does in silicon. The port reset of the APB and fabric ports then clears
+  // their state at the second clock edge, so the design's assertions are held
+  // off until three edges have passed and the first past value they see is
+  // known.
   initial begin
     $assertoff(0, u_dut);
-    rst_ni = 1'b0;
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
     repeat (3) @(posedge clk);
     #1 $asserton(0, u_dut);
   end

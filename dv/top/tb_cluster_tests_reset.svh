@@ -317,9 +317,7 @@
   // and drop the others without an error. Half of the resets come in
   // mid-traffic. What the peer still had on its way is dropped at the
   // reset, as the cluster would discard it with its mask clear, so the
-  // flit under test comes first. rst_ni stays low for at least two cycles,
-  // because after one the first cycle out of reset ends at the edge at
-  // which rx ready goes low, and a flit taken there is lost in the reset.
+  // flit under test comes first.
   task automatic test_reset_fabric_first();
     fabric.late_ack_pct = 10;
     fabric_setup(10);
@@ -344,7 +342,7 @@
       end
       $display("%0d: reset %0d, then %s %s of cluster %0d, with %0d requests and %0d flits outstanding",
                cycle, round, article, what, peer, env.outstanding(), fabric.in_flight());
-      reset_cluster($urandom_range(6, 2));
+      reset_cluster($urandom_range(6, 1));
 
       for (int i = 0; i < fabric.link[peer][ClusterId].size(); i++)
         if (fabric.link[peer][ClusterId][i].flit.kind == FabNotice)
