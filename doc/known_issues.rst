@@ -115,11 +115,12 @@ Layout
   says nothing about its real footprint between the cores and the slices.
 - The equivalence check of the routed shootdown unit runs with the rule on
   pulses at clears turned off, because the reference holds the reset
-  synchronizer as one two-bit register. The clear pins of its routed
-  netlist were once checked apart (each reached only through buffers and
-  inverters from the synchronizer's last flop, a tie cell or ``rst_ni``),
-  but not on the netlists of the release run. The other units take their
-  reset at ``rst_ni`` and are checked with the rule on.
+  synchronizer and the port reset of the APB and fabric ports as two-bit
+  registers. The clear pins of an earlier routed netlist, before the port
+  reset existed, were once checked apart (each reached only through buffers
+  and inverters from the synchronizer's last flop, a tie cell or
+  ``rst_ni``), but those of the release run were not. The other units take
+  their reset at ``rst_ni`` and are checked with the rule on.
 
 Checks outside CI
 -----------------
@@ -353,6 +354,23 @@ Weaknesses
   that end in a squash are not counted.
 - ``top_epoch_wrap`` wraps every core's 8-bit epoch twice (512 scopes) in
   about 45,000 cycles, and is one of the two slowest rows of ``make test``.
+- The checks of the APB registers, the fabric port and its parts, and the
+  shootdown unit's checks that these ports are quiet in reset, start only
+  after the first clock edge that finds their reset low. A reset net that
+  starts low gives the simulator no edge, and the port reset holds a random
+  value for its first edges, so earlier checks would see state that no
+  reset has reached yet.
+- Under a random start state, a reset that is low from time zero clears the
+  synchronizer only at the first clock edge, so the APB and fabric outputs
+  go low one edge later than the interface specification gives for
+  power-up. The cluster bench therefore lets ``rst_ni`` fall one time unit
+  after zero, which clears it as a reset held from power-up does in
+  silicon.
+- The shootdown unit's protocol checks of the APB and fabric ports are
+  disabled by the cluster's synchronized reset, so they are off for the two
+  or three edges in which the ports still complete transfers after
+  ``rst_ni`` falls. The APB registers' and the fabric port's own checks run
+  through those edges, because they are disabled by the port reset only.
 - With broadcast on, the cluster bench applies no fence bound to a local
   fence if fewer than four broadcast entries were free in any cycle from
   its start to its acknowledgment. That window also holds the cycle in
