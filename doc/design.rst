@@ -99,7 +99,8 @@ Units
 The cluster top ``gdt_cluster`` connects the core TLBs, the crossbar and the
 slices with two groups: ``gdt_walk_unit`` (walk scheduler, walk caches,
 walker and AXI5 master) and ``gdt_shootdown_unit`` (engine, tree, fabric
-port, registers and the reset synchronizer of the cluster).
+port, registers, the reset synchronizer of the cluster and the port reset
+of the APB and fabric ports).
 
 Shared pieces sit in ``rtl/common``: a FIFO, a round-robin arbiter, a reset
 synchronizer, the port reset of the APB and fabric ports (asserted at a
