@@ -28,15 +28,18 @@ Failing tests
 Missed targets
 --------------
 
-- Clock guide of the core TLB. ``make synth`` meets 533 MHz by 56 ps by
-  the layout estimate, so the clock target holds. The guide that the core
-  TLB's worst path before buffering repair should come within about 150 ps
-  of the clock, as the other units do, is missed: it stands at -472 ps. The
-  worst paths run from the registered squash index into the miss handler's
-  waiters (-472) and entries (-412), then come the fence slot (-280), the
-  shadow buffer (-162), the DTLB (-151) and the ITLB (-58). Outside the core
-  TLB the walk unit is at -38. Figures move by tens of ps from run to run on
-  the same RTL.
+- Clock guide of the core TLB and the walk unit. ``make synth`` meets 533
+  MHz by 3 ps by the layout estimate, so the clock target holds. The guide
+  that a unit's worst path before buffering repair should come within about
+  150 ps of the clock is missed by the core TLB at -288 ps and the walk
+  unit at -224 ps. In the core TLB the worst paths run from the state of the
+  miss handler's entries into its waiters (-288) and entries (-270), then
+  come the ITLB (-139), the DTLB (-99), the shadow buffer (-52) and the
+  fence slot (-43). In the walk unit the worst path runs from the walk
+  scheduler's fill register into the valid bits of a walk cache (-224), and
+  the next is at -36. Figures move from run to run by more than the RTL
+  changes explain: in the run before, with only the reset of the shootdown
+  unit different, the core TLB stood at -472 and the walk unit at -38.
 
 - Address-scoped fence behind another core's group. The requirements ask
   for every address-scoped fence to be acknowledged within 24 cycles with
@@ -76,24 +79,24 @@ Layout
        - BC setup, hold
        - worst paths
      * - core TLB (core 0)
-       - -26.4, +7.1
-       - +22.8, -1.9
+       - -10.3, -23.7
+       - +41.6, -23.4
        - setup from a walk request register to ``walk_req_o[12]``, hold
          from ``ctrl_i[126]`` to ``slc_req_o[0]``
      * - L2 slice (slice 0)
-       - -18.8, +13.0
-       - +40.3, +13.3
-       - ``rsp_o[152]`` from its register
+       - -33.4, +20.9
+       - +39.2, +13.4
+       - ``rsp_o[21]`` from its register
      * - slice crossbar
-       - -17.6, +4.7
-       - +21.2, -1.4
-       - setup from ``slc_req_ready_i[2]`` to ``core_req_ready_o[2]``, hold
-         on ``core_req_i[18]``, which only passes through to
-         ``slc_req_o[18]``
+       - -24.7, +5.0
+       - +18.8, -1.7
+       - setup from ``slc_req_ready_i[15]`` to ``core_req_ready_o[3]``, hold
+         on ``core_req_i[281]``, which only passes through to
+         ``slc_req_o[281]``
      * - walk unit
-       - -3.5, +19.2
-       - +57.3, +14.5
-       - ``walk_rsp_o[4]`` from its register
+       - -1.3, +11.5
+       - +59.4, +12.6
+       - ``walk_rsp_o[605]`` from its register
 
   Every setup miss lies on a short piece between a register and a unit
   port, or on the crossbar's ready select, and every hold miss on a bit
