@@ -494,11 +494,11 @@ module tb_cluster;
   for (genvar c = 0; c < Cores; c++) begin : g_epoch_order
     for (genvar s = 0; s < ReleaseCfg.NumSlices; s++) begin : g_slice
       a_slice_not_behind :
-      assert property (@(posedge clk) disable iff (!rst_ni)
+      assert property (@(posedge clk) disable iff (!u_dut.rst_n)
         !epoch_stale(u_dut.g_slice[s].u_slice.epoch, u_dut.g_core[c].u_core_tlb.epoch_q));
     end
     a_walker_ahead :
-    assert property (@(posedge clk) disable iff (!rst_ni)
+    assert property (@(posedge clk) disable iff (!u_dut.rst_n)
       !epoch_stale($past(u_dut.u_walk.u_walk_scheduler.u_fence.epoch_q),
                    u_dut.g_core[c].u_core_tlb.epoch_q));
   end
