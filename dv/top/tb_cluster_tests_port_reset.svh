@@ -1,4 +1,4 @@
-// Reset asserted again in the first cycle the ports run
+// Resets at the port start, and short pulses on rst_ni
 
   // The bench clock is ten whole units long, so a fall 100 ps before an
   // edge, about a twentieth of a 533 MHz cycle, is placed one unit before
@@ -234,9 +234,331 @@
              delays.size(), late_rounds);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Short pulses on rst_ni in mid-traffic
+  // ---------------------------------------------------------------------------
+  // Edges are counted from B, the last one before the fall. The cycle loop
+  // samples rst_ni at the edges and would miss a pulse between two of them,
+  // so the models sit out every pulse. They are reset at the fall and run
+  // again two cycles before the ports start, as after any rise.
+  typedef struct {
+    int    fall;   // units after B
+    int    width;  // units low
+    string kind;
+  } short_pulse_t;
+
+  // The first pulse comes with core 0's epoch past 128. An epoch-order
+  // assertion whose $past reached across it would compare the walker's epoch
+  // from before the pulse with the core's cleared one and find it stale.
+  localparam int unsigned ShortPulseEpoch = 130;
+
+  localparam longint ShortPulseNever = 64'h7fff_ffff_ffff_ffff;
+
+  function automatic short_pulse_t short_pulse(int fall, int width, string kind);
+    short_pulse_t pulse;
+    pulse.fall  = fall;
+    pulse.width = width;
+    pulse.kind  = kind;
+    return pulse;
+  endfunction
+
+  // rst_ni rises on the way to `moment`, and the models run again at
+  // `resume`, which never comes before the rise
+  task automatic short_pulse_until(longint moment, longint rise_time, longint resume_time,
+                                   ref bit risen, ref bit resumed);
+    if (!risen && rise_time <= moment) begin
+      port_reset_until(rise_time);
+      rst_ni = 1'b1;
+      risen  = 1;
+    end
+    if (!resumed && resume_time <= moment) begin
+      port_reset_until(resume_time);
+      rise_cycle = cycle;
+      env.note_reset();
+      loop_on = 1;
+      resumed = 1;
+    end
+    port_reset_until(moment);
+  endtask
+
+  // What the cycle loop does in reset, done at the fall itself, because a
+  // fall close to an edge leaves no time before it. The fabric inputs must
+  // not change on an edge, as the port still takes flits up to the second.
+  task automatic short_pulse_fall();
+    loop_on = 0;
+    rst_ni  = 1'b0;
+    env.reset_models();
+    env.axi.sample(1);
+    env.ad_wait_sample(1);
+    env.drive(1);
+    probe_slices();
+    fabric.drive_port(ClusterId, 1, fabric_tx_ready, fabric_rx_valid, fabric_rx_data);
+    foreach (env.cores[c]) env.cores[c].random_on = 0;
+  endtask
+
+  // One pulse from `pulse.fall` units after B, with the outputs checked one
+  // unit after every edge up to the start, then an APB read of a LOAD word
+  // in the first cycle the port allows and a load on every core. The
+  // outputs go low at B+2, or at B+3 after a fall that the bench's port
+  // window takes as too close to B+1, and the ports start two cycles after
+  // the later of that edge and the last edge before the rise. Returns the
+  // start edge, as a cycle.
+  task automatic short_pulse_round(int round, short_pulse_t pulse, int load_word,
+                                   output tb_instr first [Cores], output longint start_cycle);
+    longint      base = $time - 1;
+    longint      base_cycle = cycle;
+    longint      fall_time = base + pulse.fall;
+    longint      rise_time = fall_time + pulse.width;
+    longint      first_edge = base + ClockPeriod;
+    longint      rise_edge = base + ClockPeriod * ((pulse.fall + pulse.width) / ClockPeriod);
+    longint      low_edge = -1;
+    longint      start_edge = ShortPulseNever;
+    longint      resume_time = ShortPulseNever;
+    bit          close;
+    logic [0:2]  at_fall;
+    logic [0:2]  after_first;
+    bit          risen = 0;
+    bit          resumed = 0;
+    logic [31:0] data;
+    logic        error;
+    int          access_cycles = 0;
+    string       what = $sformatf("round %0d (%s, low from %0d to %0d units after B)", round,
+                                  pulse.kind, pulse.fall, pulse.fall + pulse.width);
+
+    if (base % ClockPeriod != ClockRise || pulse.fall < 1 || pulse.fall >= ClockPeriod ||
+        (pulse.fall + pulse.width) % ClockPeriod == 0)
+      $fatal(1, "%s: a pulse must start and end between edges", what);
+
+    // fall
+    port_reset_until(fall_time);
+    port_reset_moves.delete();
+    port_reset_loud.delete();
+    port_reset_watch     = 1;
+    port_reset_fall_time = $time;
+    at_fall              = port_reset_levels();
+    short_pulse_fall();
+    for (int c = 0; c < Cores; c++)
+      first[c] = env.cores[c].alloc_mem(env.cores[c].pages[24 + round % 8].va + 64'(8 * c), AccLoad);
+
+    short_pulse_until(fall_time + 1, rise_time, resume_time, risen, resumed);
+    close = port_window.fall_close;
+    if (!port_reset_quiet())
+      fail($sformatf("%s: core or AXI port not quiet one unit after the fall: %s", what,
+                     port_reset_state()));
+
+    // every edge from B+1 to the start
+    for (longint clock_edge = first_edge; clock_edge <= start_edge; clock_edge += ClockPeriod) begin
+      logic [0:2] levels;
+      longint     k = (clock_edge - base) / ClockPeriod;
+      short_pulse_until(clock_edge + 1, rise_time, resume_time, risen, resumed);
+      levels = port_reset_levels();
+
+      // The fabric receiver may refuse an address flit at any edge, so only
+      // PREADY and the transmit valid must hold at B+1
+      if (clock_edge == first_edge) begin
+        after_first = levels;
+        for (int i = 0; i < 2; i++)
+          if (at_fall[i] === 1'b1 && levels[i] !== 1'b1)
+            fail($sformatf("%s: %s went low at B+1, the first edge after the fall (%s)", what,
+                           port_reset_name(i), port_reset_state()));
+      end
+
+      // the edge at which the outputs go low, and with it the start
+      if (low_edge < 0 && clock_edge > first_edge) begin
+        if (levels === 3'b000) begin
+          if (clock_edge == first_edge + ClockPeriod && after_first === 3'b000)
+            fail($sformatf("%s: the APB and fabric outputs were all low after B+1, so the edge at which they go low cannot be seen",
+                           what));
+          low_edge = clock_edge;
+        end else if (!close || clock_edge > first_edge + ClockPeriod) begin
+          fail($sformatf("%s: APB and fabric outputs not low after B+%0d: %s", what, k,
+                         port_reset_state()));
+          low_edge = clock_edge;
+        end
+        if (low_edge >= 0) begin
+          start_edge  = (low_edge > rise_edge ? low_edge : rise_edge) + 2 * ClockPeriod;
+          resume_time = start_edge - 2 * ClockPeriod + 1;
+          if (resume_time < rise_time) resume_time = rise_time;
+          // the bench's window assumed B+3 for a close fall
+          if (low_edge == first_edge + ClockPeriod) port_window.fall_close = 0;
+          short_pulse_until(clock_edge + 1, rise_time, resume_time, risen, resumed);
+        end
+      end
+
+      if (clock_edge < start_edge && !port_reset_quiet())
+        fail($sformatf("%s: core or AXI port not quiet after B+%0d, before the start: %s", what, k,
+                       port_reset_state()));
+      if (low_edge >= 0 && clock_edge > low_edge && clock_edge < start_edge && levels !== 3'b000)
+        fail($sformatf("%s: APB and fabric outputs not low after B+%0d, before the start at B+%0d: %s",
+                       what, k, (start_edge - base) / ClockPeriod, port_reset_state()));
+      if (clock_edge == start_edge &&
+          (core_req_ready !== '1 || fabric_rx_ready !== 1'b1 || axi_if.r_ready !== 1'b1 ||
+           axi_if.b_ready !== 1'b1))
+        fail($sformatf("%s: ports not started at B+%0d: %s", what, k, port_reset_state()));
+    end
+    start_cycle = base_cycle + (start_edge - base) / ClockPeriod;
+    if (rise_cycle + 2 != start_cycle)
+      $fatal(1, "%s: the models ran again in cycle %0d, two before the start is %0d", what,
+             rise_cycle, start_cycle - 2);
+    port_reset_settle(what, start_edge);
+    $display("%0d: %s, %0d edges low, outputs low from B+%0d, ports start at B+%0d", cycle, what,
+             (pulse.fall + pulse.width) / ClockPeriod, (low_edge - base) / ClockPeriod,
+             (start_edge - base) / ClockPeriod);
+
+    // LOAD word with its setup phase in the cycle after the start
+    apb_if.psel    = 1'b1;
+    apb_if.penable = 1'b0;
+    apb_if.pwrite  = 1'b0;
+    apb_if.paddr   = reg_load(load_word);
+    apb_if.pstrb   = 4'h0;
+    tick();
+    apb_if.penable = 1'b1;
+    do begin
+      @(posedge clk);
+      access_cycles++;
+      if (access_cycles > 16) $fatal(1, "%s: first APB read got no pready", what);
+    end while (apb_if.pready !== 1'b1);
+    data  = apb_if.prdata;
+    error = apb_if.pslverr;
+    #1;
+    apb_idle();
+    require(cycle == start_cycle + 2,
+            $sformatf("%s: first APB read completed %0d cycles after the start, expected 2", what,
+                      cycle - start_cycle));
+    require(data === load_reset_word(load_word) && error === 1'b0,
+            $sformatf("%s: LOAD_%0d read %h with PSLVERR %b after the pulse, expected its reset value %h",
+                      what, load_word, data, error, load_reset_word(load_word)));
+  endtask
+
+  // Remote address fences for pages that no core maps, which restart no walk
+  function automatic void short_pulse_remote(int count);
+    repeat (count) begin
+      scope_t scope = '0;
+      scope.kind = ScopeAddr;
+      scope.vpn  = vpn_t'((64'h0000_5000_0000_0000 + 64'($urandom_range(4095)) * 64'h1000) >> 12);
+      void'(fabric.peer_fence(FabricPeerIds[$urandom_range(2)], ClusterId, scope));
+    end
+  endfunction
+
+  // Address fences from every core, not broadcast, so that each takes one
+  // trip of the tree, and a remote one every 16 cycles, until core 0's epoch
+  // has passed ShortPulseEpoch. A core gets its fences once its ROB is
+  // empty, because a trap still due from its traffic would squash them.
+  task automatic short_pulse_epochs();
+    longint start = cycle;
+    bit     loaded [Cores];
+    apb_write(RegCtrl, 32'h0, 4'h1);
+    foreach (env.cores[c]) env.cores[c].random_on = 0;
+    while (core_epoch(0) < ShortPulseEpoch) begin
+      if (cycle - start > 2000)
+        $fatal(1, "core 0's epoch is %0d after %0d cycles of fences", core_epoch(0), cycle - start);
+      foreach (env.cores[c])
+        if (!loaded[c] && env.cores[c].rob_q.size() == 0) begin
+          for (int i = 0; i < 40; i++)
+            void'(env.cores[c].alloc_fence(0, env.cores[c].pages[i % 24].va, 0, env.asids[c]));
+          loaded[c] = 1;
+        end
+      if ((cycle - start) % 16 == 0) short_pulse_remote(1);
+      tick();
+    end
+    $display("%0d: core 0's epoch is %0d after %0d cycles of fences", cycle, core_epoch(0),
+             cycle - start);
+  endtask
+
+  // Each pulse comes a few cycles after a fence of the last core was
+  // accepted, with remote fences queued at the fabric port. Afterwards the
+  // cluster must answer loads, stores and a fence, and the fabric is enabled
+  // again for the next round.
+  task automatic test_reset_short_pulse();
+    short_pulse_t pulses [$];
+    int           fenced = 0;
+    int           held = 0;
+    int           old_epoch = 0;
+    fabric.late_ack_pct = 10;
+    fabric_setup(0);
+    axi_latency(5, 20, 90, 5);
+
+    pulses.push_back(short_pulse(1, 2, "between edges"));
+    pulses.push_back(short_pulse(4, 3, "between edges"));
+    pulses.push_back(short_pulse(6, 1, "between edges"));
+    pulses.push_back(short_pulse(8, 1, "between edges"));
+    pulses.push_back(short_pulse(2, 7, "between edges"));
+    pulses.push_back(short_pulse(9, 2, "one edge"));
+    pulses.push_back(short_pulse(5, 10, "one edge"));
+    pulses.push_back(short_pulse(2, 16, "one edge"));
+    pulses.push_back(short_pulse(9, 12, "two edges"));
+    pulses.push_back(short_pulse(4, 20, "two edges"));
+    pulses.push_back(short_pulse(3, 60, "six edges"));
+
+    foreach (pulses[round]) begin
+      int      load_word = round % 9;
+      int      epoch;
+      longint  start_cycle;
+      tb_instr first [Cores];
+      tb_instr later [$];
+      tb_instr fence;
+
+      // traffic both ways and a LOAD word away from its reset value, with
+      // the last core left idle for its fence
+      fabric_traffic_on(20);
+      env.cores[Cores - 1].random_on = 0;
+      apb_write(reg_load(load_word), 32'h0001_0101);
+      tick($urandom_range(40, 20));
+      if (round == 0) short_pulse_epochs();
+      apb_expect(reg_load(load_word), 32'h0001_0101,
+                 $sformatf("LOAD_%0d before round %0d", load_word, round));
+
+      // Enough remote fences to keep requests queued in the port, then the
+      // pulse in the trip of the last core's fence, with the transmitter
+      // held in every other round
+      for (int i = 0; i < 3; i++) peer_fence_random();
+      short_pulse_remote(6);
+      void'(env.cores[Cores - 1].alloc_fence(0, env.cores[Cores - 1].pages[$urandom_range(23)].va,
+                                             0, env.asids[Cores - 1]));
+      for (int wait_cycles = 0; wait_cycles < 300 && fences_outstanding() == 0; wait_cycles++) tick();
+      if (round % 2) fabric.tx_ready_pct = 0;
+      tick($urandom_range(12));
+      if (fences_outstanding() > 0) fenced++;
+      if (fabric_tx_valid === 1'b1 && fabric.tx_ready_pct == 0) held++;
+      epoch = core_epoch(0);
+      if (pulses[round].fall + pulses[round].width < ClockPeriod && epoch > 128) old_epoch++;
+      $display("%0d: round %0d with %0d requests, %0d fences and %0d flits outstanding, core 0 epoch %0d",
+               cycle, round, env.outstanding(), fences_outstanding(), fabric.in_flight(), epoch);
+      short_pulse_round(round, pulses[round], load_word, first, start_cycle);
+      fabric.tx_ready_pct = 80;
+
+      // loads in the first cycle, then a store on every core and a fence
+      for (int c = 0; c < Cores; c++) begin
+        wait_accepted(first[c], 20);
+        require(first[c].accept_cycle == start_cycle + 1,
+                $sformatf("round %0d: core %0d load accepted %0d cycles after the start, expected 1",
+                          round, c, first[c].accept_cycle - start_cycle));
+      end
+      for (int c = 0; c < Cores; c++)
+        later.push_back(env.cores[c].alloc_mem(env.cores[c].pages[32 + (round + c) % 8].va + 64'h40,
+                                               AccStore));
+      fence = env.cores[round % Cores].alloc_fence(0, env.cores[round % Cores].pages[24].va, 0,
+                                                   env.asids[round % Cores]);
+      apb_expect(RegClusterMask, 32'h0, $sformatf("CLUSTER_MASK after round %0d", round));
+      apb_expect(RegErrStatus, 32'h0, $sformatf("ERR_STATUS after round %0d", round));
+      foreach (first[c]) wait_done(first[c]);
+      foreach (later[i]) wait_done(later[i]);
+      wait_done(fence);
+      fabric_enable();
+    end
+
+    drain(40000, 50);
+    fabric_settle();
+    $display("%0d pulses: %0d with a fence in flight, %0d with a flit held at fabric_tx, %0d between edges with core 0's epoch past 128",
+             pulses.size(), fenced, held, old_epoch);
+    require(fenced == pulses.size(), "a pulse came with no fence in flight");
+    require(old_epoch > 0, "no pulse between edges came with core 0's epoch past 128");
+  endtask
+
   task automatic run_port_reset_test(string name, output bit found);
-    found = name == "reset_after_start";
+    found = name inside {"reset_after_start", "reset_short_pulse"};
     if (!found) return;
     port_start = 2;
-    test_reset_after_start();
+    if (name == "reset_after_start") test_reset_after_start();
+    else test_reset_short_pulse();
   endtask
