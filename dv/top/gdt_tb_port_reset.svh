@@ -26,19 +26,22 @@ class tb_port_reset;
 
   // The edge from which the cluster counts the two cycles to its start: the
   // rise, or the edge at which the APB and fabric outputs go low when the
-  // pulse ended before it (the cluster stretches such a pulse)
-  function longint start_base();
-    longint low_edge = fall_cycle + (fall_close ? 3 : 2);
+  // pulse ended before it (the cluster stretches such a pulse). After a
+  // close fall that edge may be either of two, so the latest start bounds
+  // what a transfer can lose and the earliest bounds the quiet checks.
+  function longint start_base(bit latest);
+    longint low_edge = fall_cycle + (fall_close && latest ? 3 : 2);
     return rise_cycle > low_edge ? rise_cycle : low_edge;
   endfunction
 
   // From the first edge after the fall until the ports start. A transfer
   // that completes at such an edge is lost in the reset.
   function bit held(longint at);
-    return at > fall_cycle && (low || at <= start_base() + 2);
+    return at > fall_cycle && (low || at <= start_base(1) + 2);
   endfunction
 
   function bit quiet(longint at);
-    return held(at) && at >= fall_cycle + (fall_close ? 4 : 3);
+    return at > fall_cycle && (low || at <= start_base(0) + 2) &&
+           at >= fall_cycle + (fall_close ? 4 : 3);
   endfunction
 endclass
