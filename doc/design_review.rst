@@ -875,3 +875,62 @@ plan, which is not built yet.
        from the stored tag are those where the entry is written.
      - none yet. Sv57 is not built, and the tests of this fix will be named
        with that work
+
+Review of the port reset
+------------------------
+
+These cases were found by reading the port reset of the APB and fabric
+ports, which enters reset at a clock edge because the APB requester and the
+fabric keep running through a reset of the cluster. RP-3 and RP-4 were found
+while RP-2 was mended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RP-1
+     - ``rst_ni`` is released, the ports start at edge E1, and ``rst_ni``
+       falls again 100 ps before E2. The checks that the APB and fabric
+       outputs are quiet in reset took the synchronized reset and its past
+       value, which was still low at E1, so they fired at E2 while the port
+       reset was still high, and stopped the simulation.
+     - major
+     - The checks compare the outputs with the port reset itself.
+     - ``top_reset_after_start`` (fails on the RTL before the fix),
+       ``apb_regs_reset_after_start_10``, ``fabric_reset_after_start_15``
+   * - RP-2
+     - The port reset was one flop whose asynchronous set is removed when
+       ``rst_ni`` falls, at any time in the cycle. A fall close to an edge
+       can leave it metastable, and its output drove PREADY, the fabric
+       valid and ready and the clears of both ports, so a read could
+       complete with partly cleared data.
+     - major
+     - The port reset is two flops, as a reset synchronizer is, and the
+       outputs go low one edge later (interface specification, Reset).
+     - ``top_reset_fall_outputs``, ``apb_regs_reset_edge_9`` and
+       ``fabric_reset_edge_14`` (each fails on the RTL before the fix)
+   * - RP-3
+     - With two flops, a pulse on ``rst_ni`` between two edges keeps the
+       synchronized reset low at exactly two edges. The port reset falls at
+       the second, and the synchronizer's release sets it again right
+       after, so every clear of both ports sees a runt. With a tree
+       acknowledgment waiting at the fabric leaf, ``a_ack_held``,
+       ``a_right_held`` and ``a_up_held`` fired.
+     - critical
+     - The synchronizer releases only once the port reset is low, so a
+       short pulse is stretched (interface specification, Reset).
+     - ``top_reset_short_pulse`` (fails on the two-flop RTL without the
+       stretch)
+   * - RP-4
+     - The APB registers and the fabric port each built their own port
+       reset, so a fall close to an edge could put them into reset one edge
+       apart, and the fabric port could see the cluster mask cleared while
+       it still ran.
+     - minor
+     - One port reset in the shootdown unit drives both.
+     - by construction, and the rows of RP-2
