@@ -756,7 +756,7 @@ own. Both cases are measured by ``make test``:
    * - broadcast on, two other clusters that acknowledge each request 400
        cycles after receiving it, and eight address-scoped SFENCE.VMA from
        cores 0 to 3 in turn, each issued once the one before is answered
-     - The sixth fence takes 333 cycles, until the first broadcast entry is
+     - The sixth fence takes 335 cycles, until the first broadcast entry is
        freed. The others take 19 or 20.
      - ``top_shootdown_broadcast``
 

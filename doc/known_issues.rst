@@ -23,7 +23,7 @@ Failing tests
   24-cycle target, a listed missed target (Missed targets).
 - ``top_shootdown_broadcast``: with broadcast on and two other clusters
   acknowledging after 400 cycles, the sixth of eight address fences takes
-  333 cycles against 24, a listed missed target (Missed targets).
+  335 cycles against 24, a listed missed target (Missed targets).
 
 Missed targets
 --------------
@@ -54,7 +54,7 @@ Missed targets
   Fences, Bounds).
 - Local fences with broadcast on. With ``CTRL.BROADCAST`` set and two other
   clusters that acknowledge each request 400 cycles after receiving it, the
-  sixth of eight address-scoped fences issued one after another takes 333
+  sixth of eight address-scoped fences issued one after another takes 335
   cycles against 24 (``top_shootdown_broadcast``, which fails). The engine
   holds local fences while fewer than four of the eight broadcast entries
   are free, so the fence waits until the first entry is freed, and the
@@ -349,9 +349,9 @@ Weaknesses
   runs 12,000 cycles).
 - The answer floor of the random A/D rows is derived from the A/D wait
   bound of the interface specification (dv/top/README.rst, Checks on every
-  answer) and is weak: 2, 0 and 3 on ``top_ad_random_1core``,
-  ``top_ad_random_4core_1`` and ``_2``, which answer 139, 287 and 335
-  accesses. A PTE read of the access at the retire pointer held back
+  answer) and is weak: 2, 0 and 0 on ``top_ad_random_1core``,
+  ``top_ad_random_4core_1`` and ``_2``, which answer 143, 204 and 285
+  accesses in the ``make test`` run of the current RTL. A PTE read of the access at the retire pointer held back
   600,000 cycles makes it fail, but 60,000 cycles do not. The hang watchdog
   (4,000 cycles without an answer) stops such a hold far sooner, and waits
   that end in a squash are not counted.
