@@ -341,18 +341,13 @@ module gdt_cluster
     end
   end
 
-  // Quiet in reset. The APB and fabric ports enter reset at clock edges
-  // through their own port reset, so they are checked against it.
+  // Quiet in reset. The APB and fabric ports are checked in the shootdown
+  // unit against their own port reset.
   a_quiet_in_reset :
   assert property (@(posedge clk_i)
     !rst_n |-> core_req_ready_o == '0 && core_hit_valid_o == '0 && core_refill_valid_o == '0 &&
                !axi_ar_valid_o && !axi_aw_valid_o && !axi_w_valid_o && !axi_r_ready_o &&
                !axi_b_ready_o);
-  a_apb_quiet_in_reset :
-  assert property (@(posedge clk_i) u_shootdown.reset_seen && !u_shootdown.port_rst_n |-> !apb_pready_o);
-  a_fabric_quiet_in_reset :
-  assert property (@(posedge clk_i)
-    u_shootdown.reset_seen && !u_shootdown.port_rst_n |-> !fabric_tx_valid_o && !fabric_rx_ready_o);
 
   // One answer per accepted request. Fences are answered on the refill lane
   // only, and nothing answers an index that a squash of the same cycle
