@@ -148,6 +148,29 @@
       end
   endtask
 
+  // A read with its setup phase in the current cycle, which returns at the
+  // edge that completes it
+  task automatic port_reset_read(logic [ApbAddrWidth-1:0] addr, string what,
+                                 output logic [31:0] data, output logic error);
+    int access_cycles = 0;
+    apb_if.psel    = 1'b1;
+    apb_if.penable = 1'b0;
+    apb_if.pwrite  = 1'b0;
+    apb_if.paddr   = addr;
+    apb_if.pstrb   = 4'h0;
+    tick();
+    apb_if.penable = 1'b1;
+    do begin
+      @(posedge clk);
+      access_cycles++;
+      if (access_cycles > 16) $fatal(1, "%s: the read got no pready", what);
+    end while (apb_if.pready !== 1'b1);
+    data  = apb_if.prdata;
+    error = apb_if.pslverr;
+    #1;
+    apb_idle();
+  endtask
+
   task automatic test_reset_after_start();
     int          delays [$];
     int          late_rounds = 0;
@@ -156,7 +179,6 @@
     tb_instr     later [$];
     logic [31:0] data;
     logic        error;
-    int          access_cycles = 0;
 
     if ($time != ClockRise + 1 || rst_ni !== 1'b0)
       $fatal(1, "reset_after_start must begin one unit after the first edge, in reset");
@@ -191,22 +213,7 @@
     end
 
     // ID read with its setup phase in the cycle after E1
-    apb_if.psel    = 1'b1;
-    apb_if.penable = 1'b0;
-    apb_if.pwrite  = 1'b0;
-    apb_if.paddr   = RegId;
-    apb_if.pstrb   = 4'h0;
-    tick();
-    apb_if.penable = 1'b1;
-    do begin
-      @(posedge clk);
-      access_cycles++;
-      if (access_cycles > 16) $fatal(1, "ID read after the last reset got no pready");
-    end while (apb_if.pready !== 1'b1);
-    data  = apb_if.prdata;
-    error = apb_if.pslverr;
-    #1;
-    apb_idle();
+    port_reset_read(RegId, "ID read after the last reset", data, error);
     require(cycle == rise_cycle + 4,
             $sformatf("ID read after the last reset completed in cycle %0d after rst_ni rose, expected 4",
                       cycle - rise_cycle));
@@ -321,7 +328,6 @@
     bit          resumed = 0;
     logic [31:0] data;
     logic        error;
-    int          access_cycles = 0;
     string       what = $sformatf("round %0d (%s, low from %0d to %0d units after B)", round,
                                   pulse.kind, pulse.fall, pulse.fall + pulse.width);
 
@@ -406,22 +412,7 @@
              (start_edge - base) / ClockPeriod);
 
     // LOAD word with its setup phase in the cycle after the start
-    apb_if.psel    = 1'b1;
-    apb_if.penable = 1'b0;
-    apb_if.pwrite  = 1'b0;
-    apb_if.paddr   = reg_load(load_word);
-    apb_if.pstrb   = 4'h0;
-    tick();
-    apb_if.penable = 1'b1;
-    do begin
-      @(posedge clk);
-      access_cycles++;
-      if (access_cycles > 16) $fatal(1, "%s: first APB read got no pready", what);
-    end while (apb_if.pready !== 1'b1);
-    data  = apb_if.prdata;
-    error = apb_if.pslverr;
-    #1;
-    apb_idle();
+    port_reset_read(reg_load(load_word), $sformatf("%s: first APB read", what), data, error);
     require(cycle == start_cycle + 2,
             $sformatf("%s: first APB read completed %0d cycles after the start, expected 2", what,
                       cycle - start_cycle));

@@ -665,6 +665,26 @@ module tb_apb_regs;
     end
   endtask
 
+  // The reset falls `delay` from now, and a transfer is set up at the next
+  // falling clock edge
+  task automatic fall_in_setup(realtime delay, int unsigned offset, bit write, logic [31:0] wdata);
+    fork
+      begin
+        #(delay);
+        rst_n = 1'b0;
+      end
+      begin
+        @(negedge clk);
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = write;
+        paddr   = ApbAddrWidth'(offset);
+        pwdata  = wdata;
+        pstrb   = write ? 4'hf : 4'h0;
+      end
+    join
+  endtask
+
   // Reset falling in mid-cycle while a transfer is set up. pready must stay
   // high through the first edge after the fall, so the transfer completes at
   // the second (a read with the value from before the reset), and be low from
@@ -689,21 +709,7 @@ module tb_apb_regs;
 
       @(posedge clk);
       expected = model_read(offset);
-      fork
-        begin
-          #(fall_delay);
-          rst_n = 1'b0;
-        end
-        begin
-          @(negedge clk);
-          psel    = 1'b1;
-          penable = 1'b0;
-          pwrite  = write;
-          paddr   = ApbAddrWidth'(offset);
-          pwdata  = ~expected;
-          pstrb   = write ? 4'hf : 4'h0;
-        end
-      join
+      fall_in_setup(fall_delay, offset, write, ~expected);
 
       // first edge after the fall takes the setup phase
       @(posedge clk);
@@ -772,19 +778,7 @@ module tb_apb_regs;
       #0.1ns;
       rst_n    = 1'b1;
       expected = model_read(offset);
-      fork
-        begin
-          #(fall_delay - 0.1ns);
-          rst_n = 1'b0;
-        end
-        begin
-          @(negedge clk);
-          psel    = 1'b1;
-          penable = 1'b0;
-          pwrite  = 1'b0;
-          paddr   = ApbAddrWidth'(offset);
-        end
-      join
+      fall_in_setup(fall_delay - 0.1ns, offset, 1'b0, '0);
 
       // first edge after the fall takes the setup phase
       @(posedge clk);
