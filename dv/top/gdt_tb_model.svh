@@ -479,8 +479,8 @@ function automatic ref_result_t ref_translate(tb_memory mem, core_req_t req, csr
     else res.pa = req.va[55:0];
     return res;
   end
-  if ((mode == SatpSv39 && !va_canonical_sv39(req.va)) ||
-      (mode == SatpSv48 && !va_canonical_sv48(req.va))) begin
+  if ((mode == SatpSv39 && !(req.va[63:38] == '0 || req.va[63:38] == '1)) ||
+      (mode == SatpSv48 && !(req.va[63:47] == '0 || req.va[63:47] == '1))) begin
     res.at_port = 1;
     res.cause   = ref_page_fault(req.access);
     return res;

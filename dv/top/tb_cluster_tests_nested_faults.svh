@@ -292,12 +292,12 @@
   function automatic bit expect_holds(expect_e expected, access_e access, ref_result_t ref_result);
     case (expected)
       ExpectOk:            return ref_result.cause == CauseNone;
-      ExpectPage:          return ref_result.cause == page_fault_cause(access);
-      ExpectGuest:         return ref_result.cause == guest_page_fault_cause(access) &&
+      ExpectPage:          return ref_result.cause == ref_page_fault(access);
+      ExpectGuest:         return ref_result.cause == ref_guest_fault(access) &&
                                   !ref_result.implicit;
-      ExpectGuestImplicit: return ref_result.cause == guest_page_fault_cause(access) &&
+      ExpectGuestImplicit: return ref_result.cause == ref_guest_fault(access) &&
                                   ref_result.implicit;
-      default:             return ref_result.cause == access_fault_cause(access);
+      default:             return ref_result.cause == ref_access_fault(access);
     endcase
   endfunction
 

@@ -65,9 +65,10 @@
     return -1;
   endfunction
 
-  // Slice of a lookup, by the hash of its 4 KiB VPN
-  function automatic slice_id_t port_slice(vaddr_t va);
-    return slice_hash(vpn_t'(va >> 12), ReleaseCfg.NumSlices);
+  // Slice of a lookup: VA bits 13:12, 21:20, 29:28 and 37:36 XORed, modulo
+  // the slice count
+  function automatic int port_slice(vaddr_t va);
+    return int'(va[13:12] ^ va[21:20] ^ va[29:28] ^ va[37:36]) % ReleaseCfg.NumSlices;
   endfunction
 
   // Pages in core 0's DTLB: walked by a load and promoted
