@@ -1023,6 +1023,7 @@
 `include "tb_cluster_tests_ad.svh"
 `include "tb_cluster_tests_atomic.svh"
 `include "tb_cluster_tests_port.svh"
+`include "tb_cluster_tests_codes.svh"
 
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
@@ -1088,6 +1089,7 @@
       "ad_error":           test_ad_error();
       "ad_reset_mid":       test_ad_reset_mid();
       "ad_nested":          test_ad_nested();
+      "answer_codes":       test_answer_codes();
       default:              $fatal(1, "unknown test %s", name);
     endcase
   endtask
