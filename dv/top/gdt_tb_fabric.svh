@@ -1,8 +1,30 @@
 // Fabric model: in-order links between clusters, peer clusters and checks on every flit
 
+// Flit layout and codes of the interface specification. We pack and unpack
+// the port's 64 bits here rather than through the design's types, because a
+// wrong field or code in the design's package would otherwise go unseen.
+typedef enum logic [3:0] {
+  LinkHeader  = 4'd1,
+  LinkAddress = 4'd2,
+  LinkAck     = 4'd3,
+  LinkNotice  = 4'd4,
+  LinkAnswer  = 4'd5
+} link_kind_e;
+
 typedef struct {
-  fabric_flit_t flit;
-  longint       due;
+  link_kind_e  kind;
+  logic [3:0]  destination;
+  logic [3:0]  source;
+  logic [3:0]  tag;
+  logic [47:0] body;
+} link_flit_t;
+
+// cluster numbers are four bits wide
+localparam int unsigned FabricClusters = 16;
+
+typedef struct {
+  link_flit_t flit;
+  longint     due;
 } fabric_transit_t;
 
 // A fence of a peer towards one cluster
@@ -40,41 +62,91 @@ typedef struct {
   longint last;
 } cycle_span_t;
 
-function automatic fabric_flit_t fabric_make(fabric_kind_e kind, int destination, int source,
-                                             int tag, logic [FabricBodyWidth-1:0] body = '0);
-  fabric_flit_t flit;
+function automatic logic [63:0] flit_pack(link_flit_t flit);
+  logic [63:0] bits;
+  bits[63:60] = flit.kind;
+  bits[59:56] = flit.destination;
+  bits[55:52] = flit.source;
+  bits[51:48] = flit.tag;
+  bits[47:0]  = flit.body;
+  return bits;
+endfunction
+
+function automatic link_flit_t flit_unpack(logic [63:0] bits);
+  link_flit_t flit;
+  flit.kind        = link_kind_e'(bits[63:60]);
+  flit.destination = bits[59:56];
+  flit.source      = bits[55:52];
+  flit.tag         = bits[51:48];
+  flit.body        = bits[47:0];
+  return flit;
+endfunction
+
+function automatic link_flit_t fabric_make(link_kind_e kind, int destination, int source, int tag,
+                                           logic [47:0] body = '0);
+  link_flit_t flit;
   flit.kind        = kind;
-  flit.destination = ClusterIdWidth'(destination);
-  flit.source      = ClusterIdWidth'(source);
-  flit.tag         = TagWidth'(tag);
+  flit.destination = 4'(destination);
+  flit.source      = 4'(source);
+  flit.tag         = 4'(tag);
   flit.body        = body;
   return flit;
 endfunction
 
-function automatic logic [FabricBodyWidth-1:0] fabric_header_body(scope_t scope);
-  fabric_header_t header = '0;
-  header.scope_kind = scope.kind;
-  header.virt       = scope.virt;
-  header.vmid       = scope.vmid;
-  header.asid       = scope.asid;
-  return header;
+// Scope kind field of a request header
+function automatic logic [2:0] scope_code(scope_kind_e kind);
+  case (kind)
+    ScopeAll:      return 3'd0;
+    ScopeAsid:     return 3'd1;
+    ScopeAddr:     return 3'd2;
+    ScopeAddrAsid: return 3'd3;
+    ScopeVmid:     return 3'd4;
+    ScopeVmidAddr: return 3'd5;
+    ScopeGpa:      return 3'd6;
+    default:       return 3'd7;
+  endcase
 endfunction
 
-function automatic logic [FabricBodyWidth-1:0] fabric_address_body(scope_t scope);
-  fabric_address_t address = '0;
-  address.vpn = scope.vpn;
-  return address;
+// Kind 7 is malformed and reads as the G-stage form, the default of the
+// fence record below
+function automatic scope_kind_e scope_of_code(logic [2:0] code);
+  case (code)
+    3'd0:    return ScopeAll;
+    3'd1:    return ScopeAsid;
+    3'd2:    return ScopeAddr;
+    3'd3:    return ScopeAddrAsid;
+    3'd4:    return ScopeVmid;
+    3'd5:    return ScopeVmidAddr;
+    default: return ScopeGpa;
+  endcase
 endfunction
 
-function automatic scope_t fabric_scope(fabric_flit_t header_flit, fabric_flit_t address_flit);
-  fabric_header_t  header  = fabric_header_t'(header_flit.body);
-  fabric_address_t address = fabric_address_t'(address_flit.body);
-  scope_t          scope;
-  scope.kind = scope_kind_e'(header.scope_kind);
-  scope.virt = header.virt;
-  scope.vmid = header.vmid;
-  scope.asid = header.asid;
-  scope.vpn  = address.vpn;
+function automatic bit header_malformed(link_flit_t flit);
+  return flit.body[13:0] != 0 || flit.body[47:45] == 3'd7;
+endfunction
+
+function automatic logic [47:0] fabric_header_body(scope_t scope);
+  logic [47:0] body = '0;
+  body[47:45] = scope_code(scope.kind);
+  body[44]    = scope.virt;
+  body[43:30] = scope.vmid;
+  body[29:14] = scope.asid;
+  return body;
+endfunction
+
+function automatic logic [47:0] fabric_address_body(scope_t scope);
+  logic [47:0] body = '0;
+  body[37:0] = scope.vpn;
+  return body;
+endfunction
+
+function automatic scope_t fabric_scope(link_flit_t header, link_flit_t address);
+  scope_t scope;
+  scope.kind = scope_of_code(header.body[47:45]);
+  scope.virt = header.body[44];
+  scope.vmid = header.body[43:30];
+  scope.asid = header.body[29:14];
+  scope.vpn  = address.body[37:0];
   return scope;
 endfunction
 
@@ -118,7 +190,7 @@ function automatic fence_record_t fabric_record(scope_t scope, int unsigned acce
   return f;
 endfunction
 
-function automatic string fabric_flit_text(fabric_flit_t flit);
+function automatic string fabric_flit_text(link_flit_t flit);
   return $sformatf("%s %0d->%0d tag %0d body %h", flit.kind.name(), flit.source, flit.destination,
                    flit.tag, flit.body);
 endfunction
@@ -133,47 +205,47 @@ class tb_fabric;
   int              late_ack_pct = 0;    // acknowledgments held 300 to 800 cycles
   int              lost_ack_pct = 0;    // acknowledgments never sent
   bit              peer_waits = 0;      // acknowledge only once the own fences are acknowledged
-  bit              deaf [NumClusters];  // a peer that acknowledges nothing
+  bit              deaf [FabricClusters];  // a peer that acknowledges nothing
 
-  bit              present [NumClusters];
-  bit              is_port [NumClusters];
-  bit              is_peer [NumClusters];
-  tb_env           envs [NumClusters];
-  fabric_transit_t link [NumClusters][NumClusters][$];   // [source][destination]
-  longint          link_due [NumClusters][NumClusters];
+  bit              present [FabricClusters];
+  bit              is_port [FabricClusters];
+  bit              is_peer [FabricClusters];
+  tb_env           envs [FabricClusters];
+  fabric_transit_t link [FabricClusters][FabricClusters][$];   // [source][destination]
+  longint          link_due [FabricClusters][FabricClusters];
 
   // design ports
-  bit              in_reset [NumClusters];
-  bit              rx_valid [NumClusters];
-  longint          start_cycle [NumClusters];  // first edge after a reset at which the port runs
-  bit              tx_waiting [NumClusters];
-  longint          tx_since [NumClusters];        // first cycle the current tx flit was valid
-  longint          mon_notice_cycle [NumClusters][NumClusters];
-  logic [FabricWidth-1:0] tx_held [NumClusters];
-  fabric_flit_t    rx_flit [NumClusters];
-  int              rx_source [NumClusters];
-  bit              tx_ready [NumClusters];
+  bit              in_reset [FabricClusters];
+  bit              rx_valid [FabricClusters];
+  longint          start_cycle [FabricClusters];  // first edge after a reset at which the port runs
+  bit              tx_waiting [FabricClusters];
+  longint          tx_since [FabricClusters];        // first cycle the current tx flit was valid
+  longint          mon_notice_cycle [FabricClusters][FabricClusters];
+  logic [63:0]     tx_held [FabricClusters];
+  link_flit_t      rx_flit [FabricClusters];
+  int              rx_source [FabricClusters];
+  bit              tx_ready [FabricClusters];
 
   // monitor of what the design ports send, [sender][receiver]
-  bit              mon_partial [NumClusters][NumClusters];
-  int              mon_partial_tag [NumClusters][NumClusters];
-  int              mon_pending [NumClusters][NumClusters][FabricTags];
-  bit              mon_notice_due [NumClusters][NumClusters];  // the sender owes its notice
-  bit              mon_synced [NumClusters][NumClusters];      // the receiver answered the sender's notice
-  bit              mon_answer_due [NumClusters][NumClusters];  // the sender owes an answer
-  bit              mon_mask_set [NumClusters];                 // CLUSTER_MASK written since reset
-  longint          mon_request_cycle [NumClusters][NumClusters][FabricTags];
+  bit              mon_partial [FabricClusters][FabricClusters];
+  int              mon_partial_tag [FabricClusters][FabricClusters];
+  int              mon_pending [FabricClusters][FabricClusters][FabricTags];
+  bit              mon_notice_due [FabricClusters][FabricClusters];  // the sender owes its notice
+  bit              mon_synced [FabricClusters][FabricClusters];      // the receiver answered the sender's notice
+  bit              mon_answer_due [FabricClusters][FabricClusters];  // the sender owes an answer
+  bit              mon_mask_set [FabricClusters];                    // CLUSTER_MASK written since reset
+  longint          mon_request_cycle [FabricClusters][FabricClusters][FabricTags];
   int unsigned     request_latency [int];
-  int unsigned     requests_out [NumClusters];   // requests a port sent
-  int unsigned     acks_in [NumClusters];        // acknowledgments that reached a port
+  int unsigned     requests_out [FabricClusters];   // requests a port sent
+  int unsigned     acks_in [FabricClusters];        // acknowledgments that reached a port
 
   // peers, [peer][port]
-  bit              peer_synced [NumClusters][NumClusters];
-  peer_fence_t     peer_fences [NumClusters][NumClusters][FabricTags];
-  owed_ack_t       peer_owed [NumClusters][NumClusters][$];
-  bit              peer_partial [NumClusters][NumClusters];
-  fabric_flit_t    peer_header [NumClusters][NumClusters];
-  int unsigned     peer_notices [NumClusters][NumClusters];
+  bit              peer_synced [FabricClusters][FabricClusters];
+  peer_fence_t     peer_fences [FabricClusters][FabricClusters][FabricTags];
+  owed_ack_t       peer_owed [FabricClusters][FabricClusters][$];
+  bit              peer_partial [FabricClusters][FabricClusters];
+  link_flit_t      peer_header [FabricClusters][FabricClusters];
+  int unsigned     peer_notices [FabricClusters][FabricClusters];
 
   // results
   fabric_seen_t    seen [$];
@@ -197,16 +269,16 @@ class tb_fabric;
   int unsigned     stream_full;   // no free tag at the peer, so the fence went later
 
   // the last header each port took from each source
-  fabric_flit_t    taken_header [NumClusters][NumClusters];
+  link_flit_t      taken_header [FabricClusters][FabricClusters];
 
   // remote requests a port took and has not acknowledged, [port][source][tag]
-  bit              header_waiting [NumClusters][NumClusters];
-  bit              remote_open [NumClusters][NumClusters][FabricTags];
+  bit              header_waiting [FabricClusters][FabricClusters];
+  bit              remote_open [FabricClusters][FabricClusters][FabricTags];
 
   // Broadcast table of each port as its flits show it. An entry is in use
   // from its first request to the last acknowledgment owed to it.
-  bit              broadcast_owed [NumClusters][FabricTags][NumClusters];  // [port][tag][destination]
-  cycle_span_t     table_short [NumClusters][$];  // fewer than FabricStartFree entries free
+  bit              broadcast_owed [FabricClusters][FabricTags][FabricClusters];  // [port][tag][destination]
+  cycle_span_t     table_short [FabricClusters][$];  // fewer than FabricStartFree entries free
 
   function void add_port(int cluster, tb_env env);
     present[cluster] = 1;
@@ -236,7 +308,7 @@ class tb_fabric;
   // ---------------------------------------------------------------------------
   // Links
   // ---------------------------------------------------------------------------
-  function void push(int source, int destination, fabric_flit_t flit, int extra = 0);
+  function void push(int source, int destination, link_flit_t flit, int extra = 0);
     fabric_transit_t item;
     longint          due = cycle + $urandom_range(delay_max, delay_min) + extra;
     if (due < link_due[source][destination]) due = link_due[source][destination];
@@ -286,7 +358,7 @@ class tb_fabric;
     end
   endfunction
 
-  function void monitor(int sender, fabric_flit_t flit);
+  function void monitor(int sender, link_flit_t flit);
     int receiver = flit.destination;
     string what = fabric_flit_text(flit);
     if (flit.source != sender) fail($sformatf("fabric: cluster %0d sent %s with a wrong source", sender, what));
@@ -302,26 +374,25 @@ class tb_fabric;
     end
     // A notice is due only once the mask names the receiver, and a notice
     // from the receiver is answered before that
-    if (mon_notice_due[sender][receiver] && flit.kind != FabNotice &&
-        (mon_mask_set[sender] || flit.kind != FabAnswer))
+    if (mon_notice_due[sender][receiver] && flit.kind != LinkNotice &&
+        (mon_mask_set[sender] || flit.kind != LinkAnswer))
       fail($sformatf("fabric: cluster %0d sent %s before its reset notice", sender, what));
     case (flit.kind)
       // a notice follows a reset or a mask bit being set, and the sender
       // then discards everything from the receiver until it is answered
-      FabNotice: begin
+      LinkNotice: begin
         if (flit.tag != 0 || flit.body != 0) fail($sformatf("fabric: notice with unused bits set: %s", what));
         mon_notice_due[sender][receiver] = 0;
         mon_synced[sender][receiver]     = 0;
       end
-      FabAnswer: begin
+      LinkAnswer: begin
         if (!mon_answer_due[sender][receiver])
           fail($sformatf("fabric: cluster %0d answered a notice it did not get", sender));
         if (flit.tag != 0 || flit.body != 0) fail($sformatf("fabric: answer with unused bits set: %s", what));
         mon_answer_due[sender][receiver] = 0;
         handshake(sender, receiver);
       end
-      FabHeader: begin
-        fabric_header_t header = fabric_header_t'(flit.body);
+      LinkHeader: begin
         if (flit.tag >= FabricTags) fail($sformatf("fabric: request with tag %0d: %s", flit.tag, what));
         if (!mon_synced[sender][receiver])
           fail($sformatf("fabric: cluster %0d sent a request before its notice was answered", sender));
@@ -329,17 +400,15 @@ class tb_fabric;
           fail($sformatf("fabric: cluster %0d sent a request before answering a notice", sender));
         if (mon_partial[sender][receiver])
           fail($sformatf("fabric: cluster %0d sent a header while a request was incomplete", sender));
-        if (header.pad != 0 || header.scope_kind > ScopeGpa)
-          fail($sformatf("fabric: malformed header %s", what));
+        if (header_malformed(flit)) fail($sformatf("fabric: malformed header %s", what));
         mon_partial[sender][receiver]     = 1;
         mon_partial_tag[sender][receiver] = flit.tag;
         if (flit.tag < FabricTags) broadcast_owed[sender][flit.tag][receiver] = 1;
       end
-      FabAddress: begin
-        fabric_address_t address = fabric_address_t'(flit.body);
+      LinkAddress: begin
         if (!mon_partial[sender][receiver] || mon_partial_tag[sender][receiver] != flit.tag)
           fail($sformatf("fabric: cluster %0d sent an address flit without its header: %s", sender, what));
-        if (address.pad != 0) fail($sformatf("fabric: malformed address flit %s", what));
+        if (flit.body[47:38] != 0) fail($sformatf("fabric: malformed address flit %s", what));
         mon_partial[sender][receiver] = 0;
         if (mon_pending[sender][receiver][flit.tag] != 0)
           fail($sformatf("fabric: cluster %0d reused tag %0d towards %0d before its acknowledgment",
@@ -348,7 +417,7 @@ class tb_fabric;
         requests_out[sender]++;
         mon_request_cycle[sender][receiver][flit.tag] = cycle;
       end
-      FabAck: begin
+      LinkAck: begin
         if (flit.body != 0) fail($sformatf("fabric: acknowledgment with unused bits set: %s", what));
         // a flit already held on the port when the notice came cannot be
         // taken back
@@ -365,7 +434,7 @@ class tb_fabric;
       end
       default: fail($sformatf("fabric: cluster %0d sent a flit of unknown kind: %s", sender, what));
     endcase
-    if (mon_partial[sender][receiver] && flit.kind != FabHeader && flit.kind != FabAddress)
+    if (mon_partial[sender][receiver] && flit.kind != LinkHeader && flit.kind != LinkAddress)
       fail($sformatf("fabric: cluster %0d put %s between a header and its address", sender, what));
   endfunction
 
@@ -381,22 +450,22 @@ class tb_fabric;
 
   // A flit that reaches a design port: notices and answers change what the
   // monitor expects of that port
-  function void delivered(int port, int source, fabric_flit_t flit);
+  function void delivered(int port, int source, link_flit_t flit);
     if (flit.destination != port || flit.source != source) return;
-    if (flit.kind == FabNotice) begin
+    if (flit.kind == LinkNotice) begin
       mon_answer_due[port][source]   = 1;
       mon_notice_cycle[port][source] = cycle;
     end
-    if (flit.kind == FabAnswer) mon_synced[port][source] = 1;
-    if (flit.kind == FabAck) acks_in[port]++;
+    if (flit.kind == LinkAnswer) mon_synced[port][source] = 1;
+    if (flit.kind == LinkAck) acks_in[port]++;
     // an acknowledgment from a cluster that has not answered our notice is
     // discarded and frees nothing
-    if (flit.kind == FabAck && flit.tag < FabricTags && mon_synced[port][source])
+    if (flit.kind == LinkAck && flit.tag < FabricTags && mon_synced[port][source])
       broadcast_owed[port][flit.tag][source] = 0;
     // the bound of L2 answers counts remote requests from the address flit
     // to the acknowledgment
-    if (flit.kind == FabHeader) taken_header[port][source] = flit;
-    if (flit.kind == FabAddress && envs[port] != null)
+    if (flit.kind == LinkHeader) taken_header[port][source] = flit;
+    if (flit.kind == LinkAddress && envs[port] != null)
       envs[port].l2_bound.note_remote_taken(source, flit.tag, fabric_scope(taken_header[port][source], flit));
     note_remote(port, source, flit);
   endfunction
@@ -405,17 +474,16 @@ class tb_fabric;
   // cancels the acknowledgments owed to its sender, so its requests are
   // closed there. Flits discarded before the handshake and malformed ones
   // open nothing, and a second header drops the waiting one.
-  function void note_remote(int port, int source, fabric_flit_t flit);
-    fabric_header_t header = fabric_header_t'(flit.body);
+  function void note_remote(int port, int source, link_flit_t flit);
     case (flit.kind)
-      FabNotice: begin
+      LinkNotice: begin
         header_waiting[port][source] = 0;
         for (int t = 0; t < FabricTags; t++) remote_open[port][source][t] = 0;
       end
-      FabHeader:
-        if (mon_synced[port][source] && header.pad == 0 && header.scope_kind <= ScopeGpa)
+      LinkHeader:
+        if (mon_synced[port][source] && !header_malformed(flit))
           header_waiting[port][source] = !header_waiting[port][source];
-      FabAddress: begin
+      LinkAddress: begin
         if (mon_synced[port][source] && header_waiting[port][source] &&
             taken_header[port][source].tag == flit.tag)
           remote_open[port][source][flit.tag] = 1;
@@ -466,7 +534,7 @@ class tb_fabric;
   // held: the edge falls in the port's reset, from the first edge after the
   // fall of rst_ni until the port starts. quiet: the outputs must be low.
   function void sample_port(int port, bit held, bit quiet, bit tx_valid,
-                            logic [FabricWidth-1:0] tx_data, bit rx_ready);
+                            logic [63:0] tx_data, bit rx_ready);
     if (held) begin
       if (quiet && tx_valid === 1'b1)
         fail($sformatf("fabric: cluster %0d tx valid during reset", port));
@@ -482,14 +550,16 @@ class tb_fabric;
     in_reset[port] = 0;
 
     // rx refuses only an address flit, when the remote queue is full
-    if (rx_valid[port] && rx_ready !== 1'b1 && rx_flit[port].kind != FabAddress &&
+    if (rx_valid[port] && rx_ready !== 1'b1 && rx_flit[port].kind != LinkAddress &&
         cycle > start_cycle[port])
       fail($sformatf("fabric: cluster %0d refused %s", port, fabric_flit_text(rx_flit[port])));
     if (tx_waiting[port] && (tx_valid !== 1'b1 || tx_data !== tx_held[port]))
       fail($sformatf("fabric: cluster %0d dropped or changed a flit before it was taken", port));
     if (tx_valid === 1'b1 && !tx_waiting[port]) tx_since[port] = cycle;
-    if (tx_valid === 1'b1 && fabric_flit_t'(tx_data).kind == FabAck)
-      remote_open[port][fabric_flit_t'(tx_data).destination][fabric_flit_t'(tx_data).tag] = 0;
+    if (tx_valid === 1'b1) begin
+      link_flit_t offered = flit_unpack(tx_data);
+      if (offered.kind == LinkAck) remote_open[port][offered.destination][offered.tag] = 0;
+    end
     tx_waiting[port] = tx_valid === 1'b1 && !tx_ready[port];
     tx_held[port]    = tx_data;
 
@@ -499,7 +569,7 @@ class tb_fabric;
       rx_valid[port] = 0;
     end
     if (tx_valid === 1'b1 && tx_ready[port]) begin
-      fabric_flit_t flit = fabric_flit_t'(tx_data);
+      link_flit_t flit = flit_unpack(tx_data);
       monitor(port, flit);
       if (present[flit.destination] && flit.destination != port) push(port, flit.destination, flit);
     end
@@ -514,7 +584,7 @@ class tb_fabric;
   function void lose_in_reset(int port, bit tx_taken, bit rx_taken);
     if (tx_taken) lost++;
     if (rx_valid[port] && rx_taken) begin
-      if (rx_flit[port].kind == FabNotice)
+      if (rx_flit[port].kind == LinkNotice)
         $fatal(1, "fabric: cluster %0d took the notice of cluster %0d in reset", port,
                rx_source[port]);
       void'(link[rx_source[port]][port].pop_front());
@@ -526,7 +596,7 @@ class tb_fabric;
   // held_next: the next edge falls in the port's reset, so the link takes no
   // flit there. The peers keep offering theirs through the reset.
   function void drive_port(int port, bit held_next, output bit tx_ready_o, output bit rx_valid_o,
-                           output logic [FabricWidth-1:0] rx_data_o);
+                           output logic [63:0] rx_data_o);
     tx_ready[port] = !held_next && $urandom_range(99) < tx_ready_pct;
     if (!rx_valid[port]) begin
       int sources [$];
@@ -540,7 +610,7 @@ class tb_fabric;
     end
     tx_ready_o = tx_ready[port];
     rx_valid_o = rx_valid[port];
-    rx_data_o  = rx_valid[port] ? FabricWidth'(rx_flit[port]) : '0;
+    rx_data_o  = rx_valid[port] ? flit_pack(rx_flit[port]) : '0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -557,8 +627,8 @@ class tb_fabric;
 
   function void peer_send_request(int peer, int port, int tag);
     peer_fence_t f = peer_fences[peer][port][tag];
-    push(peer, port, fabric_make(FabHeader, port, peer, tag, fabric_header_body(f.scope)));
-    push(peer, port, fabric_make(FabAddress, port, peer, tag, fabric_address_body(f.scope)));
+    push(peer, port, fabric_make(LinkHeader, port, peer, tag, fabric_header_body(f.scope)));
+    push(peer, port, fabric_make(LinkAddress, port, peer, tag, fabric_address_body(f.scope)));
     peer_fences[peer][port][tag].sent       = 1;
     peer_fences[peer][port][tag].sent_cycle = cycle;
     mon_pending[peer][port][tag]++;
@@ -608,7 +678,7 @@ class tb_fabric;
       peer_owed[peer][d].delete();
       peer_partial[peer][d] = 0;
       peer_synced[peer][d]  = 0;
-      push(peer, d, fabric_make(FabNotice, d, peer, 0));
+      push(peer, d, fabric_make(LinkNotice, d, peer, 0));
     end
   endfunction
 
@@ -624,66 +694,66 @@ class tb_fabric;
   localparam int unsigned MalformedKinds = 11;
 
   function void peer_malformed(int peer, int port, int which, scope_t good);
-    fabric_flit_t flit;
-    int           tag = 0;
+    link_flit_t flit;
+    int         tag = 0;
     malformed_sent++;
     for (int t = 0; t < FabricTags; t++) if (mon_pending[port][peer][t] == 0) tag = t;
     case (which)
-      0: flit = fabric_make(FabAddress, port, peer, 5, fabric_address_body(good));
-      1: flit = fabric_make(FabAck, port, peer, tag);
-      2: flit = fabric_make(fabric_kind_e'(4'd9), port, peer, 0);
-      3: flit = fabric_make(FabAnswer, port, peer, 0);
-      4: flit = fabric_make(FabNotice, (port + 1) % NumClusters, peer, 0);
-      5: flit = fabric_make(FabNotice, port, port, 0);
-      6: flit = fabric_make(FabAck, port, peer, tag, 48'h1);
+      0: flit = fabric_make(LinkAddress, port, peer, 5, fabric_address_body(good));
+      1: flit = fabric_make(LinkAck, port, peer, tag);
+      2: flit = fabric_make(link_kind_e'(4'd9), port, peer, 0);
+      3: flit = fabric_make(LinkAnswer, port, peer, 0);
+      4: flit = fabric_make(LinkNotice, (port + 1) % FabricClusters, peer, 0);
+      5: flit = fabric_make(LinkNotice, port, port, 0);
+      6: flit = fabric_make(LinkAck, port, peer, tag, 48'h1);
       7: begin
-        flit = fabric_make(FabHeader, port, peer, 0, fabric_header_body(good));
+        flit = fabric_make(LinkHeader, port, peer, 0, fabric_header_body(good));
         flit.body[47:45] = 3'd7;
       end
-      8: flit = fabric_make(FabAck, port, peer, 12);
+      8: flit = fabric_make(LinkAck, port, peer, 12);
       default: begin
         int free;
         if (!peer_fence_free(peer, port, free) || !peer_synced[peer][port]) return;
-        push(peer, port, fabric_make(FabHeader, port, peer, free, fabric_header_body(good)));
+        push(peer, port, fabric_make(LinkHeader, port, peer, free, fabric_header_body(good)));
         if (which == 9)
-          push(peer, port, fabric_make(FabHeader, port, peer, (free + 1) % FabricTags,
+          push(peer, port, fabric_make(LinkHeader, port, peer, (free + 1) % FabricTags,
                                        fabric_header_body(good)));
         else
-          push(peer, port, fabric_make(FabAddress, port, peer, (free + 1) % FabricTags,
+          push(peer, port, fabric_make(LinkAddress, port, peer, (free + 1) % FabricTags,
                                        fabric_address_body(good)));
-        push(peer, port, fabric_make(FabAddress, port, peer, free, fabric_address_body(good)));
+        push(peer, port, fabric_make(LinkAddress, port, peer, free, fabric_address_body(good)));
         return;
       end
     endcase
     push(peer, port, flit);
   endfunction
 
-  function void peer_take(int peer, int port, fabric_flit_t flit);
+  function void peer_take(int peer, int port, link_flit_t flit);
     // a restarted peer discards everything from a port until it answers
-    if (!peer_synced[peer][port] && flit.kind != FabAnswer && flit.kind != FabNotice) begin
+    if (!peer_synced[peer][port] && flit.kind != LinkAnswer && flit.kind != LinkNotice) begin
       discarded++;
       return;
     end
     case (flit.kind)
-      FabNotice: begin
+      LinkNotice: begin
         peer_notices[peer][port]++;
         peer_partial[peer][port] = 0;
         peer_owed[peer][port].delete();
-        push(peer, port, fabric_make(FabAnswer, port, peer, 0));
+        push(peer, port, fabric_make(LinkAnswer, port, peer, 0));
         handshake(port, peer);
         // every fence the port has not acknowledged goes again
         for (int t = 0; t < FabricTags; t++) peer_fences[peer][port][t].sent = 0;
         peer_send_unsent(peer, port);
       end
-      FabAnswer: begin
+      LinkAnswer: begin
         peer_synced[peer][port] = 1;
         peer_send_unsent(peer, port);
       end
-      FabHeader: begin
+      LinkHeader: begin
         peer_partial[peer][port] = 1;
         peer_header[peer][port]  = flit;
       end
-      FabAddress: begin
+      LinkAddress: begin
         fabric_seen_t item;
         owed_ack_t    owed;
         if (!peer_partial[peer][port]) return;
@@ -700,7 +770,7 @@ class tb_fabric;
                             $urandom_range(ack_max, ack_min));
         peer_owed[peer][port].push_back(owed);
       end
-      FabAck: begin
+      LinkAck: begin
         peer_fence_t f = peer_fences[peer][port][flit.tag];
         if (!f.valid || !f.sent) begin
           fail($sformatf("fabric: cluster %0d acknowledged tag %0d of peer %0d, which it never sent",
@@ -749,7 +819,7 @@ class tb_fabric;
         while (peer_owed[p][d].size() > 0 && peer_owed[p][d][0].due <= cycle &&
                !peer_waiting_own(p, d)) begin
           owed_ack_t owed = peer_owed[p][d].pop_front();
-          push(p, d, fabric_make(FabAck, d, p, owed.tag));
+          push(p, d, fabric_make(LinkAck, d, p, owed.tag));
           if (mon_pending[d][p][owed.tag] > 0) mon_pending[d][p][owed.tag]--;
           acks_sent++;
         end

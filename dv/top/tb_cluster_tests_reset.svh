@@ -345,7 +345,7 @@
       reset_cluster($urandom_range(6, 1));
 
       for (int i = 0; i < fabric.link[peer][ClusterId].size(); i++)
-        if (fabric.link[peer][ClusterId][i].flit.kind == FabNotice)
+        if (fabric.link[peer][ClusterId][i].flit.kind == LinkNotice)
           $fatal(1, "a notice of cluster %0d is still on its way", peer);
       fabric.link[peer][ClusterId].delete();
       case (kind)
@@ -359,7 +359,7 @@
         end
         default: begin
           tag = $urandom_range(FabricTags - 1);
-          fabric.push(peer, ClusterId, fabric_make(FabAck, ClusterId, peer, tag));
+          fabric.push(peer, ClusterId, fabric_make(LinkAck, ClusterId, peer, tag));
         end
       endcase
       fabric.lead(peer, ClusterId);
