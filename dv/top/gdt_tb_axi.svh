@@ -48,6 +48,7 @@ class tb_axi_memory;
   int          w_ready_pct = 70;
   int          atomic_latency_min = 10;
   int          atomic_latency_max = 60;
+  // error responses by gdt_pkg label (AxiRespSlvErr, AxiRespDecErr)
   bit [1:0]    atomic_r_error [paddr_t];
   bit [1:0]    atomic_b_error [paddr_t];
   bit [63:0]   interfere [paddr_t];  // written on the AW to that address, once
@@ -190,7 +191,7 @@ class tb_axi_memory;
       axi_read_t rd;
       paddr_t    addr = vif.ar.addr;
       if (id_busy[vif.ar.id]) fail($sformatf("AXI ARID %0d reused while outstanding", vif.ar.id));
-      if (vif.ar.len != 0 || vif.ar.size != 3 || vif.ar.burst != 2'b01)
+      if (vif.ar.len != 0 || vif.ar.size != 3 || vif.ar.burst != BurstIncr)
         fail($sformatf("AXI AR len %0d size %0d burst %0d, expected a single 8-byte INCR beat",
                        vif.ar.len, vif.ar.size, vif.ar.burst));
       if (addr[2:0] != 0) fail($sformatf("AXI AR address %h not 8-byte aligned", addr));
@@ -264,11 +265,11 @@ class tb_axi_memory;
                        aw.id, addr, aw_req.id, aw_req.addr));
       if (id_busy[aw.id])
         fail($sformatf("AXI AWID %0d in use by an outstanding read or AtomicCompare", aw.id));
-      if (aw.atop != AxiAtopCompare)
-        fail($sformatf("AXI AWATOP %b, expected AtomicCompare %b", aw.atop, AxiAtopCompare));
+      if (aw.atop != AtopCompare)
+        fail($sformatf("AXI AWATOP %b, expected AtomicCompare %b", aw.atop, AtopCompare));
       if (aw.len != 1 || aw.size != 3)
         fail($sformatf("AXI AW len %0d size %0d, expected 1 and 3", aw.len, aw.size));
-      if (aw.burst != (addr[3] ? AxiBurstWrap : AxiBurstIncr))
+      if (aw.burst != (addr[3] ? BurstWrap : BurstIncr))
         fail($sformatf("AXI AW burst %b for address %h", aw.burst, addr));
       if (aw.cache != 4'b1111 || aw.prot != 3'b001)
         fail($sformatf("AXI AW cache %b prot %b, expected 1111 and 001", aw.cache, aw.prot));
@@ -355,7 +356,7 @@ class tb_axi_memory;
     if (on_b) begin
       spurious_b_active = 1;
       b_beat.id         = id;
-      b_beat.resp       = AxiRespOkay;
+      b_beat.resp       = RespOkay;
       b_beat.user       = '0;
     end else begin
       spurious_active = 1;
@@ -434,11 +435,11 @@ class tb_axi_memory;
     if (r_active || spurious_active) begin
       vif.r.id   = r_beat.id;
       vif.r.data = r_data;
-      if (spurious_active) vif.r.resp = AxiRespOkay;
+      if (spurious_active) vif.r.resp = RespOkay;
       else if (r_atomic) vif.r.resp = atomic_r_error.exists(r_beat.addr) ?
-                                      atomic_r_error[r_beat.addr] : AxiRespOkay;
+                                      resp_code(atomic_r_error[r_beat.addr]) : RespOkay;
       else vif.r.resp = mem.error_at.exists(r_beat.addr) ?
-                        (r_beat.addr[3] ? AxiRespDecErr : AxiRespSlvErr) : AxiRespOkay;
+                        (r_beat.addr[3] ? RespDecErr : RespSlvErr) : RespOkay;
       vif.r.last = 1'b1;
       vif.r.user = '0;
     end else begin
@@ -451,14 +452,15 @@ class tb_axi_memory;
           !(atomic_order == 1 && !r_done) && $urandom_range(3) != 0) begin
         b_active     = 1;
         b_beat.id    = aw_req.id;
-        b_beat.resp  = atomic_b_error.exists(aw_req.addr) ? atomic_b_error[aw_req.addr] : AxiRespOkay;
+        b_beat.resp  = atomic_b_error.exists(aw_req.addr) ? resp_code(atomic_b_error[aw_req.addr]) :
+                                                            RespOkay;
         b_beat.user  = '0;
       end else if ($urandom_range(999) < spurious_b_pct) begin
         bit [AxiIdWidth-1:0] id = $urandom;
         if (!id_busy[id] && !(vif.aw_valid && vif.aw.id == id) && !(vif.ar_valid && vif.ar.id == id)) begin
           spurious_b_active = 1;
           b_beat.id   = id;
-          b_beat.resp = AxiRespOkay;
+          b_beat.resp = RespOkay;
           b_beat.user = '0;
         end
       end

@@ -72,6 +72,7 @@ package gdt_tb_pkg;
   typedef class tb_l2_bound;
   typedef class tb_fabric;
 
+  `include "gdt_tb_codes.svh"
   `include "gdt_tb_model.svh"
   `include "gdt_tb_axi.svh"
   `include "gdt_tb_core.svh"

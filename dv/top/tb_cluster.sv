@@ -45,18 +45,27 @@ module tb_cluster;
   logic                   fabric_rx_ready;
   logic [FabricWidth-1:0] fabric_rx_data;
 
+  // The models work in gdt_pkg labels, and privilege, MODE and cause cross
+  // the port as the specifications' numbers.
   for (genvar c = 0; c < Cores; c++) begin : g_core_if
     assign core_req_valid[c]       = core_if[c].req_valid;
-    assign core_req[c]             = core_if[c].req;
+    assign core_req[c]             = req_to_port(core_if[c].req);
     assign core_retire_ptr[c]      = core_if[c].retire_ptr;
     assign core_squash_valid[c]    = core_if[c].squash_valid;
     assign core_squash_idx[c]      = core_if[c].squash_idx;
-    assign core_csr[c]             = core_if[c].csr;
+    assign core_csr[c]             = csr_to_port(core_if[c].csr);
     assign core_if[c].req_ready    = core_req_ready[c];
     assign core_if[c].hit_valid    = core_hit_valid[c];
-    assign core_if[c].hit          = core_hit[c];
+    assign core_if[c].hit          = rsp_from_port(core_hit[c]);
     assign core_if[c].refill_valid = core_refill_valid[c];
-    assign core_if[c].refill       = core_refill[c];
+    assign core_if[c].refill       = rsp_from_port(core_refill[c]);
+
+    always @(posedge clk) begin
+      if (core_hit_valid[c] === 1'b1)
+        check_answer_code($sformatf("core %0d: hit-lane", c), core_hit[c]);
+      if (core_refill_valid[c] === 1'b1)
+        check_answer_code($sformatf("core %0d: refill-lane", c), core_refill[c]);
+    end
   end
 
   // The synthesized netlist takes no parameters and has flat ports.
@@ -456,6 +465,7 @@ module tb_cluster;
     #1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    check_cause_labels();
     env = new(axi_if);
     fabric = new();
     fabric.add_port(ClusterId, env);

@@ -55,18 +55,26 @@ module tb_cluster_formal;
   logic                   fabric_rx_ready;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core_if
+    // privilege, MODE and cause cross the port as the specifications' numbers
     if (c < Cores) begin : g_used
       assign core_req_valid[c]       = core_if[c].req_valid;
-      assign core_req[c]             = core_if[c].req;
+      assign core_req[c]             = req_to_port(core_if[c].req);
       assign core_retire_ptr[c]      = core_if[c].retire_ptr;
       assign core_squash_valid[c]    = core_if[c].squash_valid;
       assign core_squash_idx[c]      = core_if[c].squash_idx;
-      assign core_csr[c]             = core_if[c].csr;
+      assign core_csr[c]             = csr_to_port(core_if[c].csr);
       assign core_if[c].req_ready    = core_req_ready[c];
       assign core_if[c].hit_valid    = core_hit_valid[c];
-      assign core_if[c].hit          = core_hit[c];
+      assign core_if[c].hit          = rsp_from_port(core_hit[c]);
       assign core_if[c].refill_valid = core_refill_valid[c];
-      assign core_if[c].refill       = core_refill[c];
+      assign core_if[c].refill       = rsp_from_port(core_refill[c]);
+
+      always @(posedge clk) begin
+        if (core_hit_valid[c] === 1'b1)
+          check_answer_code($sformatf("core %0d: hit-lane", c), core_hit[c]);
+        if (core_refill_valid[c] === 1'b1)
+          check_answer_code($sformatf("core %0d: refill-lane", c), core_refill[c]);
+      end
     end else begin : g_idle
       assign core_if[c].req_ready    = 1'b0;
       assign core_if[c].hit_valid    = 1'b0;
@@ -388,6 +396,7 @@ module tb_cluster_formal;
     fabric_tx_ready = 1'b1;
     #1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "slice_hash";
+    check_cause_labels();
     env = new(axi_if);
     foreach (env.cores[c]) env.cores[c] = new(env, c, core_vifs[c]);
     fork

@@ -62,18 +62,28 @@ module tb_two_clusters;
     rob_idx_t  [Cores-1:0] core_squash_idx;
     csr_t      [Cores-1:0] core_csr;
 
+    // privilege, MODE and cause cross the port as the specifications' numbers
     for (genvar c = 0; c < Cores; c++) begin : g_core_if
       assign core_req_valid[c]                     = core_if[k * Cores + c].req_valid;
-      assign core_req[c]                           = core_if[k * Cores + c].req;
+      assign core_req[c]                           = req_to_port(core_if[k * Cores + c].req);
       assign core_retire_ptr[c]                    = core_if[k * Cores + c].retire_ptr;
       assign core_squash_valid[c]                  = core_if[k * Cores + c].squash_valid;
       assign core_squash_idx[c]                    = core_if[k * Cores + c].squash_idx;
-      assign core_csr[c]                           = core_if[k * Cores + c].csr;
+      assign core_csr[c]                           = csr_to_port(core_if[k * Cores + c].csr);
       assign core_if[k * Cores + c].req_ready    = core_req_ready[c];
       assign core_if[k * Cores + c].hit_valid    = core_hit_valid[c];
-      assign core_if[k * Cores + c].hit          = core_hit[c];
+      assign core_if[k * Cores + c].hit          = rsp_from_port(core_hit[c]);
       assign core_if[k * Cores + c].refill_valid = core_refill_valid[c];
-      assign core_if[k * Cores + c].refill       = core_refill[c];
+      assign core_if[k * Cores + c].refill       = rsp_from_port(core_refill[c]);
+
+      always @(posedge clk) begin
+        if (core_hit_valid[c] === 1'b1)
+          check_answer_code($sformatf("cluster %0d core %0d: hit-lane", ClusterIds[k], c),
+                            core_hit[c]);
+        if (core_refill_valid[c] === 1'b1)
+          check_answer_code($sformatf("cluster %0d core %0d: refill-lane", ClusterIds[k], c),
+                            core_refill[c]);
+      end
     end
 
     gdt_cluster #(
@@ -608,6 +618,7 @@ module tb_two_clusters;
     #1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "dual_broadcast";
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    check_cause_labels();
     fabric = new();
     for (int k = 0; k < Clusters; k++) begin
       envs[k] = new(axi_vifs[k]);

@@ -1,0 +1,165 @@
+// Port numbers from the specifications, and the bench labels they stand for
+
+// The bench keeps the gdt_pkg labels (CauseFetchPage, SatpSv39, PrivS) as
+// names only. The tops turn them into the numbers below at the cluster's
+// ports, so a code changed in gdt_pkg arrives at the port as a wrong value.
+
+// Fault causes
+localparam bit [4:0] CodeNone           = 5'd0;
+localparam bit [4:0] CodeFetchAccess    = 5'd1;
+localparam bit [4:0] CodeLoadAccess     = 5'd5;
+localparam bit [4:0] CodeStoreAccess    = 5'd7;
+localparam bit [4:0] CodeFetchPage      = 5'd12;
+localparam bit [4:0] CodeLoadPage       = 5'd13;
+localparam bit [4:0] CodeStorePage      = 5'd15;
+localparam bit [4:0] CodeFetchGuestPage = 5'd20;
+localparam bit [4:0] CodeLoadGuestPage  = 5'd21;
+localparam bit [4:0] CodeStoreGuestPage = 5'd23;
+
+localparam bit [4:0] CauseCodes [10] = '{
+  CodeNone, CodeFetchAccess, CodeLoadAccess, CodeStoreAccess, CodeFetchPage, CodeLoadPage,
+  CodeStorePage, CodeFetchGuestPage, CodeLoadGuestPage, CodeStoreGuestPage
+};
+
+// satp and vsatp MODE, and hgatp MODE
+localparam bit [3:0] ModeBare   = 4'd0;
+localparam bit [3:0] ModeSv39   = 4'd8;
+localparam bit [3:0] ModeSv48   = 4'd9;
+localparam bit [3:0] ModeSv48x4 = 4'd9;
+
+// Privilege levels
+localparam bit [1:0] PrivCodeU = 2'd0;
+localparam bit [1:0] PrivCodeS = 2'd1;
+localparam bit [1:0] PrivCodeM = 2'd3;
+
+// AXI codes
+localparam bit [5:0] AtopCompare = 6'b110001;
+localparam bit [1:0] BurstIncr   = 2'b01;
+localparam bit [1:0] BurstWrap   = 2'b10;
+localparam bit [1:0] RespOkay    = 2'b00;
+localparam bit [1:0] RespExOkay  = 2'b01;
+localparam bit [1:0] RespSlvErr  = 2'b10;
+localparam bit [1:0] RespDecErr  = 2'b11;
+
+// Cause label of a port value. A value that is no interface code comes
+// back unchanged with listed clear.
+function automatic cause_e cause_of_code(logic [4:0] code, output bit listed);
+  listed = 1;
+  case (code)
+    CodeNone:           return CauseNone;
+    CodeFetchAccess:    return CauseFetchAccess;
+    CodeLoadAccess:     return CauseLoadAccess;
+    CodeStoreAccess:    return CauseStoreAccess;
+    CodeFetchPage:      return CauseFetchPage;
+    CodeLoadPage:       return CauseLoadPage;
+    CodeStorePage:      return CauseStorePage;
+    CodeFetchGuestPage: return CauseFetchGuestPage;
+    CodeLoadGuestPage:  return CauseLoadGuestPage;
+    CodeStoreGuestPage: return CauseStoreGuestPage;
+    default: begin
+      listed = 0;
+      return cause_e'(code);
+    end
+  endcase
+endfunction
+
+function automatic bit [4:0] cause_code(cause_e cause);
+  case (cause)
+    CauseNone:           return CodeNone;
+    CauseFetchAccess:    return CodeFetchAccess;
+    CauseLoadAccess:     return CodeLoadAccess;
+    CauseStoreAccess:    return CodeStoreAccess;
+    CauseFetchPage:      return CodeFetchPage;
+    CauseLoadPage:       return CodeLoadPage;
+    CauseStorePage:      return CodeStorePage;
+    CauseFetchGuestPage: return CodeFetchGuestPage;
+    CauseLoadGuestPage:  return CodeLoadGuestPage;
+    CauseStoreGuestPage: return CodeStoreGuestPage;
+    default:             return 5'(cause);
+  endcase
+endfunction
+
+// A MODE that no label names goes to the port as written, because the
+// unsupported-MODE tests write the number itself (4'd10 for Sv57).
+function automatic logic [3:0] satp_mode_code(logic [3:0] mode);
+  case (mode)
+    SatpBare: return ModeBare;
+    SatpSv39: return ModeSv39;
+    SatpSv48: return ModeSv48;
+    default:  return mode;
+  endcase
+endfunction
+
+// Tests write hgatp Bare as SatpBare
+function automatic logic [3:0] hgatp_mode_code(logic [3:0] mode);
+  case (mode)
+    SatpBare:    return ModeBare;
+    HgatpSv48x4: return ModeSv48x4;
+    default:     return mode;
+  endcase
+endfunction
+
+function automatic logic [1:0] priv_code(priv_e priv);
+  case (priv)
+    PrivU:   return PrivCodeU;
+    PrivS:   return PrivCodeS;
+    PrivM:   return PrivCodeM;
+    default: return priv;
+  endcase
+endfunction
+
+// Tests name an AXI error response by its gdt_pkg label
+function automatic bit [1:0] resp_code(bit [1:0] resp);
+  case (resp)
+    AxiRespOkay:   return RespOkay;
+    AxiRespExOkay: return RespExOkay;
+    AxiRespSlvErr: return RespSlvErr;
+    AxiRespDecErr: return RespDecErr;
+    default:       return resp;
+  endcase
+endfunction
+
+// Core port crossings
+function automatic core_req_t req_to_port(core_req_t req);
+  core_req_t port = req;
+  port.priv = priv_e'(priv_code(req.priv));
+  return port;
+endfunction
+
+function automatic csr_t csr_to_port(csr_t csr);
+  csr_t port = csr;
+  port.satp_mode  = satp_mode_code(csr.satp_mode);
+  port.vsatp_mode = satp_mode_code(csr.vsatp_mode);
+  port.hgatp_mode = hgatp_mode_code(csr.hgatp_mode);
+  return port;
+endfunction
+
+function automatic core_rsp_t rsp_from_port(core_rsp_t rsp);
+  core_rsp_t bench = rsp;
+  bit        listed;
+  bench.cause = cause_of_code(rsp.cause, listed);
+  return bench;
+endfunction
+
+// A valid answer must carry one of the interface's cause codes. The cause
+// of a fence acknowledgment is not specified, so it is not checked.
+function automatic void check_answer_code(string lane, core_rsp_t rsp);
+  bit listed;
+  if (rsp.fence_ack) return;
+  void'(cause_of_code(rsp.cause, listed));
+  if (!listed)
+    fail($sformatf("%s answer for ROB %0d has cause %0d, which is no fault code of the interface",
+                   lane, rsp.rob, rsp.cause));
+endfunction
+
+// The model tells causes apart by label, so two labels with one value
+// would hide a wrong cause at the port
+function automatic void check_cause_labels();
+  foreach (CauseCodes[i]) begin
+    bit     listed;
+    cause_e label = cause_of_code(CauseCodes[i], listed);
+    if (cause_code(label) != CauseCodes[i])
+      fail($sformatf("cause code %0d has label %s, which shares its value with another label",
+                     CauseCodes[i], label.name()));
+  end
+endfunction
