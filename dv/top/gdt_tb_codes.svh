@@ -16,11 +16,6 @@ localparam bit [4:0] CodeFetchGuestPage = 5'd20;
 localparam bit [4:0] CodeLoadGuestPage  = 5'd21;
 localparam bit [4:0] CodeStoreGuestPage = 5'd23;
 
-localparam bit [4:0] CauseCodes [10] = '{
-  CodeNone, CodeFetchAccess, CodeLoadAccess, CodeStoreAccess, CodeFetchPage, CodeLoadPage,
-  CodeStorePage, CodeFetchGuestPage, CodeLoadGuestPage, CodeStoreGuestPage
-};
-
 // satp and vsatp MODE, and hgatp MODE
 localparam bit [3:0] ModeBare   = 4'd0;
 localparam bit [3:0] ModeSv39   = 4'd8;
@@ -150,16 +145,4 @@ function automatic void check_answer_code(string lane, core_rsp_t rsp);
   if (!listed)
     fail($sformatf("%s answer for ROB %0d has cause %0d, which is no fault code of the interface",
                    lane, rsp.rob, rsp.cause));
-endfunction
-
-// The model tells causes apart by label, so two labels with one value
-// would hide a wrong cause at the port
-function automatic void check_cause_labels();
-  foreach (CauseCodes[i]) begin
-    bit     listed;
-    cause_e label = cause_of_code(CauseCodes[i], listed);
-    if (cause_code(label) != CauseCodes[i])
-      fail($sformatf("cause code %0d has label %s, which shares its value with another label",
-                     CauseCodes[i], label.name()));
-  end
 endfunction

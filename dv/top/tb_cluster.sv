@@ -465,7 +465,6 @@ module tb_cluster;
     #1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    check_cause_labels();
     env = new(axi_if);
     fabric = new();
     fabric.add_port(ClusterId, env);

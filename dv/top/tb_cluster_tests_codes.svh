@@ -18,6 +18,7 @@
     access_e       access;
     code_outcome_e outcome;
     bit            hit_lane;
+    int            core;
     vaddr_t        va;
     priv_e         priv;
     bit            virt;
@@ -26,6 +27,20 @@
     string         how;
     tb_instr       in;
   endclass
+
+  // The cause field as the cluster drives it, by core and ROB index. The
+  // models see the answer only after the port's number became a label.
+  bit         code_watch;
+  logic [4:0] code_port [Cores][int];
+
+  always @(posedge clk)
+    if (code_watch)
+      for (int c = 0; c < Cores; c++) begin
+        if (core_hit_valid[c] === 1'b1 && !core_hit[c].fence_ack)
+          code_port[c][int'(core_hit[c].rob)] = core_hit[c].cause;
+        if (core_refill_valid[c] === 1'b1 && !core_refill[c].fence_ack)
+          code_port[c][int'(core_refill[c].rob)] = core_refill[c].cause;
+      end
 
   csr_t          code_host_csr;
   tb_guest_space code_guest;
@@ -146,7 +161,7 @@
   // ---------------------------------------------------------------------------
   function automatic void code_check(code_case cc);
     tb_instr    in      = cc.in;
-    logic [4:0] raw     = in.rsp.cause;
+    logic [4:0] raw     = code_port[cc.core].exists(int'(in.rob)) ? code_port[cc.core][int'(in.rob)] : 'x;
     int         want    = spec_code(cc.access, cc.outcome);
     int         latency = int'(in.answer_cycle - in.accept_cycle);
     bit         on_hit  = in.path == PathHit;
@@ -154,7 +169,8 @@
                                     spec_code_name(code_row(cc.access), cc.outcome),
                                     cc.access.name(), cc.how, cc.hit_lane ? "hit" : "refill");
     if ($isunknown(raw)) begin
-      fail($sformatf("%s: ROB %0d va %h answered with an unknown cause %b", what, in.rob, cc.va, raw));
+      fail($sformatf("%s: ROB %0d va %h has no answer at the port, or one with an unknown cause %b",
+                     what, in.rob, cc.va, raw));
       return;
     end
     code_seen[int'(raw)][on_hit]++;
@@ -213,18 +229,21 @@
     reset_cluster();
     tick(4);
     axi_latency(10, 30);
+    code_watch = 1;
 
     // one case per core at a time
     for (int first = 0; first < cases.size(); first += Cores) begin
       int last = first + Cores < cases.size() ? first + Cores : cases.size();
       for (int i = first; i < last; i++) begin
         tb_core cm = env.cores[i - first];
+        cases[i].core = i - first;
         cm.csr      = cases[i].csr;
         cases[i].in = cm.alloc_mem(cases[i].va, cases[i].access, cases[i].priv,
                                    cases[i].how, cases[i].virt);
       end
       for (int i = first; i < last; i++) wait_done(cases[i].in);
       for (int i = first; i < last; i++) code_check(cases[i]);
+      foreach (code_port[c]) code_port[c].delete();
       drain(20000, 4);
     end
     $display("%0d answer-code cases", cases.size());

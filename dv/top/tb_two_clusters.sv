@@ -618,7 +618,6 @@ module tb_two_clusters;
     #1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "dual_broadcast";
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    check_cause_labels();
     fabric = new();
     for (int k = 0; k < Clusters; k++) begin
       envs[k] = new(axi_vifs[k]);
