@@ -146,3 +146,33 @@ function automatic void check_answer_code(string lane, core_rsp_t rsp);
     fail($sformatf("%s answer for ROB %0d has cause %0d, which is no fault code of the interface",
                    lane, rsp.rob, rsp.cause));
 endfunction
+
+// Field widths that the interface and privileged specifications give. The
+// port types come from gdt_pkg, so a width changed there would change the
+// ports and the bench together.
+function automatic void check_width(string field, int bits, int want);
+  if (bits != want) fail($sformatf("%s is %0d bits wide, the specification gives %0d", field, bits, want));
+endfunction
+
+function automatic void check_port_widths();
+  core_req_t req;
+  core_rsp_t rsp;
+  csr_t      csr;
+  axi_ar_t   ar;
+  axi_r_t    r;
+  check_width("request va", $bits(req.va), 64);
+  check_width("request ROB index", $bits(req.rob), 8);
+  check_width("request operand", $bits(req.operand), 16);
+  check_width("answer ROB index", $bits(rsp.rob), 8);
+  check_width("answer pa", $bits(rsp.pa), 56);
+  check_width("answer gpa", $bits(rsp.gpa), 64);
+  check_width("satp ASID", $bits(csr.satp_asid), 16);
+  check_width("satp PPN", $bits(csr.satp_ppn), 44);
+  check_width("hgatp VMID", $bits(csr.hgatp_vmid), 14);
+  check_width("AXI ID", $bits(ar.id), 3);
+  check_width("AXI read data", $bits(r.data), 64);
+  check_width("fabric flit", FabricWidth, 64);
+  check_width("cluster number", ClusterIdWidth, 4);
+  check_width("APB address", ApbAddrWidth, 12);
+  check_width("APB data", ApbDataWidth, 32);
+endfunction

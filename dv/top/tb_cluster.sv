@@ -464,6 +464,7 @@ module tb_cluster;
     // the interface handles are set at time zero
     #1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    check_port_widths();
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     env = new(axi_if);
     fabric = new();

@@ -396,6 +396,7 @@ module tb_cluster_formal;
     fabric_tx_ready = 1'b1;
     #1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "slice_hash";
+    check_port_widths();
     env = new(axi_if);
     foreach (env.cores[c]) env.cores[c] = new(env, c, core_vifs[c]);
     fork

@@ -617,6 +617,7 @@ module tb_two_clusters;
   initial begin
     #1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "dual_broadcast";
+    check_port_widths();
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     fabric = new();
     for (int k = 0; k < Clusters; k++) begin
