@@ -95,8 +95,8 @@ are both high at a rising edge. That cycle is called T below.
      - ``access_e``: fetch, load, store, AMO, the hypervisor loads and stores,
        or a fence kind
    * - ``priv``, ``virt``
-     - effective privilege and V for this access (MPRV already applied by
-       the core)
+     - effective privilege (0 U, 1 S, 3 M, as the privileged specification
+       encodes it) and V for this access (MPRV already applied by the core)
    * - ``rob``
      - ROB index: seven slot bits and a lap bit
    * - ``spec``
