@@ -253,6 +253,27 @@ Weaknesses
   unchanged outputs can show them. Bug 13 (the other check of bug 7's pair)
   is caught by ``formal_core_tlb_stale_9``, and bug 14 (the other check of
   bug 8's pair) by ``top_epoch_window``. Bug 11's line is gone.
+- Planted bugs 21 and 28 change a number of the packages that no output
+  can show (dv/planted/bugs.rst). No RTL compares a privilege with
+  ``PrivS``, and VPN bits 25:24 of the slice hash only move pages between
+  slices, which changes L2 placement and timing alone.
+- The access codes, the field order of the port types and the widths that
+  no specification states are defined by ``gdt_pkg`` itself (interface
+  specification, Ports), so a change of one of them changes the ports and
+  the cluster bench together, and no test can show it. The bench converts
+  and checks only the numbers and widths that a specification gives
+  (dv/top/README.rst, Models).
+- The unit benches of the core TLB, the miss handler, the L1 and shadow
+  buffer, the walk unit and the walker take fault causes, MODE values and
+  the slice hash from ``gdt_pkg``, and the formal harnesses judge squashed
+  and retired instructions with the package's ROB functions. A wrong number
+  in the package is therefore caught at the cluster's ports, not by those
+  benches, and a wrong ROB function that changes no answer is proved
+  against the same wrong rule.
+- The fabric model checks that every flit the cluster sends is well formed,
+  but no test compares the scope in a broadcast header with the fence that
+  the core issued. Two clusters with the same wrong layout agree with each
+  other, so ``tb_two_clusters`` cannot show such a fault either.
 - ``formal_fence_arrays_11`` runs seed 31, because on seed 11 no marked
   entry is held before the fence and its reach check fails.
 - ``top_fence_random_1``, ``top_fence_random_2`` and ``top_nested_quiet``
