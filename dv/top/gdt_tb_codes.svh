@@ -1,8 +1,4 @@
-// Port numbers from the specifications, and the bench labels they stand for
-
-// The bench keeps the gdt_pkg labels (CauseFetchPage, SatpSv39, PrivS) as
-// names only. The tops turn them into the numbers below at the cluster's
-// ports, so a code changed in gdt_pkg arrives at the port as a wrong value.
+// Port numbers of the interface, privileged and AXI specifications
 
 // Fault causes
 localparam bit [4:0] CodeNone           = 5'd0;
@@ -55,22 +51,6 @@ function automatic cause_e cause_of_code(logic [4:0] code, output bit listed);
       listed = 0;
       return cause_e'(code);
     end
-  endcase
-endfunction
-
-function automatic bit [4:0] cause_code(cause_e cause);
-  case (cause)
-    CauseNone:           return CodeNone;
-    CauseFetchAccess:    return CodeFetchAccess;
-    CauseLoadAccess:     return CodeLoadAccess;
-    CauseStoreAccess:    return CodeStoreAccess;
-    CauseFetchPage:      return CodeFetchPage;
-    CauseLoadPage:       return CodeLoadPage;
-    CauseStorePage:      return CodeStorePage;
-    CauseFetchGuestPage: return CodeFetchGuestPage;
-    CauseLoadGuestPage:  return CodeLoadGuestPage;
-    CauseStoreGuestPage: return CodeStoreGuestPage;
-    default:             return 5'(cause);
   endcase
 endfunction
 
@@ -158,8 +138,10 @@ function automatic void check_port_widths();
   core_req_t req;
   core_rsp_t rsp;
   csr_t      csr;
+  axi_aw_t   aw;
   axi_ar_t   ar;
   axi_r_t    r;
+  axi_b_t    b;
   check_width("request va", $bits(req.va), 64);
   check_width("request ROB index", $bits(req.rob), 8);
   check_width("request operand", $bits(req.operand), 16);
@@ -171,8 +153,22 @@ function automatic void check_port_widths();
   check_width("hgatp VMID", $bits(csr.hgatp_vmid), 14);
   check_width("AXI ID", $bits(ar.id), 3);
   check_width("AXI read data", $bits(r.data), 64);
+  check_width("AXI len", $bits(ar.len), 8);
+  check_width("AXI size", $bits(ar.size), 3);
+  check_width("AXI burst", $bits(ar.burst), 2);
+  check_width("AXI cache", $bits(ar.cache), 4);
+  check_width("AXI prot", $bits(ar.prot), 3);
+  check_width("AXI qos", $bits(ar.qos), 4);
+  check_width("AXI atop", $bits(aw.atop), 6);
+  check_width("AXI read response", $bits(r.resp), 2);
+  check_width("AXI write response", $bits(b.resp), 2);
   check_width("fabric flit", FabricWidth, 64);
   check_width("cluster number", ClusterIdWidth, 4);
   check_width("APB address", ApbAddrWidth, 12);
   check_width("APB data", ApbDataWidth, 32);
+endfunction
+
+// Slice of a 4 KiB page (interface specification, Retire and squash)
+function automatic int page_slice(vpn_t vpn);
+  return int'(vpn[1:0] ^ vpn[9:8] ^ vpn[17:16] ^ vpn[25:24]) % NumSlices;
 endfunction

@@ -623,6 +623,9 @@ class tb_env;
       slice_hits[core].delete(cycle - 2);
     end
     if (req_valid) begin
+      if (int'(req.slice) != page_slice(req.vpn))
+        fail($sformatf("core %0d: lookup of VPN %h went to slice %0d, its page selects slice %0d",
+                       core, req.vpn, req.slice, page_slice(req.vpn)));
       lookup_vpn[core][int'(req.miss)] = req.vpn;
       vpn_slice[core][req.vpn]         = int'(req.slice);
       l2_bound.note_lookup(core, int'(req.miss), req.vpn);

@@ -5,6 +5,9 @@ package gdt_tb_pkg;
 
   localparam int unsigned NumCores  = 4;
   localparam int unsigned NumSlices = 4;
+  localparam int unsigned MissEntries = 8;
+  localparam int unsigned WaiterSlots = 16;
+  localparam int unsigned WalkContexts = 8;
   localparam int unsigned RobSize   = 128;
   localparam int unsigned WalkSlack = 32;
   localparam int unsigned HeadWaitLimit = 24;

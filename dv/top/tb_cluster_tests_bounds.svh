@@ -62,7 +62,7 @@
         for (int i = 0; i < 3; i++) void'(env.cores[c].alloc_mem(new_page(c) + 64'h80, AccLoad));
       begin
         longint start = cycle;
-        while (env.axi.outstanding() < ReleaseCfg.WalkContexts) begin
+        while (env.axi.outstanding() < WalkContexts) begin
           if (cycle - start > 200)
             $fatal(1, "gap %0d: only %0d walk reads in flight", gap, env.axi.outstanding());
           tick();
@@ -71,7 +71,7 @@
       tick(3);
 `ifdef GDT_TB_STATE
       u_state.snapshot(0);
-      require(contexts_busy() == ReleaseCfg.WalkContexts,
+      require(contexts_busy() == WalkContexts,
               $sformatf("gap %0d: %0d walk contexts busy before the fences", gap, contexts_busy()));
       for (int c = 0; c < Cores; c++)
         require(shadow_count(c) == ReleaseCfg.ShadowEntries,
@@ -95,7 +95,7 @@
       end
       for (int c = 0; c < 2; c++) wait_accepted(slots[c], 100);
       tick(2);
-      require(env.axi.outstanding() == ReleaseCfg.WalkContexts,
+      require(env.axi.outstanding() == WalkContexts,
               $sformatf("gap %0d: %0d walk reads in flight when the fences were accepted", gap,
                         env.axi.outstanding()));
 

@@ -196,7 +196,7 @@
 
   function automatic int contexts_busy();
     int n = 0;
-    for (int i = 0; i < ReleaseCfg.WalkContexts; i++) n += u_state.ctx_valid[0][i] === 1'b1;
+    for (int i = 0; i < WalkContexts; i++) n += u_state.ctx_valid[0][i] === 1'b1;
     return n;
   endfunction
 `endif
@@ -281,7 +281,7 @@
       end
       begin
         longint start = cycle;
-        while (env.axi.outstanding() < ReleaseCfg.WalkContexts) begin
+        while (env.axi.outstanding() < WalkContexts) begin
           if (cycle - start > 300)
             $fatal(1, "round %0d: only %0d walk reads in flight", round, env.axi.outstanding());
           tick();
@@ -290,7 +290,7 @@
       tick(3);
 `ifdef GDT_TB_STATE
       u_state.snapshot(0);
-      require(contexts_busy() == ReleaseCfg.WalkContexts,
+      require(contexts_busy() == WalkContexts,
               $sformatf("round %0d: %0d walk contexts busy before the fence", round, contexts_busy()));
       for (int c = 0; c < Cores; c++)
         require(shadow_count(c) == ReleaseCfg.ShadowEntries,

@@ -65,10 +65,8 @@
     return -1;
   endfunction
 
-  // Slice of a lookup: VA bits 13:12, 21:20, 29:28 and 37:36 XORed, modulo
-  // the slice count
   function automatic int port_slice(vaddr_t va);
-    return int'(va[13:12] ^ va[21:20] ^ va[29:28] ^ va[37:36]) % ReleaseCfg.NumSlices;
+    return page_slice(vpn_t'(va >> 12));
   endfunction
 
   // Pages in core 0's DTLB: walked by a load and promoted

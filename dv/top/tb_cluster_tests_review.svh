@@ -183,11 +183,11 @@
             !cm.rob_q[i].answered)
           held[c]++;
       if (merge_pages == 0)
-        require(held[c] >= ReleaseCfg.MissEntries - 1,
+        require(held[c] >= MissEntries - 1,
                 $sformatf("core %0d: only %0d younger misses held when the oldest was presented",
                           c, held[c]));
       else
-        require(held[c] >= ReleaseCfg.WaiterSlots - 1,
+        require(held[c] >= WaiterSlots - 1,
                 $sformatf("core %0d: only %0d younger waiters held when the oldest was presented",
                           c, held[c]));
     end
