@@ -1,8 +1,6 @@
 // Fabric model: in-order links between clusters, peer clusters and checks on every flit
 
-// Flit layout and codes of the interface specification. We pack and unpack
-// the port's 64 bits here rather than through the design's types, because a
-// wrong field or code in the design's package would otherwise go unseen.
+// Flit layout and codes of the interface specification (Flit format)
 typedef enum logic [3:0] {
   LinkHeader  = 4'd1,
   LinkAddress = 4'd2,
@@ -556,6 +554,8 @@ class tb_fabric;
     if (tx_waiting[port] && (tx_valid !== 1'b1 || tx_data !== tx_held[port]))
       fail($sformatf("fabric: cluster %0d dropped or changed a flit before it was taken", port));
     if (tx_valid === 1'b1 && !tx_waiting[port]) tx_since[port] = cycle;
+    if (tx_valid === 1'b1 && $isunknown(tx_data))
+      fail($sformatf("fabric: cluster %0d offers a flit with unknown bits %h", port, tx_data));
     if (tx_valid === 1'b1) begin
       link_flit_t offered = flit_unpack(tx_data);
       if (offered.kind == LinkAck) remote_open[port][offered.destination][offered.tag] = 0;
