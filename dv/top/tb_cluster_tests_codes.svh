@@ -1,9 +1,6 @@
 // Answer codes of every fault cause on both lanes, against the interface specification's table
 
-  // Codes of the specification by row (fetch, then load with HLV and HLVX,
-  // then store with AMO and HSV) and column (access, page and guest-page
-  // fault). They are written out here instead of taken from gdt_pkg, so a
-  // wrong code in the package fails this test.
+  // Rows fetch, load, store; columns access, page, guest-page fault
   localparam int SpecFaultCodes [3][3] = '{'{1, 12, 20}, '{5, 13, 21}, '{7, 15, 23}};
   localparam int SpecTranslationCode = 0;
 
@@ -30,17 +27,21 @@
 
   // The cause field as the cluster drives it, by core and ROB index. The
   // models see the answer only after the port's number became a label.
-  bit         code_watch;
   logic [4:0] code_port [Cores][int];
 
-  always @(posedge clk)
-    if (code_watch)
+  // Started by the test rather than declared as an always block, which would
+  // move the random seeds of every other row
+  task automatic code_watch_ports();
+    forever begin
+      @(posedge clk);
       for (int c = 0; c < Cores; c++) begin
         if (core_hit_valid[c] === 1'b1 && !core_hit[c].fence_ack)
           code_port[c][int'(core_hit[c].rob)] = core_hit[c].cause;
         if (core_refill_valid[c] === 1'b1 && !core_refill[c].fence_ack)
           code_port[c][int'(core_refill[c].rob)] = core_refill[c].cause;
       end
+    end
+  endtask
 
   csr_t          code_host_csr;
   tb_guest_space code_guest;
@@ -75,32 +76,32 @@
   // Cases
   // ---------------------------------------------------------------------------
   // Answers decided at the port, on the hit lane at T+2
-  function automatic void code_port_case(code_case cc);
-    case (cc.outcome)
+  function automatic void code_port_case(code_case entry);
+    case (entry.outcome)
       OutcomeTranslation, OutcomeAccess: begin
-        cc.va = code_random_va(56);
-        if (cc.outcome == OutcomeAccess) cc.va[56 + $urandom_range(7)] = 1'b1;
-        if (cc.virt) begin
-          cc.csr.vsatp_mode = SatpBare;
-          cc.csr.hgatp_mode = SatpBare;
-          cc.csr.hgatp_ppn  = '0;
-          cc.how = "V = 1, vsatp and hgatp Bare";
+        entry.va = code_random_va(56);
+        if (entry.outcome == OutcomeAccess) entry.va[56 + $urandom_range(7)] = 1'b1;
+        if (entry.virt) begin
+          entry.csr.vsatp_mode = SatpBare;
+          entry.csr.hgatp_mode = SatpBare;
+          entry.csr.hgatp_ppn  = '0;
+          entry.how = "V = 1, vsatp and hgatp Bare";
         end else begin
-          cc.priv = PrivM;
-          cc.how  = "M-mode";
+          entry.priv = PrivM;
+          entry.how  = "M-mode";
         end
-        if (cc.outcome == OutcomeAccess) cc.how = {cc.how, ", VA beyond 56 bits"};
+        if (entry.outcome == OutcomeAccess) entry.how = {entry.how, ", VA beyond 56 bits"};
       end
       OutcomePage: begin
-        cc.va = code_random_va(47);
-        cc.va[48 + $urandom_range(15)] = 1'b1;
-        cc.how = cc.virt ? "vsatp Sv48, non-canonical VA" : "satp Sv48, non-canonical VA";
+        entry.va = code_random_va(47);
+        entry.va[48 + $urandom_range(15)] = 1'b1;
+        entry.how = entry.virt ? "vsatp Sv48, non-canonical VA" : "satp Sv48, non-canonical VA";
       end
       default: begin
-        cc.va = code_random_va(50);
-        cc.va[50 + $urandom_range(13)] = 1'b1;
-        cc.csr.vsatp_mode = SatpBare;
-        cc.how = "vsatp Bare over Sv48x4, VA beyond 50 bits";
+        entry.va = code_random_va(50);
+        entry.va[50 + $urandom_range(13)] = 1'b1;
+        entry.csr.vsatp_mode = SatpBare;
+        entry.how = "vsatp Bare over Sv48x4, VA beyond 50 bits";
       end
     endcase
   endfunction
@@ -108,83 +109,83 @@
   // Answers of a walk, on the refill lane. Every case has a page of its own,
   // so nothing of an earlier case is cached for it. The leaf slot of a VA
   // with bit 12 clear is at an even word, so its error is SLVERR.
-  function automatic void code_walk_case(code_case cc);
+  function automatic void code_walk_case(code_case entry);
     bit [7:0] leaf_ok = PteV | PteR | PteW | PteX | PteA | PteD;
-    bit [7:0] leaf    = cc.outcome == OutcomePage ? leaf_ok & ~PteV : leaf_ok;
-    if (cc.virt) begin
+    bit [7:0] leaf    = entry.outcome == OutcomePage ? leaf_ok & ~PteV : leaf_ok;
+    if (entry.virt) begin
       paddr_t gpa;
-      code_guest.fault_region(cc.va, gpa, leaf, leaf_ok | PteU, cc.outcome != OutcomeGuest);
-      cc.va |= vaddr_t'({$urandom_range(511), 3'b000});
-      if (cc.outcome == OutcomeAccess)
-        cc.error_addr = env.mem.vs_pte_addr(code_guest.vs_root_gpa, code_guest.g_root, cc.va, 0);
-      case (cc.outcome)
-        OutcomeTranslation: cc.how = "nested walk";
-        OutcomeAccess:      cc.how = "nested walk, SLVERR on the VS-stage leaf";
-        OutcomePage:        cc.how = "nested walk, VS-stage leaf V clear";
-        default:            cc.how = "nested walk, no G-stage leaf";
+      code_guest.fault_region(entry.va, gpa, leaf, leaf_ok | PteU, entry.outcome != OutcomeGuest);
+      entry.va |= vaddr_t'({$urandom_range(511), 3'b000});
+      if (entry.outcome == OutcomeAccess)
+        entry.error_addr = env.mem.vs_pte_addr(code_guest.vs_root_gpa, code_guest.g_root, entry.va, 0);
+      case (entry.outcome)
+        OutcomeTranslation: entry.how = "nested walk";
+        OutcomeAccess:      entry.how = "nested walk, SLVERR on the VS-stage leaf";
+        OutcomePage:        entry.how = "nested walk, VS-stage leaf V clear";
+        default:            entry.how = "nested walk, no G-stage leaf";
       endcase
     end else begin
-      cc.va = 64'h0000_3400_0000_0000 + 64'(code_pages++) * 64'h0020_0000 +
+      entry.va = 64'h0000_3400_0000_0000 + 64'(code_pages++) * 64'h0020_0000 +
               64'({$urandom_range(511), 3'b000});
-      env.mem.map(env.roots[0], cc.va, paddr_t'({$urandom_range(32'h00ff_ffff, 32'h0010_0000), 12'h000}),
+      env.mem.map(env.roots[0], entry.va, paddr_t'({$urandom_range(32'h00ff_ffff, 32'h0010_0000), 12'h000}),
                   0, leaf);
-      if (cc.outcome == OutcomeAccess) cc.error_addr = env.mem.pte_addr(env.roots[0], cc.va, 0);
-      case (cc.outcome)
-        OutcomeTranslation: cc.how = "Sv48 walk";
-        OutcomeAccess:      cc.how = "Sv48 walk, SLVERR on the leaf";
-        default:            cc.how = "Sv48 walk, leaf V clear";
+      if (entry.outcome == OutcomeAccess) entry.error_addr = env.mem.pte_addr(env.roots[0], entry.va, 0);
+      case (entry.outcome)
+        OutcomeTranslation: entry.how = "Sv48 walk";
+        OutcomeAccess:      entry.how = "Sv48 walk, SLVERR on the leaf";
+        default:            entry.how = "Sv48 walk, leaf V clear";
       endcase
     end
-    if (cc.error_addr != '0) begin
-      if (cc.error_addr[3]) $fatal(1, "answer codes: leaf slot %h would answer DECERR", cc.error_addr);
-      env.mem.error_at[cc.error_addr] = 1;
+    if (entry.error_addr != '0) begin
+      if (entry.error_addr[3]) $fatal(1, "answer codes: leaf slot %h would answer DECERR", entry.error_addr);
+      env.mem.error_at[entry.error_addr] = 1;
     end
   endfunction
 
   // HLV, HLVX and HSV always translate with V = 1, and a guest-page fault
   // needs it for the others too
   function automatic code_case code_new_case(access_e access, code_outcome_e outcome, bit hit_lane);
-    code_case cc = new();
-    cc.access   = access;
-    cc.outcome  = outcome;
-    cc.hit_lane = hit_lane;
-    cc.priv     = PrivS;
-    cc.virt     = access inside {AccHlv, AccHlvx, AccHsv} || outcome == OutcomeGuest;
-    cc.csr      = cc.virt ? code_guest.with_csr(code_host_csr) : code_host_csr;
-    if (hit_lane) code_port_case(cc);
-    else code_walk_case(cc);
-    return cc;
+    code_case entry = new();
+    entry.access   = access;
+    entry.outcome  = outcome;
+    entry.hit_lane = hit_lane;
+    entry.priv     = PrivS;
+    entry.virt     = access inside {AccHlv, AccHlvx, AccHsv} || outcome == OutcomeGuest;
+    entry.csr      = entry.virt ? code_guest.with_csr(code_host_csr) : code_host_csr;
+    if (hit_lane) code_port_case(entry);
+    else code_walk_case(entry);
+    return entry;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  function automatic void code_check(code_case cc);
-    tb_instr    in      = cc.in;
-    logic [4:0] raw     = code_port[cc.core].exists(int'(in.rob)) ? code_port[cc.core][int'(in.rob)] : 'x;
-    int         want    = spec_code(cc.access, cc.outcome);
+  function automatic void code_check(code_case entry);
+    tb_instr    in      = entry.in;
+    logic [4:0] raw     = code_port[entry.core].exists(int'(in.rob)) ? code_port[entry.core][int'(in.rob)] : 'x;
+    int         want    = spec_code(entry.access, entry.outcome);
     int         latency = int'(in.answer_cycle - in.accept_cycle);
     bit         on_hit  = in.path == PathHit;
     string      what    = $sformatf("%s (%s, %s, %s lane)",
-                                    spec_code_name(code_row(cc.access), cc.outcome),
-                                    cc.access.name(), cc.how, cc.hit_lane ? "hit" : "refill");
+                                    spec_code_name(code_row(entry.access), entry.outcome),
+                                    entry.access.name(), entry.how, entry.hit_lane ? "hit" : "refill");
     if ($isunknown(raw)) begin
       fail($sformatf("%s: ROB %0d va %h has no answer at the port, or one with an unknown cause %b",
-                     what, in.rob, cc.va, raw));
+                     what, in.rob, entry.va, raw));
       return;
     end
     code_seen[int'(raw)][on_hit]++;
     if (int'(raw) != want)
       fail($sformatf("%s: ROB %0d va %h answered cause %0d, the specification gives %0d", what,
-                     in.rob, cc.va, int'(raw), want));
-    if (cc.hit_lane && (!on_hit || latency != 2))
+                     in.rob, entry.va, int'(raw), want));
+    if (entry.hit_lane && (!on_hit || latency != 2))
       fail($sformatf("%s: answered on the %s lane at T+%0d, expected the hit lane at T+2", what,
                      on_hit ? "hit" : "refill", latency));
-    if (!cc.hit_lane && on_hit)
+    if (!entry.hit_lane && on_hit)
       fail($sformatf("%s: answered on the hit lane at T+%0d, expected a walk answer", what, latency));
-    if (cc.error_addr != '0 &&
-        !(env.axi.last_r.exists(cc.error_addr) && env.axi.last_r[cc.error_addr] >= in.accept_cycle))
-      fail($sformatf("%s: the PTE at %h was not read after the acceptance", what, cc.error_addr));
+    if (entry.error_addr != '0 &&
+        !(env.axi.last_r.exists(entry.error_addr) && env.axi.last_r[entry.error_addr] >= in.accept_cycle))
+      fail($sformatf("%s: the PTE at %h was not read after the acceptance", what, entry.error_addr));
   endfunction
 
   // Counts per code and lane, in the order of the table
@@ -229,7 +230,9 @@
     reset_cluster();
     tick(4);
     axi_latency(10, 30);
-    code_watch = 1;
+    fork
+      code_watch_ports();
+    join_none
 
     // one case per core at a time
     for (int first = 0; first < cases.size(); first += Cores) begin
@@ -242,6 +245,7 @@
                                    cases[i].how, cases[i].virt);
       end
       for (int i = first; i < last; i++) wait_done(cases[i].in);
+      tick(1);
       for (int i = first; i < last; i++) code_check(cases[i]);
       foreach (code_port[c]) code_port[c].delete();
       drain(20000, 4);
