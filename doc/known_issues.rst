@@ -253,10 +253,11 @@ Weaknesses
   unchanged outputs can show them. Bug 13 (the other check of bug 7's pair)
   is caught by ``formal_core_tlb_stale_9``, and bug 14 (the other check of
   bug 8's pair) by ``top_epoch_window``. Bug 11's line is gone.
-- Planted bugs 21 and 28 change a number of the packages that no output
-  can show (dv/planted/bugs.rst). No RTL compares a privilege with
-  ``PrivS``, and VPN bits 25:24 of the slice hash only move pages between
-  slices, which changes L2 placement and timing alone.
+- Planted bug 21 changes ``PrivS``, which no RTL compares a privilege
+  with, so no output can show it. Planted bug 28 drops VPN bits 25:24 from
+  the slice hash. Only the cluster bench's slice probe, which reads a net
+  inside ``gdt_cluster``, catches it, because the pages of one cached
+  translation never differ in those bits (dv/planted/bugs.rst).
 - The access codes, the field order of the port types and the widths that
   no specification states are defined by ``gdt_pkg`` itself (interface
   specification, Ports), so a change of one of them changes the ports and
