@@ -264,6 +264,11 @@ Weaknesses
   the cluster bench together, and no test can show it. The bench converts
   and checks only the numbers and widths that a specification gives
   (dv/top/README.rst, Models).
+- The tests size their traffic from ``ReleaseCfg`` (L1, shadow buffer,
+  slice and walk-cache entries), and these sizes show at the ports only as
+  hit rates. With the DTLB at 32 entries instead of 64, ``top_smoke``,
+  ``top_random_1core``, ``top_l2hit_1core`` and ``top_rv7_load_creates``
+  still pass. The other rows were not run on that change.
 - The unit benches of the core TLB, the miss handler, the L1 and shadow
   buffer, the walk unit and the walker take fault causes, MODE values and
   the slice hash from ``gdt_pkg``, and the formal harnesses judge squashed
