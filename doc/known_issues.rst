@@ -135,10 +135,12 @@ Checks outside CI
   gate-level step) took 28 minutes, on a machine that also ran tests and
   proofs. CI runs every task of ``make formal`` as ``make formal-ci``, and
   ``make coverage-ci`` in place of ``make coverage``.
-- CI's CPU time stands close to its 220-minute budget and moves with the
-  load of the machine. The same tree took 155 CPU minutes in one run with
-  a layout beside it and 221 in CI, and the current tree took 196.5 with
-  nothing beside it. No check was cut to make room.
+- CI's CPU time moves widely with the load of the machine and has come
+  close to its 220-minute budget. An earlier tree took 155 CPU minutes in
+  one run with a layout beside it and 221 in CI, and the release 1.1 bench
+  with the port reset took 196.5 with nothing beside it. The current tree,
+  whose test list adds one row of about 10 CPU seconds to that one's, took
+  81.9 with nothing beside it. No check was cut to make room.
 - ``make coverage`` over every row ran to its end on the release 1.1 RTL
   and failed. Lines reached 99.9% (3,330 of 3,332) and branches 99.9%
   (993 of 994), but the six guest fence rows (``top_guest_fence_2m_base``
