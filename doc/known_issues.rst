@@ -152,6 +152,13 @@ Checks outside CI
   test name. The dispatch now stops at the file that takes the name. No
   Verilator run has shown the fix yet, because ``make coverage`` has no
   complete run on the current RTL. ``make coverage-ci`` runs in CI.
+- ``make coverage`` cannot build the cluster models at present. The fabric
+  model used to read fields of a cast, which Verilator refuses, and the
+  model now packs flits without one. Past that point, Verilator's lint of
+  ``tb.f`` on the current tree ran for 25 minutes at a constant memory size
+  without finishing. The tree before the bench's port tables, with only the
+  fabric model changed, behaved the same for the 7 minutes it was given.
+  The cause is not found.
 - ``make xcheck`` and ``make model`` were not run on the current RTL.
   Their figures in the README are those of release 1.1.
 
