@@ -118,13 +118,20 @@ endfunction
 
 // A valid answer must carry one of the interface's cause codes. The cause
 // of a fence acknowledgment is not specified, so it is not checked.
-function automatic void check_answer_code(string lane, core_rsp_t rsp);
+function automatic void check_answer_code(int cluster, int core, string lane, core_rsp_t rsp);
   bit listed;
   if (rsp.fence_ack) return;
   void'(cause_of_code(rsp.cause, listed));
   if (!listed)
-    fail($sformatf("%s answer for ROB %0d has cause %0d, which is no fault code of the interface",
-                   lane, rsp.rob, rsp.cause));
+    fail($sformatf({"cluster %0d core %0d: %s answer for ROB %0d has cause %0d, which is no fault ",
+                    "code of the interface"}, cluster, core, lane, rsp.rob, rsp.cause));
+endfunction
+
+// Both answer lanes of one core port, sampled at a clock edge
+function automatic void check_answer_codes(int cluster, int core, logic hit_valid, core_rsp_t hit,
+                                           logic refill_valid, core_rsp_t refill);
+  if (hit_valid === 1'b1) check_answer_code(cluster, core, "hit-lane", hit);
+  if (refill_valid === 1'b1) check_answer_code(cluster, core, "refill-lane", refill);
 endfunction
 
 // Field widths that the interface and privileged specifications give. The

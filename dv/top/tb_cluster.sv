@@ -60,12 +60,9 @@ module tb_cluster;
     assign core_if[c].refill_valid = core_refill_valid[c];
     assign core_if[c].refill       = rsp_from_port(core_refill[c]);
 
-    always @(posedge clk) begin
-      if (core_hit_valid[c] === 1'b1)
-        check_answer_code($sformatf("core %0d: hit-lane", c), core_hit[c]);
-      if (core_refill_valid[c] === 1'b1)
-        check_answer_code($sformatf("core %0d: refill-lane", c), core_refill[c]);
-    end
+    always @(posedge clk)
+      check_answer_codes(ClusterId, c, core_hit_valid[c], core_hit[c], core_refill_valid[c],
+                         core_refill[c]);
   end
 
   // The synthesized netlist takes no parameters and has flat ports.

@@ -69,12 +69,9 @@ module tb_cluster_formal;
       assign core_if[c].refill_valid = core_refill_valid[c];
       assign core_if[c].refill       = rsp_from_port(core_refill[c]);
 
-      always @(posedge clk) begin
-        if (core_hit_valid[c] === 1'b1)
-          check_answer_code($sformatf("core %0d: hit-lane", c), core_hit[c]);
-        if (core_refill_valid[c] === 1'b1)
-          check_answer_code($sformatf("core %0d: refill-lane", c), core_refill[c]);
-      end
+      always @(posedge clk)
+        check_answer_codes(ClusterId, c, core_hit_valid[c], core_hit[c], core_refill_valid[c],
+                           core_refill[c]);
     end else begin : g_idle
       assign core_if[c].req_ready    = 1'b0;
       assign core_if[c].hit_valid    = 1'b0;

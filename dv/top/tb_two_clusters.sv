@@ -76,14 +76,9 @@ module tb_two_clusters;
       assign core_if[k * Cores + c].refill_valid = core_refill_valid[c];
       assign core_if[k * Cores + c].refill       = rsp_from_port(core_refill[c]);
 
-      always @(posedge clk) begin
-        if (core_hit_valid[c] === 1'b1)
-          check_answer_code($sformatf("cluster %0d core %0d: hit-lane", ClusterIds[k], c),
-                            core_hit[c]);
-        if (core_refill_valid[c] === 1'b1)
-          check_answer_code($sformatf("cluster %0d core %0d: refill-lane", ClusterIds[k], c),
-                            core_refill[c]);
-      end
+      always @(posedge clk)
+        check_answer_codes(ClusterIds[k], c, core_hit_valid[c], core_hit[c], core_refill_valid[c],
+                           core_refill[c]);
     end
 
     gdt_cluster #(
