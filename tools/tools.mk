@@ -12,3 +12,4 @@ PNR_EQUIV_CMD ?= bash tools/equiv.sh
 GATE_SIM_CMD ?= poppy sim -nospecify
 GATE_CELLS   ?= $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 PNR_WIRING_HOOK ?= $(abspath tools/wiring_check.tcl)
+PNR_ROUTE_HOOK ?= $(abspath tools/route_repair.tcl)
