@@ -81,6 +81,7 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%: $(BUDGET_MARK)
 	  SDC_FILE=$(PNR_SDC) \
 	  OPENROAD_EXE=$(PNR_EXE) \
 	  SIGNOFF_WIRING_TCL=$(PNR_WIRING_HOOK) \
+	  POST_DETAIL_ROUTE_TCL=$(PNR_ROUTE_HOOK) \
 	  NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
 
