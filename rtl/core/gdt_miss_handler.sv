@@ -382,7 +382,6 @@ module gdt_miss_handler
   ) u_lookup (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .ctrl_i          (ctrl_i),
     .lookup_i        (ent_lookup),
     .slice_i         (ent_slice),
     .due_i           (ent_due),

@@ -14,9 +14,8 @@ module gdt_miss_lookup
   localparam int unsigned EntryIdWidth  = (Entries > 1) ? $clog2(Entries) : 1,
   localparam int unsigned WaiterIdWidth = (Waiters > 1) ? $clog2(Waiters) : 1
 ) (
-  input logic  clk_i,
-  input logic  rst_ni,
-  input ctrl_t ctrl_i,
+  input logic clk_i,
+  input logic rst_ni,
 
   // entries
   input logic     [Entries-1:0] lookup_i,
@@ -139,14 +138,13 @@ module gdt_miss_lookup
   assign present_new_o = new_alloc_i && !retry_found_q && !(|lookup_i);
   assign admit_index_o = retry_found_q ? retry_index_q : new_index_i;
 
-  assign slc_req_valid_o      = retry_present || present_new_o;
-  assign slc_req_o.slice      = retry_found_q ? retry_slice_q : slice_hash(new_vpn_i, Slices);
-  assign slc_req_o.core       = core_id_t'(CoreId);
-  assign slc_req_o.miss       = miss_id_t'(admit_index_o);
-  assign slc_req_o.vpn        = retry_found_q ? retry_vpn_q : new_vpn_i;
-  assign slc_req_o.ctx        = retry_found_q ? retry_ctx_q : new_ctx_i;
-  assign slc_req_o.shared_ids = ctrl_i.shared_ids;
-  assign admit_o              = slc_req_valid_o && slc_req_ready_i;
+  assign slc_req_valid_o = retry_present || present_new_o;
+  assign slc_req_o.slice = retry_found_q ? retry_slice_q : slice_hash(new_vpn_i, Slices);
+  assign slc_req_o.core  = core_id_t'(CoreId);
+  assign slc_req_o.miss  = miss_id_t'(admit_index_o);
+  assign slc_req_o.vpn   = retry_found_q ? retry_vpn_q : new_vpn_i;
+  assign slc_req_o.ctx   = retry_found_q ? retry_ctx_q : new_ctx_i;
+  assign admit_o         = slc_req_valid_o && slc_req_ready_i;
 
   // Every candidate beyond the admitted one lost its presentation cycle. A
   // slice answer that a covering scope overtook sends its lookup back to be
@@ -234,10 +232,9 @@ module gdt_miss_lookup
   assign slice_answer_o = slc_rsp_valid_i && !slice_drop_o && slice_usable_o && primary_found;
   assign slice_repeat   = slc_rsp_valid_i && slice_drop_o && (|live_of_i[slice_index_o]);
 
-  // only the sharing bit of the control register is used, and the slice
-  // position of a hit goes to the shadow insert
+  // the slice position of a hit goes to the shadow insert
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, slc_rsp_i.core, slc_rsp_i.set, slc_rsp_i.way};
+  assign unused_bits = ^{slc_rsp_i.core, slc_rsp_i.set, slc_rsp_i.way};
 
 `ifndef SYNTHESIS
   // admitted lookups, to check the slice answer's cycle

@@ -426,7 +426,6 @@ package gdt_pkg;
     miss_id_t  miss;
     vpn_t      vpn;
     tlb_ctx_t  ctx;
-    logic      shared_ids;  // ASIDs and VMIDs are cluster-wide, ignore core
   } slice_req_t;
 
   typedef struct packed {

@@ -178,6 +178,7 @@ module gdt_l2_slice
   logic       admit;
   logic       lookup_valid;
   slice_req_t lookup_req;
+  logic       lookup_shared;
   set_t       lookup_set_4k;
   set_t       lookup_set_2m;
   set_t       lookup_set_1g;
@@ -196,9 +197,11 @@ module gdt_l2_slice
     .lk_valid_i     (lk_valid_i),
     .lk_ready_o     (lk_ready_o),
     .lk_req_i       (lk_req_i),
+    .shared_ids_i   (ctrl_i.shared_ids),
     .admit_o        (admit),
     .lookup_valid_o (lookup_valid),
     .lookup_req_o   (lookup_req),
+    .lookup_shared_o(lookup_shared),
     .lookup_set_4k_o(lookup_set_4k),
     .lookup_set_2m_o(lookup_set_2m),
     .lookup_set_1g_o(lookup_set_1g),
@@ -233,6 +236,7 @@ module gdt_l2_slice
     .rst_ni           (rst_ni),
     .lookup_valid_i   (lookup_valid),
     .lookup_req_i     (lookup_req),
+    .lookup_shared_i  (lookup_shared),
     .lookup_set_4k_i  (lookup_set_4k),
     .lookup_set_2m_i  (lookup_set_2m),
     .lookup_set_1g_i  (lookup_set_1g),
@@ -478,9 +482,10 @@ module gdt_l2_slice
     end
   end
 
-  // ctrl_i carries no slice setting, because shared_ids travels with each lookup
+  // only the sharing bit of the control register reaches the slice
   logic unused_ctrl;
-  assign unused_ctrl = ^ctrl_i;
+  assign unused_ctrl = ^{ctrl_i.ad_hardware, ctrl_i.broadcast, ctrl_i.cluster_mask,
+                         ctrl_i.count_load};
 
   if (Ways != 4 || Banks < 2 || (Banks & (Banks - 1)) != 0 || Sets % Banks != 0 ||
       (Depth & (Depth - 1)) != 0) begin : g_bad_config

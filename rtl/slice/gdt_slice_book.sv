@@ -26,9 +26,11 @@ module gdt_slice_book
   input  logic       [NumCores-1:0] lk_valid_i,
   output logic       [NumCores-1:0] lk_ready_o,
   input  slice_req_t [NumCores-1:0] lk_req_i,
+  input  logic                      shared_ids_i,
   output logic                      admit_o,
   output logic                      lookup_valid_o,
   output slice_req_t                lookup_req_o,
+  output logic                      lookup_shared_o,
   output logic       [SetWidth-1:0] lookup_set_4k_o,
   output logic       [SetWidth-1:0] lookup_set_2m_o,
   output logic       [SetWidth-1:0] lookup_set_1g_o,
@@ -201,14 +203,17 @@ module gdt_slice_book
 
   // Every presented lookup is registered, and the admitted one is picked at
   // P2 by the registered grant. The grant comes late in the cycle, and this
-  // way it drives four flops instead of the select of a whole lookup.
+  // way it drives four flops instead of the select of a whole lookup. The
+  // sharing bit of the control register is taken with the lookup, in its
+  // admission cycle.
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCores; c++) begin
-      presented_q[c].valid  <= lk_valid_i[c];
-      presented_q[c].req    <= lk_req_i[c];
-      presented_q[c].set_4k <= req_set_4k[c];
-      presented_q[c].set_2m <= req_set_2m[c];
-      presented_q[c].set_1g <= req_set_1g[c];
+      presented_q[c].valid      <= lk_valid_i[c];
+      presented_q[c].req        <= lk_req_i[c];
+      presented_q[c].shared_ids <= shared_ids_i;
+      presented_q[c].set_4k     <= req_set_4k[c];
+      presented_q[c].set_2m     <= req_set_2m[c];
+      presented_q[c].set_1g     <= req_set_1g[c];
     end
   end
 
@@ -219,11 +224,12 @@ module gdt_slice_book
     end
   end
 
-  assign lookup_valid_o  = p2.valid;
-  assign lookup_req_o    = p2.req;
-  assign lookup_set_4k_o = p2.set_4k;
-  assign lookup_set_2m_o = p2.set_2m;
-  assign lookup_set_1g_o = p2.set_1g;
+  assign lookup_valid_o      = p2.valid;
+  assign lookup_req_o        = p2.req;
+  assign lookup_shared_o     = p2.shared_ids;
+  assign lookup_set_4k_o     = p2.set_4k;
+  assign lookup_set_2m_o     = p2.set_2m;
+  assign lookup_set_1g_o     = p2.set_1g;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

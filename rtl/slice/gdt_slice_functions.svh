@@ -9,6 +9,7 @@ typedef logic [Banks-1:0] bank_mask_t;
 typedef struct packed {
   logic       valid;
   slice_req_t req;
+  logic       shared_ids;
   set_t       set_4k;
   set_t       set_2m;
   set_t       set_1g;

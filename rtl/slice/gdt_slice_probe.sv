@@ -23,6 +23,7 @@ module gdt_slice_probe
   // admitted lookup at P2
   input logic                      lookup_valid_i,
   input slice_req_t                lookup_req_i,
+  input logic                      lookup_shared_i,
   input logic       [SetWidth-1:0] lookup_set_4k_i,
   input logic       [SetWidth-1:0] lookup_set_2m_i,
   input logic       [SetWidth-1:0] lookup_set_1g_i,
@@ -79,7 +80,7 @@ module gdt_slice_probe
   endfunction
 
   // first valid way of the probe's own level that matches
-  function automatic probe_hit_t probe_row(row_data_t row, way_mask_t valid, slice_req_t req,
+  function automatic probe_hit_t probe_row(row_data_t row, way_mask_t valid, lookup_t lookup,
                                            level_e level);
     probe_hit_t result;
     tlb_entry_t entry;
@@ -87,7 +88,7 @@ module gdt_slice_probe
     for (int w = Ways - 1; w >= 0; w--) begin
       entry = way_entry(row, w);
       if (valid[w] && entry.level == level && entry_match(
-          entry, req.vpn, req.ctx, req.shared_ids
+          entry, lookup.req.vpn, lookup.req.ctx, lookup.shared_ids
         )) begin
         result.hit   = 1'b1;
         result.way   = way_t'(w);
@@ -153,9 +154,9 @@ module gdt_slice_probe
   way_mask_t  first_2m;
   way_mask_t  covered_2m;
 
-  assign hit_4k = probe_row(select_row(bank_rdata_i, p3_sel_q), p3_valid_4k_q, p3_q.req, Level4K);
+  assign hit_4k = probe_row(select_row(bank_rdata_i, p3_sel_q), p3_valid_4k_q, p3_q, Level4K);
   assign row_2m = select_row(bank_rdata_i, p4_sel_q);
-  assign hit_2m = probe_row(row_2m, p4_valid_2m_q, p4_q.req, Level2M);
+  assign hit_2m = probe_row(row_2m, p4_valid_2m_q, p4_q, Level2M);
 
   always_comb begin
     first_2m = '0;
@@ -193,7 +194,7 @@ module gdt_slice_probe
     for (int w = 0; w < Ways; w++) begin
       match_1g[w] = p5_valid_1g_q[w] && way_entry(row_1g, w).level == Level1G &&
                     entry_match(way_entry(row_1g, w), p5_q.req.vpn, p5_q.req.ctx,
-                                p5_q.req.shared_ids);
+                                p5_q.shared_ids);
       clean_1g[w] = !filtered(way_entry(row_1g, w), slot_valid_i, slot_scope_i);
     end
     first_1g = match_1g & ~(match_1g - 1'b1);
@@ -230,11 +231,12 @@ module gdt_slice_probe
     end
   end
 
-  assign p2.valid  = lookup_valid_i;
-  assign p2.req    = lookup_req_i;
-  assign p2.set_4k = lookup_set_4k_i;
-  assign p2.set_2m = lookup_set_2m_i;
-  assign p2.set_1g = lookup_set_1g_i;
+  assign p2.valid      = lookup_valid_i;
+  assign p2.req        = lookup_req_i;
+  assign p2.shared_ids = lookup_shared_i;
+  assign p2.set_4k     = lookup_set_4k_i;
+  assign p2.set_2m     = lookup_set_2m_i;
+  assign p2.set_1g     = lookup_set_1g_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

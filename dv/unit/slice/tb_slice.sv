@@ -119,6 +119,7 @@ module tb_slice;
 
   typedef struct packed {
     slice_req_t req;
+    bit         shared_ids;
     int         admit;
     int         first;
     int         set_4k;
@@ -163,6 +164,7 @@ module tb_slice;
   bit         core_quiet  [NumCores];
   int         swept_starts[2];
   slice_req_t core_req    [NumCores];
+  bit         core_shared [NumCores];
   int         core_next   [NumCores];
   int         core_first  [NumCores];
   promo_t     prm_q       [NumCores][$];
@@ -327,7 +329,8 @@ module tb_slice;
     return settled_entry(entry);
   endfunction
 
-  function automatic slice_req_t make_lookup(int core);
+  // A lookup and the sharing bit its core would like at admission
+  function automatic slice_req_t make_lookup(int core, output bit shared_ids);
     slice_req_t req;
     tlb_entry_t entry;
     req       = '0;
@@ -341,7 +344,7 @@ module tb_slice;
       req.ctx.asid    = entry.g ? asid_t'($urandom_range(1, 3)) : entry.asid;
       req.ctx.vmid    = entry.vmid;
       req.ctx.core    = core_id_t'(core);
-      req.shared_ids  = (entry.core != core_id_t'(core)) || ($urandom_range(1) == 0);
+      shared_ids      = (entry.core != core_id_t'(core)) || ($urandom_range(1) == 0);
     end else begin
       entry           = make_entry();
       req.vpn         = entry.vpn;
@@ -349,7 +352,7 @@ module tb_slice;
       req.ctx.asid    = entry.asid;
       req.ctx.vmid    = entry.vmid;
       req.ctx.core    = core_id_t'(core);
-      req.shared_ids  = $urandom_range(1);
+      shared_ids      = $urandom_range(1);
     end
     return req;
   endfunction
@@ -464,14 +467,15 @@ module tb_slice;
   endtask
 
   // first matching way of a set, at the level of the probe
-  task automatic model_probe(input slice_req_t req, input int set, input level_e level,
-                             output bit hit, output int way, output tlb_entry_t entry);
+  task automatic model_probe(input slice_req_t req, input bit shared_ids, input int set,
+                             input level_e level, output bit hit, output int way,
+                             output tlb_entry_t entry);
     hit   = 1'b0;
     way   = 0;
     entry = '0;
     for (int w = 0; w < Ways; w++) begin
       if (!hit && m_valid[set][w] && m_entry[set][w].level == level &&
-          entry_match(m_entry[set][w], req.vpn, req.ctx, req.shared_ids)) begin
+          entry_match(m_entry[set][w], req.vpn, req.ctx, shared_ids)) begin
         hit   = 1'b1;
         way   = w;
         entry = m_entry[set][w];
@@ -493,15 +497,16 @@ module tb_slice;
     answered = 1'b0;
     foreach (m_lookups[i]) begin
       if (cycle == m_lookups[i].admit + 2) begin
-        model_probe(m_lookups[i].req, m_lookups[i].set_4k, Level4K, m_lookups[i].hit_4k,
-                    m_lookups[i].way_4k, m_lookups[i].entry_4k);
+        model_probe(m_lookups[i].req, m_lookups[i].shared_ids, m_lookups[i].set_4k, Level4K,
+                    m_lookups[i].hit_4k, m_lookups[i].way_4k, m_lookups[i].entry_4k);
       end
       if (cycle == m_lookups[i].admit + 3) begin
-        model_probe(m_lookups[i].req, m_lookups[i].set_2m, Level2M, m_lookups[i].hit_2m,
-                    m_lookups[i].way_2m, m_lookups[i].entry_2m);
+        model_probe(m_lookups[i].req, m_lookups[i].shared_ids, m_lookups[i].set_2m, Level2M,
+                    m_lookups[i].hit_2m, m_lookups[i].way_2m, m_lookups[i].entry_2m);
       end
       if (cycle == m_lookups[i].admit + 4) begin
-        model_probe(m_lookups[i].req, m_lookups[i].set_1g, Level1G, hit_1g, way_1g, entry_1g);
+        model_probe(m_lookups[i].req, m_lookups[i].shared_ids, m_lookups[i].set_1g, Level1G,
+                    hit_1g, way_1g, entry_1g);
         keep_4k = m_lookups[i].hit_4k && m_valid[m_lookups[i].set_4k][m_lookups[i].way_4k] &&
                   !covered(m_lookups[i].entry_4k);
         keep_2m = m_lookups[i].hit_2m && m_valid[m_lookups[i].set_2m][m_lookups[i].way_2m] &&
@@ -706,13 +711,14 @@ module tb_slice;
       if (lk_ready[c]) begin
         lookup_fly_t fly;
         if (clash) fail($sformatf("core %0d admitted onto a booked bank cycle", c));
-        fly        = '0;
-        fly.req    = lk_req[c];
-        fly.admit  = cycle;
-        fly.first  = core_first[c];
-        fly.set_4k = s4;
-        fly.set_2m = s2;
-        fly.set_1g = s1;
+        fly            = '0;
+        fly.req        = lk_req[c];
+        fly.shared_ids = ctrl.shared_ids;
+        fly.admit      = cycle;
+        fly.first      = core_first[c];
+        fly.set_4k     = s4;
+        fly.set_2m     = s2;
+        fly.set_1g     = s1;
         m_lookups.push_back(fly);
         m_book[(cycle + 1) % BookRing][bank_of(s4)] = 1'b1;
         m_book[(cycle + 2) % BookRing][bank_of(s2)] = 1'b1;
@@ -885,10 +891,11 @@ module tb_slice;
   bit auto_scopes;
 
   task automatic drive();
+    int presenting;
     for (int c = 0; c < NumCores; c++) begin
       if (auto_lookups && !core_quiet[c] && !core_busy[c] && $urandom_range(99) < lookup_pct) begin
         core_busy[c]  = 1'b1;
-        core_req[c]   = make_lookup(c);
+        core_req[c]   = make_lookup(c, core_shared[c]);
         core_next[c]  = cycle;
         core_first[c] = cycle;
         if (rst_n && sweep_running()) swept_starts[cycle % 2]++;
@@ -908,6 +915,19 @@ module tb_slice;
     inv_valid = (flit_q.size() != 0);
     inv_flit  = inv_valid ? flit_q[0] : inv_flit_t'($urandom());
     ack_ready = ($urandom_range(99) < ack_ready_pct);
+
+    // The sharing bit is one for all cores and the slice takes it in the
+    // admission cycle. We give it the wish of one presenting core, picked at
+    // random, and a random value in cycles with no lookup, so a slice that
+    // took it a cycle early or late would see the wrong value.
+    ctrl.shared_ids = $urandom_range(1);
+    presenting      = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (lk_valid[c]) begin
+        presenting++;
+        if ($urandom_range(presenting - 1) == 0) ctrl.shared_ids = core_shared[c];
+      end
+    end
   endtask
 
   task automatic step(int n = 1);
@@ -978,10 +998,10 @@ module tb_slice;
     slice_req_t second_req;
     int         target_bank;
     drain(100);
-    first_req  = make_lookup(0);
+    first_req  = make_lookup(0, core_shared[0]);
     target_bank = bank_of(set_2m_of(first_req.vpn));
     // the second lookup's 4 KiB read lands on the first one's 2 MiB bank
-    second_req = make_lookup(1);
+    second_req = make_lookup(1, core_shared[1]);
     second_req.vpn[3:2] = 2'(target_bank) ^ set_hash_4k(second_req.vpn)[1:0] ^ second_req.vpn[3:2];
     core_busy[0]  = 1'b1;
     core_req[0]   = first_req;
@@ -1087,12 +1107,12 @@ module tb_slice;
     drain(400);
     entry = pool[pool.size() - 1 - $urandom_range(99)];
     core_busy[0]          = 1'b1;
-    core_req[0]           = make_lookup(0);
+    core_req[0]           = make_lookup(0, core_shared[0]);
     core_req[0].vpn       = entry.vpn | (vpn_t'($urandom()) & ~level_mask(entry.level));
     core_req[0].ctx.virt  = entry.virt;
     core_req[0].ctx.asid  = entry.asid;
     core_req[0].ctx.vmid  = entry.vmid;
-    core_req[0].shared_ids = 1'b1;
+    core_shared[0]        = 1'b1;
     core_next[0]          = cycle + 1;
     core_first[0]         = cycle + 1;
     scope      = '0;
@@ -1134,17 +1154,17 @@ module tb_slice;
   endtask
 
   task automatic push_lookup(int core, vpn_t vpn, tlb_ctx_t ctx, logic shared_ids);
-    core_busy[core]           = 1'b1;
-    core_req[core]            = '0;
-    core_req[core].slice      = slice_id_t'(SliceId);
-    core_req[core].core       = core_id_t'(core);
-    core_req[core].miss       = miss_id_t'($urandom());
-    core_req[core].vpn        = vpn;
-    core_req[core].ctx        = ctx;
-    core_req[core].ctx.core   = core_id_t'(core);
-    core_req[core].shared_ids = shared_ids;
-    core_next[core]           = cycle + 1;
-    core_first[core]          = cycle + 1;
+    core_busy[core]         = 1'b1;
+    core_req[core]          = '0;
+    core_req[core].slice    = slice_id_t'(SliceId);
+    core_req[core].core     = core_id_t'(core);
+    core_req[core].miss     = miss_id_t'($urandom());
+    core_req[core].vpn      = vpn;
+    core_req[core].ctx      = ctx;
+    core_req[core].ctx.core = core_id_t'(core);
+    core_shared[core]       = shared_ids;
+    core_next[core]         = cycle + 1;
+    core_first[core]        = cycle + 1;
   endtask
 
   // A record that the slice has taken but not yet judged is in neither queue
@@ -1586,7 +1606,7 @@ module tb_slice;
       for (int k = 1; k <= NumCores; k++) begin
         core              = (active + k) % NumCores;
         core_busy[core]   = 1'b1;
-        core_req[core]    = make_lookup(core);
+        core_req[core]    = make_lookup(core, core_shared[core]);
         core_next[core]   = cycle + 1;
         core_first[core]  = cycle + 1;
         settle();
