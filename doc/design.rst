@@ -424,6 +424,15 @@ admission sit in ``gdt_slice_book``, the stages from P2 on in
 ``gdt_l2_slice`` itself. The slice parts share their set and row helpers
 through ``gdt_slice_functions.svh``.
 
+A lookup carries no sharing bit. The slice takes ``SHARED_IDS`` from the
+control register itself, registers it with every presented lookup and
+carries it beside the admitted one to the compares of P3 to P5, so each
+lookup uses the value of the cycle in which the miss handler presented it
+and the slice admitted it. A unit does not pass a control bit through to
+another unit that receives the control register too. In the unit-by-unit
+layout such a bit is a wire from an input port straight to an output port,
+with no cell on which the router can repair hold.
+
 Promotion records arrive as fills or touches. A fill reads its set, checks for
 a duplicate, picks the victim from the valid and PLRU bits and writes the
 whole row back, because the macros have no write mask. Its bank cycles are

@@ -100,7 +100,11 @@ Layout
 
   Every setup miss lies on a short piece between a register and a unit
   port, or on the crossbar's ready select, and every hold miss on a bit
-  that passes a unit without logic. The flat timing has buffers but no
+  that passes a unit without logic. The core TLB's hold miss was the sharing
+  bit of the control register, which the miss handler passed from
+  ``ctrl_i`` straight to the slice port. The slice now takes that bit from
+  the control register itself (Design specification, L2 slices), so the
+  path is gone, but ``make pnr`` has not been run since. The flat timing has buffers but no
   wires and an ideal clock, and the slack is shared in proportion to its
   delays, so such a piece gets less room than the wires and clock tree of
   its own layout take. Two rules were tried. The one in use (proportional
