@@ -196,6 +196,16 @@ dict for {instance ports} $borders {
 }
 puts "port_budgets: borders timed after [expr {[clock seconds] - $started}] s"
 
+# A port that no timed path of the cluster crosses (a constant, or a signal
+# that the other side does not read) still gets both delays, those of a port
+# of the cluster, so every unit port is constrained.
+proc fallback_of {direction period} {
+  if {$direction eq "input"} {
+    return [list [expr {0.20 * $period}] 30.0]
+  }
+  return [list [expr {0.80 * $period}] 20.0]
+}
+
 # Unit constraint files and tables
 file mkdir $out_dir
 set channel [open $::env(BUDGET_UNIT_SDC) r]
@@ -216,20 +226,23 @@ dict for {unit ports} $budgets {
     set object "\[get_ports \{$port\}\]"
     if {$late eq ""} {
       lappend untimed $port
-    } elseif {$direction eq "input"} {
+      lassign [fallback_of $direction $period] late early
+    }
+    if {$direction eq "input"} {
       puts $sdc [format "set_input_delay {*}\$port_clock -max %.1f %s" $late $object]
     } else {
       puts $sdc [format "set_output_delay {*}\$port_clock -max %.1f %s" [expr {$period - $late}] $object]
     }
-    if {$late ne "" && ($late < $arrival || $late > $required)} {
+    if {$arrival ne "" && ($late < $arrival || $late > $required)} {
       lappend short [format "%s %.1f outside %.1f to %.1f" $port $late $arrival $required]
     }
-    if {$early ne ""} {
-      if {$direction eq "input"} {
-        puts $sdc [format "set_input_delay {*}\$port_clock -min %.1f %s" $early $object]
-      } else {
-        puts $sdc [format "set_output_delay {*}\$port_clock -min %.1f %s" [expr {-$early}] $object]
-      }
+    if {$early eq ""} {
+      set early [lindex [fallback_of $direction $period] 1]
+    }
+    if {$direction eq "input"} {
+      puts $sdc [format "set_input_delay {*}\$port_clock -min %.1f %s" $early $object]
+    } else {
+      puts $sdc [format "set_output_delay {*}\$port_clock -min %.1f %s" [expr {-$early}] $object]
     }
     set cells {}
     foreach value [list $late $early $arrival $required $early_arrival $early_required] {
@@ -240,11 +253,10 @@ dict for {unit ports} $budgets {
   close $sdc
   close $table
 
-  # A port without a timed path in the cluster (a constant or an unread
-  # input) gets no budget. A budget outside its flat arrival and required
-  # time marks a path that misses the clock in the flat timing, so some
-  # piece of it must be faster than it is there.
-  puts [format "port_budgets: %-10s %5d ports, %d without a timed path%s" $unit [dict size $ports] \
+  # A budget outside its flat arrival and required time marks a path that
+  # misses the clock in the flat timing, so some piece of it must be faster
+  # than it is there.
+  puts [format "port_budgets: %-10s %5d ports, %d without a timed path (cluster port budget)%s" $unit [dict size $ports] \
     [llength $untimed] [expr {[llength $untimed] ? ", such as [lrange $untimed 0 4]" : ""}]]
   foreach problem $short {
     puts "port_budgets: $unit budget $problem"
