@@ -44,5 +44,8 @@ export PRE_FLOORPLAN_TCL             = $(SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL  = $(SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL          = $(SYN_DIR)/data_pins_only.tcl
 
+# Bare port-to-port nets get a cell for hold repair
+export POST_RESIZE_TCL = $(SYN_DIR)/feedthrough_buffers.tcl
+
 # Sign-off figures per corner for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff_report.tcl
