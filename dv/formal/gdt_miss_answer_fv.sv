@@ -51,8 +51,10 @@ module gdt_miss_answer_fv
     end
   end
 
-  logic       hold;
-  logic       answer_valid;
+  logic               hold;
+  logic [Waiters-1:0] slice_pick;
+  logic [Waiters-1:0] held_waiter;
+  logic               answer_valid;
   waiter_id_t answer_index;
   logic       fence_ack_taken;
   logic       refill_valid;
@@ -88,6 +90,8 @@ module gdt_miss_answer_fv
     end
   end
 
+  assign slice_pick = Waiters'(1) << slice_waiter_i;
+
   gdt_miss_answer #(
     .Entries(Entries),
     .Waiters(Waiters)
@@ -121,11 +125,12 @@ module gdt_miss_answer_fv
     .update_i         ('0),
     .slice_answer_i   (slice_answer_i),
     .slice_index_i    ('0),
-    .slice_waiter_i   (slice_waiter_i),
+    .slice_waiter_i   (slice_pick),
     .slice_entry_i    ('0),
     .fence_ack_valid_i(fence_ack_valid_i),
     .fence_ack_rob_i  ('0),
     .fence_ack_taken_o(fence_ack_taken),
+    .held_waiter_o    (held_waiter),
     .answer_valid_o   (answer_valid),
     .answer_index_o   (answer_index),
     .hold_o           (hold),

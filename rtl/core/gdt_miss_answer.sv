@@ -43,17 +43,19 @@ module gdt_miss_answer
   input logic       [Entries-1:0] implicit_i,
   input logic       [Entries-1:0] update_i,
 
-  // L2 hit answered in this cycle
-  input logic                           slice_answer_i,
-  input logic       [ EntryIdWidth-1:0] slice_index_i,
-  input logic       [WaiterIdWidth-1:0] slice_waiter_i,
-  input tlb_entry_t                     slice_entry_i,
+  // L2 hit answered in this cycle, its entry and its waiter (one-hot)
+  input logic                     slice_answer_i,
+  input logic       [Entries-1:0] slice_index_i,
+  input logic       [Waiters-1:0] slice_waiter_i,
+  input tlb_entry_t               slice_entry_i,
 
   input  logic     fence_ack_valid_i,
   input  rob_idx_t fence_ack_rob_i,
   output logic     fence_ack_taken_o,
 
-  // waiter answered in this cycle
+  // Waiter of the held answer taken in this cycle unless an L2 hit takes
+  // the cycle (one-hot or empty), and the waiter answered in this cycle
+  output logic [      Waiters-1:0] held_waiter_o,
   output logic                     answer_valid_o,
   output logic [WaiterIdWidth-1:0] answer_index_o,
   output logic                     hold_o,
@@ -87,6 +89,11 @@ module gdt_miss_answer
   waiter_id_t first_index;
   logic       oldest_found;
   waiter_id_t oldest_index;
+  logic [Waiters-1:0] first_pick;
+  logic [Waiters-1:0] oldest_pick;
+  logic [Waiters-1:0] held_pick;
+  logic       held_take;
+  waiter_id_t slice_index;
   logic       use_oldest;
   logic       pick_found;
   waiter_id_t pick_index;
@@ -103,45 +110,62 @@ module gdt_miss_answer
         first_index = waiter_id_t'(w);
       end
     end
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      first_pick[w] = pending_i[w] && ((pending_i & ((Waiters'(1) << w) - 1'b1)) == '0);
+    end
   end
 
   gdt_miss_oldest #(
     .Width     (Waiters),
     .IndexWidth(WaiterIdWidth)
   ) u_oldest (
-    .rst_ni (rst_ni),
-    .mask_i (pending_i),
-    .older_i(older_i),
-    .found_o(oldest_found),
-    .index_o(oldest_index)
+    .rst_ni  (rst_ni),
+    .mask_i  (pending_i),
+    .older_i (older_i),
+    .found_o (oldest_found),
+    .oldest_o(oldest_pick),
+    .index_o (oldest_index)
   );
 
   // The lowest pending slot answers first. When this cycle's squash covers
   // it, the oldest pending waiter stands in, which is live if any is.
-  assign use_oldest = squash_i[first_index];
-  assign pick_found = oldest_found && !squash_i[oldest_index];
+  assign use_oldest = |(first_pick & squash_i);
+  assign pick_found = oldest_found && !(|(oldest_pick & squash_i));
   assign pick_index = use_oldest ? oldest_index : first_index;
+  assign held_pick  = use_oldest ? oldest_pick : first_pick;
 
   // A scope applied this cycle may cover the held results, so none is read.
-  assign pending_take      = pick_found && !slice_answer_i && !fence_ack_valid_i && !inv_apply_i;
+  // An L2 hit answered in this cycle takes the lane from the held answer and
+  // the fence acknowledgment, and it is known late, so it comes last.
+  assign held_take         = pick_found && !fence_ack_valid_i && !inv_apply_i;
+  assign pending_take      = held_take && !slice_answer_i;
+  assign held_waiter_o     = held_take ? held_pick : '0;
   assign fence_ack_taken_o = fence_ack_valid_i && !slice_answer_i;
   assign answer_valid_o    = slice_answer_i || pending_take;
-  assign answer_index_o    = slice_answer_i ? slice_waiter_i : pick_index;
+  assign answer_index_o    = slice_answer_i ? slice_index : pick_index;
+
+  always_comb begin
+    slice_index = '0;
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      slice_index = slice_index | (slice_waiter_i[w] ? waiter_id_t'(w) : '0);
+    end
+  end
 
   // Ready stays low while a live waiter is still pending after this cycle.
   // Holding it only after a lost cycle let a new lookup in whenever another
   // waiter took the lane, so a stream of lookups could delay one answer
   // without limit.
-  always_comb begin
-    pending_left = pending_i & live_i;
-    if (pending_take) pending_left[pick_index] = 1'b0;
-  end
+  logic hold_d;
+
+  assign pending_left = pending_i & live_i & ~held_waiter_o;
+  assign hold_d       = slice_answer_i ? (|(pending_i & live_i)) || fence_ack_valid_i :
+                                         (|pending_left);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= (pending_left != '0) || (fence_ack_valid_i && slice_answer_i);
+      hold_q <= hold_d;
     end
   end
 
@@ -183,12 +207,42 @@ module gdt_miss_answer
 
   assign held = use_oldest ? held_oldest : held_first;
 
+  // The L2 hit's waiter and entry are known from held state, so its fields
+  // go through one-hot selects.
   logic [XLEN-1:0] slice_va;
+  rob_idx_t        slice_rob;
+  access_e         slice_access;
+  priv_e           slice_priv;
+  logic            slice_sum;
+  logic            slice_mxr;
+  logic            slice_gmxr;
 
   always_comb begin
+    logic [PageOffWidth-1:0] offset;
+    vpn_t                    vpn;
+    offset       = '0;
+    vpn          = '0;
+    slice_rob    = '0;
+    slice_access = access_e'('0);
+    slice_priv   = priv_e'('0);
+    slice_sum    = 1'b0;
+    slice_mxr    = 1'b0;
+    slice_gmxr   = 1'b0;
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      offset       = offset | (slice_waiter_i[w] ? offset_i[w] : '0);
+      slice_rob    = slice_rob | (slice_waiter_i[w] ? rob_i[w] : '0);
+      slice_access = access_e'(slice_access | (slice_waiter_i[w] ? access_i[w] : access_e'('0)));
+      slice_priv   = priv_e'(slice_priv | (slice_waiter_i[w] ? priv_i[w] : priv_e'('0)));
+      slice_sum    = slice_sum | (slice_waiter_i[w] && sum_i[w]);
+      slice_mxr    = slice_mxr | (slice_waiter_i[w] && mxr_i[w]);
+      slice_gmxr   = slice_gmxr | (slice_waiter_i[w] && gmxr_i[w]);
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      vpn = vpn | (slice_index_i[e] ? vpn_i[e] : '0);
+    end
     slice_va                         = '0;
-    slice_va[PageOffWidth-1:0]       = offset_i[slice_waiter_i];
-    slice_va[PageOffWidth+:VpnWidth] = vpn_i[slice_index_i];
+    slice_va[PageOffWidth-1:0]       = offset;
+    slice_va[PageOffWidth+:VpnWidth] = vpn;
   end
 
   gdt_miss_refill #(
@@ -199,16 +253,16 @@ module gdt_miss_answer
     .retire_ptr_i   (retire_ptr_i),
     .squash_valid_i (squash_valid_i),
     .squash_idx_i   (squash_idx_i),
-    .load_i         (slice_answer_i || fence_ack_valid_i || pending_take),
-    .fence_ack_i    (fence_ack_taken_o),
+    .load_i         (slice_answer_i || fence_ack_valid_i || held_take),
+    .fence_ack_i    (fence_ack_valid_i),
     .fence_ack_rob_i(fence_ack_rob_i),
     .slice_i        (slice_answer_i),
-    .slice_rob_i    (rob_i[slice_waiter_i]),
-    .slice_access_i (access_i[slice_waiter_i]),
-    .slice_priv_i   (priv_i[slice_waiter_i]),
-    .slice_sum_i    (sum_i[slice_waiter_i]),
-    .slice_mxr_i    (mxr_i[slice_waiter_i]),
-    .slice_gmxr_i   (gmxr_i[slice_waiter_i]),
+    .slice_rob_i    (slice_rob),
+    .slice_access_i (slice_access),
+    .slice_priv_i   (slice_priv),
+    .slice_sum_i    (slice_sum),
+    .slice_mxr_i    (slice_mxr),
+    .slice_gmxr_i   (slice_gmxr),
     .slice_va_i     (slice_va),
     .slice_trans_i  (slice_entry_i),
     .rob_i          (held.rob),
@@ -243,8 +297,12 @@ module gdt_miss_answer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pending_take |-> pending_i[pick_index] && !squash_i[pick_index]);
   a_slice_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_answer_i |-> $onehot(
+    slice_waiter_i
+  ) && (slice_waiter_i & pending_i) == '0);
+  a_first_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slice_answer_i |-> !pending_i[slice_waiter_i]);
+    first_found |-> first_pick == (Waiters'(1) << first_index));
   a_hold_while_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_left != '0 |=> hold_o);
 `endif

@@ -105,20 +105,23 @@ module gdt_miss_handler
   typedef logic [EntryIdWidth-1:0] entry_id_t;
 
   typedef struct packed {
-    logic      found;
-    entry_id_t index;
+    logic               found;
+    logic [Entries-1:0] pick;    // one-hot
+    entry_id_t          index;
   } entry_pick_t;
 
   function automatic entry_pick_t first_entry(logic [Entries-1:0] mask);
-    entry_pick_t pick;
-    pick = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (mask[e]) begin
-        pick.found = 1'b1;
-        pick.index = entry_id_t'(e);
-      end
+    entry_pick_t result;
+    result.found = |mask;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      result.pick[e] = mask[e] && ((mask & ((Entries'(1) << e) - 1'b1)) == '0);
     end
-    return pick;
+    for (int unsigned b = 0; b < EntryIdWidth; b++) begin
+      logic [Entries-1:0] has_bit;
+      for (int unsigned e = 0; e < Entries; e++) has_bit[e] = result.pick[e] && ((e >> b) & 1) != 0;
+      result.index[b] = |has_bit;
+    end
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -142,7 +145,7 @@ module gdt_miss_handler
   logic [Waiters-1:0]              wt_live_next [Entries];
   logic [WaiterCountWidth-1:0]     free_waiters;
   logic                            free_waiter_found;
-  logic [Waiters-1:0]              pending_set;
+  logic [Waiters-1:0]              pending_walk;
   logic [Waiters-1:0]              pending_clear;
   logic [Waiters-1:0]              verdict_set;
   ad_verdict_e                     verdict      [Waiters];
@@ -152,6 +155,11 @@ module gdt_miss_handler
   entry_id_t    new_entry;
   logic         answer_taken;
   waiter_id_t   answer_waiter;
+  logic [Waiters-1:0] held_waiter;
+  logic               slice_answer;
+  logic [Waiters-1:0] slice_waiter;
+  logic [Waiters-1:0] slice_rest;
+  logic [Waiters-1:0] slice_members;
 
   gdt_miss_waiters #(
     .Entries(Entries),
@@ -169,9 +177,11 @@ module gdt_miss_handler
     .new_sum_i      (miss_sum_i),
     .new_mxr_i      (miss_mxr_i),
     .new_gmxr_i     (miss_gmxr_i),
-    .answer_valid_i (answer_taken),
-    .answer_index_i (answer_waiter),
-    .pending_set_i  (pending_set),
+    .answer_slice_i (slice_answer),
+    .slice_waiter_i (slice_waiter),
+    .answer_held_i  (held_waiter),
+    .pending_slice_i(slice_rest),
+    .pending_walk_i (pending_walk),
     .pending_clear_i(pending_clear),
     .verdict_set_i  (verdict_set),
     .verdict_i      (verdict),
@@ -219,6 +229,8 @@ module gdt_miss_handler
   vpn_t               ent_vpn      [Entries];
   tlb_ctx_t           ent_ctx      [Entries];
   logic [Entries-1:0] ent_needs_d;
+  slice_id_t          ent_slice_id [Entries];
+  logic [Entries-1:0] ent_any_live;
   tlb_entry_t         ent_trans    [Entries];
   logic [Entries-1:0] ent_fault;
   cause_e             ent_cause    [Entries];
@@ -229,51 +241,58 @@ module gdt_miss_handler
   logic               new_alloc;
   entry_pick_t        free_entry_pick;
   vpn_t               new_vpn;
+  slice_id_t          new_slice;
   logic               new_needs_d;
+  logic [Entries-1:0] new_joins;
   logic               present_new;
   logic               lookup_admit;
+  logic [Entries-1:0] lookup_pick;
   entry_id_t          lookup_entry;
-  entry_id_t          slice_entry;
-  waiter_id_t         slice_waiter;
+  logic [Entries-1:0] answer_here;
+  logic [Entries-1:0] answer_entry;
   logic               slice_drop;
   logic               slice_usable;
-  logic               slice_answer;
+  logic               slice_any_live;
+  logic               slice_rest_any;
   logic               walk_load;
+  logic [Entries-1:0] walk_load_pick;
   entry_id_t          walk_load_entry;
   logic               walk_load_commit;
   waiter_id_t         walk_load_waiter;
   logic               walk_withdraw;
-  entry_id_t          walk_withdraw_entry;
+  logic [Entries-1:0] walk_withdraw_pick;
   logic [Entries-1:0] walk_target;
   logic [Entries-1:0] walk_drop;
   logic [Waiters-1:0] walk_refused;
 
   gdt_miss_entries #(
     .Entries(Entries),
-    .Waiters(Waiters)
+    .Waiters(Waiters),
+    .Slices (Cfg.NumSlices)
   ) u_entries (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .alloc_i         (new_alloc),
-    .alloc_index_i   (free_entry_pick.index),
+    .alloc_pick_i    (free_entry_pick.pick),
     .alloc_vpn_i     (new_vpn),
     .alloc_ctx_i     (miss_ctx_i),
     .alloc_needs_d_i (new_needs_d),
+    .alloc_slice_i   (new_slice),
     .alloc_admit_i   (present_new && lookup_admit),
     .admit_i         (lookup_admit),
-    .admit_index_i   (lookup_entry),
-    .slice_valid_i   (slc_rsp_valid_i),
-    .slice_index_i   (slice_entry),
+    .admit_pick_i    (lookup_pick),
+    .answer_here_i   (answer_here),
     .slice_drop_i    (slice_drop),
     .slice_usable_i  (slice_usable),
-    .slice_answer_i  (slice_answer),
+    .slice_any_live_i(slice_any_live),
+    .slice_rest_any_i(slice_rest_any),
     .slice_entry_i   (slc_rsp_i.entry),
     .walk_load_i     (walk_load),
-    .walk_index_i    (walk_load_entry),
+    .walk_pick_i     (walk_load_pick),
     .walk_commit_i   (walk_load_commit),
     .walk_waiter_i   (walk_load_waiter),
     .withdraw_i      (walk_withdraw),
-    .withdraw_index_i(walk_withdraw_entry),
+    .withdraw_pick_i (walk_withdraw_pick),
     .walk_target_i   (walk_target),
     .walk_drop_i     (walk_drop),
     .walk_rsp_i      (walk_rsp_i),
@@ -281,9 +300,13 @@ module gdt_miss_handler
     .inv_apply_i     (inv_apply_i),
     .inv_scope_i     (inv_scope_i),
     .member_i        (wt_member),
+    .live_of_i       (wt_live_of),
     .live_next_i     (wt_live_next),
+    .merge_i         (new_joins),
     .pending_i       (wt_pending),
-    .pending_set_o   (pending_set),
+    .answer_held_i   (held_waiter),
+    .answer_slice_i  (slice_answer),
+    .pending_walk_o  (pending_walk),
     .pending_clear_o (pending_clear),
     .free_o          (ent_free),
     .lookup_o        (ent_lookup),
@@ -302,6 +325,7 @@ module gdt_miss_handler
     .vpn_o           (ent_vpn),
     .ctx_o           (ent_ctx),
     .needs_d_o       (ent_needs_d),
+    .slice_id_o      (ent_slice_id),
     .trans_o         (ent_trans),
     .fault_o         (ent_fault),
     .cause_o         (ent_cause),
@@ -334,6 +358,7 @@ module gdt_miss_handler
   // ---------------------------------------------------------------------------
   logic               new_squashed;
   logic [Entries-1:0] merge_match;
+  logic [Entries-1:0] merge_open;
   entry_pick_t        merge_pick;
   logic               new_merge;
 
@@ -347,21 +372,24 @@ module gdt_miss_handler
   endfunction
 
   assign new_vpn      = miss_req_i.va[PageOffWidth+:VpnWidth];
+  assign new_slice    = slice_hash(new_vpn, Cfg.NumSlices);
   assign new_needs_d  = is_write(miss_req_i.access);
   assign new_squashed = squash_valid_i &&
                         squash_covers(miss_req_i.rob, squash_idx_i, retire_ptr_i);
 
   // A parked entry or a commit walk takes no new waiter, so a new miss of
-  // its key gets its own entry and lookup.
+  // its key gets its own entry and lookup. Neither does an entry that a walk
+  // result names in this cycle, and that result arrives late, so it meets
+  // the key compares last.
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      merge_match[e] = (ent_walk_req[e] || ent_walk[e]) &&
-                       !ent_commit[e] &&
-                       !walk_target[e] &&
-                       (ent_vpn[e] == new_vpn) &&
-                       (ent_ctx[e] == miss_ctx_i) &&
-                       (ent_needs_d[e] == new_needs_d);
+      merge_open[e] = (ent_walk_req[e] || ent_walk[e]) &&
+                      !ent_commit[e] &&
+                      (ent_vpn[e] == new_vpn) &&
+                      (ent_ctx[e] == miss_ctx_i) &&
+                      (ent_needs_d[e] == new_needs_d);
     end
+    merge_match     = merge_open & ~walk_target;
     merge_pick      = first_entry(merge_match);
     free_entry_pick = first_entry(ent_free);
   end
@@ -370,10 +398,15 @@ module gdt_miss_handler
   assign new_alloc  = miss_valid_i && !merge_pick.found;
   assign new_waiter = miss_valid_i && !new_squashed;
   assign new_entry  = new_merge ? merge_pick.index : free_entry_pick.index;
+  assign new_joins  = (miss_valid_i && !new_squashed) ? merge_pick.pick : '0;
 
   // ---------------------------------------------------------------------------
   // L2 lookups
   // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) ent_any_live[e] = |wt_live_of[e];
+  end
+
   gdt_miss_lookup #(
     .Entries(Entries),
     .Waiters(Waiters),
@@ -387,16 +420,20 @@ module gdt_miss_handler
     .slice_i         (ent_slice),
     .due_i           (ent_due),
     .retry_next_i    (ent_retry_next),
+    .any_live_i      (ent_any_live),
     .live_next_i     (wt_live_next),
     .covered_i       (ent_covered),
     .key_scope_i     (ent_key_scope),
     .older_than_i    (ent_older_than),
     .vpn_i           (ent_vpn),
     .ctx_i           (ent_ctx),
+    .slice_id_i      (ent_slice_id),
     .new_alloc_i     (new_alloc),
     .new_index_i     (free_entry_pick.index),
+    .new_pick_i      (free_entry_pick.pick),
     .new_vpn_i       (new_vpn),
     .new_ctx_i       (miss_ctx_i),
+    .new_slice_i     (new_slice),
     .member_i        (wt_member),
     .live_of_i       (wt_live_of),
     .squash_i        (wt_squash),
@@ -411,13 +448,19 @@ module gdt_miss_handler
     .slc_rsp_valid_i (slc_rsp_valid_i),
     .slc_rsp_i       (slc_rsp_i),
     .admit_o         (lookup_admit),
+    .admit_pick_o    (lookup_pick),
     .admit_index_o   (lookup_entry),
     .present_new_o   (present_new),
-    .slice_index_o   (slice_entry),
+    .answer_here_o   (answer_here),
+    .answer_entry_o  (answer_entry),
     .slice_drop_o    (slice_drop),
     .slice_usable_o  (slice_usable),
     .slice_answer_o  (slice_answer),
+    .slice_any_live_o(slice_any_live),
+    .slice_rest_any_o(slice_rest_any),
     .slice_waiter_o  (slice_waiter),
+    .slice_rest_o    (slice_rest),
+    .slice_members_o (slice_members),
     .conflict_count_o(conflict_count_o)
   );
 
@@ -433,8 +476,7 @@ module gdt_miss_handler
   gdt_miss_result #(
     .Entries(Entries),
     .Waiters(Waiters),
-    .CoreId (CoreId),
-    .Slices (Cfg.NumSlices)
+    .CoreId (CoreId)
   ) u_result (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -443,7 +485,7 @@ module gdt_miss_handler
     .epoch_i         (epoch_i),
     .inv_apply_i     (inv_apply_i),
     .key_scope_i     (ent_key_scope),
-    .vpn_i           (ent_vpn),
+    .slice_id_i      (ent_slice_id),
     .member_i        (wt_member),
     .access_i        (wt_access),
     .priv_i          (wt_priv),
@@ -496,12 +538,13 @@ module gdt_miss_handler
     .implicit_i       (ent_implicit),
     .update_i         (ent_update),
     .slice_answer_i   (slice_answer),
-    .slice_index_i    (slice_entry),
+    .slice_index_i    (answer_entry),
     .slice_waiter_i   (slice_waiter),
     .slice_entry_i    (slc_rsp_i.entry),
     .fence_ack_valid_i(fence_ack_valid_i),
     .fence_ack_rob_i  (fence_ack_rob_i),
     .fence_ack_taken_o(fence_ack_taken_o),
+    .held_waiter_o    (held_waiter),
     .answer_valid_o   (answer_taken),
     .answer_index_o   (answer_waiter),
     .hold_o           (hold_o),
@@ -513,10 +556,15 @@ module gdt_miss_handler
   // Shadow insert
   // ---------------------------------------------------------------------------
   logic [Waiters-1:0] wt_fetch;
+  slice_id_t          answer_slice_id;
 
   always_comb begin
+    answer_slice_id = '0;
     for (int unsigned w = 0; w < Waiters; w++) begin
       wt_fetch[w] = is_fetch(wt_access[w]);
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      answer_slice_id = answer_slice_id | (answer_entry[e] ? ent_slice_id[e] : '0);
     end
   end
 
@@ -535,9 +583,9 @@ module gdt_miss_handler
     .waiter_rob_i      (wt_rob),
     .waiter_older_i    (wt_older),
     .slice_valid_i     (slice_answer),
-    .slice_waiters_i   (wt_member[slice_entry]),
+    .slice_waiters_i   (slice_members),
     .slice_entry_i     (slc_rsp_i.entry),
-    .slice_id_i        (slice_hash(ent_vpn[slice_entry], Cfg.NumSlices)),
+    .slice_id_i        (answer_slice_id),
     .slice_set_i       (slc_rsp_i.set),
     .slice_way_i       (slc_rsp_i.way),
     .slice_epoch_i     (epoch_i),
@@ -573,6 +621,7 @@ module gdt_miss_handler
     .member_i        (wt_member),
     .live_of_i       (wt_live_of),
     .live_next_of_i  (wt_live_next),
+    .merge_i         (new_joins),
     .squash_i        (wt_squash),
     .entry_i         (wt_entry),
     .rob_i           (wt_rob),
@@ -583,11 +632,12 @@ module gdt_miss_handler
     .mxr_i           (wt_mxr),
     .older_i         (wt_older),
     .load_o          (walk_load),
+    .load_pick_o     (walk_load_pick),
     .load_index_o    (walk_load_entry),
     .load_commit_o   (walk_load_commit),
     .load_waiter_o   (walk_load_waiter),
     .withdraw_o      (walk_withdraw),
-    .withdraw_index_o(walk_withdraw_entry),
+    .withdraw_pick_o (walk_withdraw_pick),
     .nonspec_o       (miss_nonspec_o[Entries-1:0]),
     .walk_req_valid_o(walk_req_valid_o),
     .walk_req_ready_i(walk_req_ready_i),
@@ -618,7 +668,8 @@ module gdt_miss_handler
   // free entry and waiter, which room_o guarantees, is checked by assertions
   // alone.
   logic unused_bits;
-  assign unused_bits = ^{miss_req_i, free_entry_pick.found, free_waiter_found};
+  assign unused_bits = ^{miss_req_i, free_entry_pick.found, free_waiter_found, answer_taken,
+                         answer_waiter, lookup_entry, walk_load_entry};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -660,6 +711,9 @@ module gdt_miss_handler
                          walk_req_o.vpn == ent_vpn[walk_req_o.miss[EntryIdWidth-1:0]] &&
                          walk_req_o.ctx == ent_ctx[walk_req_o.miss[EntryIdWidth-1:0]] &&
                          walk_req_o.needs_d == ent_needs_d[walk_req_o.miss[EntryIdWidth-1:0]]);
+  a_slice_pending_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (slice_answer ? slice_rest : '0) == u_entries.ref_pending_slice);
   a_update_not_inserted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_success |-> !walk_rsp_i.update);
 

@@ -54,49 +54,65 @@ module gdt_miss_insert
   waiter_id_t slice_data_index;
   waiter_id_t walk_fetch_index;
   waiter_id_t walk_data_index;
+  logic [Waiters-1:0] slice_fetch_pick;
+  logic [Waiters-1:0] slice_data_pick;
+  logic [Waiters-1:0] walk_fetch_pick;
+  logic [Waiters-1:0] walk_data_pick;
+
+  // ROB index of a one-hot pick
+  function automatic rob_idx_t rob_of(logic [Waiters-1:0] pick, rob_idx_t [Waiters-1:0] rob);
+    rob_idx_t result;
+    result = '0;
+    for (int unsigned w = 0; w < Waiters; w++) result = result | (pick[w] ? rob[w] : '0);
+    return result;
+  endfunction
 
   gdt_miss_oldest #(
     .Width     (Waiters),
     .IndexWidth(WaiterIdWidth)
   ) u_slice_fetch (
-    .rst_ni (rst_ni),
-    .mask_i (slice_waiters_i & waiter_fetch_i),
-    .older_i(waiter_older_i),
-    .found_o(slice_fetch_found),
-    .index_o(slice_fetch_index)
+    .rst_ni  (rst_ni),
+    .mask_i  (slice_waiters_i & waiter_fetch_i),
+    .older_i (waiter_older_i),
+    .found_o (slice_fetch_found),
+    .oldest_o(slice_fetch_pick),
+    .index_o (slice_fetch_index)
   );
 
   gdt_miss_oldest #(
     .Width     (Waiters),
     .IndexWidth(WaiterIdWidth)
   ) u_slice_data (
-    .rst_ni (rst_ni),
-    .mask_i (slice_waiters_i & ~waiter_fetch_i),
-    .older_i(waiter_older_i),
-    .found_o(slice_data_found),
-    .index_o(slice_data_index)
+    .rst_ni  (rst_ni),
+    .mask_i  (slice_waiters_i & ~waiter_fetch_i),
+    .older_i (waiter_older_i),
+    .found_o (slice_data_found),
+    .oldest_o(slice_data_pick),
+    .index_o (slice_data_index)
   );
 
   gdt_miss_oldest #(
     .Width     (Waiters),
     .IndexWidth(WaiterIdWidth)
   ) u_walk_fetch (
-    .rst_ni (rst_ni),
-    .mask_i (walk_waiters_i & waiter_fetch_i),
-    .older_i(waiter_older_i),
-    .found_o(walk_fetch_found),
-    .index_o(walk_fetch_index)
+    .rst_ni  (rst_ni),
+    .mask_i  (walk_waiters_i & waiter_fetch_i),
+    .older_i (waiter_older_i),
+    .found_o (walk_fetch_found),
+    .oldest_o(walk_fetch_pick),
+    .index_o (walk_fetch_index)
   );
 
   gdt_miss_oldest #(
     .Width     (Waiters),
     .IndexWidth(WaiterIdWidth)
   ) u_walk_data (
-    .rst_ni (rst_ni),
-    .mask_i (walk_waiters_i & ~waiter_fetch_i),
-    .older_i(waiter_older_i),
-    .found_o(walk_data_found),
-    .index_o(walk_data_index)
+    .rst_ni  (rst_ni),
+    .mask_i  (walk_waiters_i & ~waiter_fetch_i),
+    .older_i (waiter_older_i),
+    .found_o (walk_data_found),
+    .oldest_o(walk_data_pick),
+    .index_o (walk_data_index)
   );
 
   // Held owners follow squashes, and a held translation follows the leaf.
@@ -128,9 +144,9 @@ module gdt_miss_insert
     slice_ins                  = '0;
     slice_ins.entry            = slice_entry_i;
     slice_ins.itlb_owner_valid = slice_fetch_found;
-    slice_ins.itlb_owner       = waiter_rob_i[slice_fetch_index];
+    slice_ins.itlb_owner       = rob_of(slice_fetch_pick, waiter_rob_i);
     slice_ins.dtlb_owner_valid = slice_data_found;
-    slice_ins.dtlb_owner       = waiter_rob_i[slice_data_index];
+    slice_ins.dtlb_owner       = rob_of(slice_data_pick, waiter_rob_i);
     slice_ins.from_walk        = 1'b0;
     slice_ins.slice            = slice_id_i;
     slice_ins.set              = slice_set_i;
@@ -140,9 +156,9 @@ module gdt_miss_insert
     walk_ins                  = '0;
     walk_ins.entry            = walk_entry_i;
     walk_ins.itlb_owner_valid = walk_fetch_found;
-    walk_ins.itlb_owner       = waiter_rob_i[walk_fetch_index];
+    walk_ins.itlb_owner       = rob_of(walk_fetch_pick, waiter_rob_i);
     walk_ins.dtlb_owner_valid = walk_data_found;
-    walk_ins.dtlb_owner       = waiter_rob_i[walk_data_index];
+    walk_ins.dtlb_owner       = rob_of(walk_data_pick, waiter_rob_i);
     walk_ins.from_walk        = 1'b1;
     walk_ins.slice            = walk_slice_i;
     walk_ins.epoch            = walk_epoch_i;
@@ -156,10 +172,10 @@ module gdt_miss_insert
   always_comb begin
     slice_ins_live = slice_ins;
     walk_ins_live  = walk_ins;
-    slice_ins_live.itlb_owner_valid = slice_fetch_found && !waiter_squash_i[slice_fetch_index];
-    slice_ins_live.dtlb_owner_valid = slice_data_found && !waiter_squash_i[slice_data_index];
-    walk_ins_live.itlb_owner_valid  = walk_fetch_found && !waiter_squash_i[walk_fetch_index];
-    walk_ins_live.dtlb_owner_valid  = walk_data_found && !waiter_squash_i[walk_data_index];
+    slice_ins_live.itlb_owner_valid = slice_fetch_found && !(|(slice_fetch_pick & waiter_squash_i));
+    slice_ins_live.dtlb_owner_valid = slice_data_found && !(|(slice_data_pick & waiter_squash_i));
+    walk_ins_live.itlb_owner_valid  = walk_fetch_found && !(|(walk_fetch_pick & waiter_squash_i));
+    walk_ins_live.dtlb_owner_valid  = walk_data_found && !(|(walk_data_pick & waiter_squash_i));
   end
 
   assign slice_ins_valid = slice_valid_i &&
@@ -208,18 +224,21 @@ module gdt_miss_insert
     end
   end
 
+  // Both registers load in every cycle, because their contents count only
+  // while their valid bits are set. That keeps the late walk result off
+  // their enables, and only the L2 hit, whose slot is fixed, steers them.
   always_ff @(posedge clk_i) begin
     if (slice_ins_valid) begin
       shadow_q <= slice_ins_live;
-    end else if (spare_out) begin
+    end else if (spare_valid_q) begin
       shadow_q <= spare_filtered;
-    end else if (walk_direct) begin
+    end else begin
       shadow_q <= walk_ins_live;
     end
-    if (spare_load) begin
-      spare_q <= walk_ins_live;
-    end else if (spare_valid_q) begin
+    if (spare_valid_q && slice_ins_valid) begin
       spare_q <= spare_filtered;
+    end else begin
+      spare_q <= walk_ins_live;
     end
   end
 
@@ -229,6 +248,22 @@ module gdt_miss_insert
                                shadow_filtered.dtlb_owner_valid);
 
 `ifndef SYNTHESIS
+  a_owner_picks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!slice_fetch_found || slice_fetch_pick == (Waiters'(1) << slice_fetch_index)) &&
+    (!slice_data_found || slice_data_pick == (Waiters'(1) << slice_data_index)) &&
+    (!walk_fetch_found || walk_fetch_pick == (Waiters'(1) << walk_fetch_index)) &&
+    (!walk_data_found || walk_data_pick == (Waiters'(1) << walk_data_index)));
+  a_shadow_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slice_ins_valid || spare_out || walk_direct |=> shadow_q === $past(
+    slice_ins_valid ? slice_ins_live : spare_out ? spare_filtered : walk_ins_live
+  ));
+  a_spare_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    spare_load || (spare_valid_q && !spare_out) |=> spare_q === $past(
+    spare_load ? walk_ins_live : spare_filtered
+  ));
   a_insert_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     shadow_ins_valid_o |-> shadow_ins_o.itlb_owner_valid || shadow_ins_o.dtlb_owner_valid);

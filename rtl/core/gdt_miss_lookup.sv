@@ -19,26 +19,30 @@ module gdt_miss_lookup
   input ctrl_t ctrl_i,
 
   // entries
-  input logic     [Entries-1:0] lookup_i,
-  input logic     [Entries-1:0] slice_i,
-  input logic     [Entries-1:0] due_i,
-  input logic     [Entries-1:0] retry_next_i,
-  input logic     [Waiters-1:0] live_next_i [Entries],
-  input logic     [Entries-1:0] covered_i,
-  input logic     [Entries-1:0] key_scope_i,
-  input logic     [Entries-1:0] older_than_i[Entries],
-  input vpn_t                   vpn_i       [Entries],
-  input tlb_ctx_t               ctx_i       [Entries],
+  input logic      [Entries-1:0] lookup_i,
+  input logic      [Entries-1:0] slice_i,
+  input logic      [Entries-1:0] due_i,
+  input logic      [Entries-1:0] retry_next_i,
+  input logic      [Entries-1:0] any_live_i,
+  input logic      [Waiters-1:0] live_next_i [Entries],  // for the checks only
+  input logic      [Entries-1:0] covered_i,
+  input logic      [Entries-1:0] key_scope_i,
+  input logic      [Entries-1:0] older_than_i[Entries],
+  input vpn_t                    vpn_i       [Entries],
+  input tlb_ctx_t                ctx_i       [Entries],
+  input slice_id_t               slice_id_i  [Entries],
 
   // new miss that takes a free entry this cycle
-  input logic                        new_alloc_i,
-  input logic     [EntryIdWidth-1:0] new_index_i,
-  input vpn_t                        new_vpn_i,
-  input tlb_ctx_t                    new_ctx_i,
+  input logic                         new_alloc_i,
+  input logic      [EntryIdWidth-1:0] new_index_i,
+  input logic      [     Entries-1:0] new_pick_i,   // one-hot of new_index_i
+  input vpn_t                         new_vpn_i,
+  input tlb_ctx_t                     new_ctx_i,
+  input slice_id_t                    new_slice_i,
 
   // waiters
   input logic    [Waiters-1:0]              member_i [Entries],
-  input logic    [Waiters-1:0]              live_of_i[Entries],
+  input logic    [Waiters-1:0]              live_of_i[Entries],  // for the checks only
   input logic    [Waiters-1:0]              squash_i,
   input access_e                            access_i [Waiters],
   input logic    [Waiters-1:0]              gmxr_i,
@@ -55,21 +59,32 @@ module gdt_miss_lookup
 
   // lookup admitted this cycle
   output logic                    admit_o,
+  output logic [     Entries-1:0] admit_pick_o,   // one-hot of the presented entry
   output logic [EntryIdWidth-1:0] admit_index_o,
   output logic                    present_new_o,
 
-  // slice answer and the waiter it answers first
-  output logic [ EntryIdWidth-1:0] slice_index_o,
-  output logic                     slice_drop_o,
-  output logic                     slice_usable_o,
-  output logic                     slice_answer_o,
-  output logic [WaiterIdWidth-1:0] slice_waiter_o,
+  // Slice answer. answer_here_o marks the entry it belongs to, and the rest
+  // describe that entry's waiters from held state: any_live_o whether one
+  // is live, slice_waiter_o the oldest (answered first), rest_o the live
+  // ones left to answer and members_o all of them, squashed ones included.
+  output logic [Entries-1:0] answer_here_o,
+  output logic [Entries-1:0] answer_entry_o,
+  output logic               slice_drop_o,
+  output logic               slice_usable_o,
+  output logic               slice_answer_o,
+  output logic               slice_any_live_o,
+  output logic               slice_rest_any_o,
+  output logic [Waiters-1:0] slice_waiter_o,
+  output logic [Waiters-1:0] slice_rest_o,
+  output logic [Waiters-1:0] slice_members_o,
 
   output logic [ConflictCountWidth-1:0] conflict_count_o  // one cycle late
 );
 
   typedef logic [EntryIdWidth-1:0] entry_id_t;
   typedef logic [WaiterIdWidth-1:0] waiter_id_t;
+
+  localparam int unsigned LookupLatency = 5;
 
   // Retries of a cycle's parity go oldest first, and a new miss is younger
   // than every retry. The retry of the next cycle is picked one cycle ahead
@@ -82,65 +97,87 @@ module gdt_miss_lookup
   logic               retry_found_d;
   entry_id_t          retry_index_d;
   logic [Entries-1:0] retry_pick_d;
-  logic [Entries-1:0] entry_alive;
   logic               retry_alive_d;
   logic               retry_found_q;
   logic               retry_alive_q;
+  logic [Entries-1:0] retry_pick_q;
   entry_id_t          retry_index_q;
   vpn_t               retry_vpn_q;
   tlb_ctx_t           retry_ctx_q;
   slice_id_t          retry_slice_q;
   logic               retry_present;
+  vpn_t               retry_vpn_d;
+  tlb_ctx_t           retry_ctx_d;
+  slice_id_t          retry_slice_d;
 
   // An entry allocated this cycle is not due next cycle, so the age order of
-  // the held entries is enough.
+  // the held entries is enough. The key and slice go through one-hot
+  // selects, because the pick is late when a slice answer or a walk result
+  // sends its entry back.
   always_comb begin
-    retry_found_d = 1'b0;
-    retry_index_d = '0;
+    retry_vpn_d   = '0;
+    retry_ctx_d   = '0;
+    retry_slice_d = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       retry_pick_d[e] = retry_next_i[e] && !(|(retry_next_i & older_than_i[e]));
-      entry_alive[e]  = |live_next_i[e];
-      if (retry_pick_d[e]) begin
-        retry_found_d = 1'b1;
-        retry_index_d = entry_id_t'(e);
-      end
+      retry_vpn_d     = retry_vpn_d | (retry_pick_d[e] ? vpn_i[e] : '0);
+      retry_ctx_d     = retry_ctx_d | (retry_pick_d[e] ? ctx_i[e] : '0);
+      retry_slice_d   = retry_slice_d | (retry_pick_d[e] ? slice_id_i[e] : '0);
+    end
+    for (int unsigned b = 0; b < EntryIdWidth; b++) begin
+      logic [Entries-1:0] has_bit;
+      for (int unsigned e = 0; e < Entries; e++)
+      has_bit[e] = retry_pick_d[e] && ((e >> b) & 1) != 0;
+      retry_index_d[b] = |has_bit;
     end
   end
 
-  // The squash reaches the live bits late, so they meet the one-hot pick in an
-  // AND-OR rather than behind the encoded index.
-  assign retry_alive_d = |(retry_pick_d & entry_alive);
+  // An entry that goes back to its lookup takes no waiter and answers none
+  // in that cycle, so its live waiters now are the ones it keeps, and the
+  // squash, which reaches them late, meets the one-hot pick in an AND-OR.
+  assign retry_found_d = |retry_pick_d;
+  assign retry_alive_d = |(retry_pick_d & any_live_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_found_q <= 1'b0;
       retry_alive_q <= 1'b0;
+      retry_pick_q  <= '0;
     end else begin
       retry_found_q <= retry_found_d;
       retry_alive_q <= retry_alive_d;
+      retry_pick_q  <= retry_pick_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     retry_index_q <= retry_index_d;
-    retry_vpn_q   <= vpn_i[retry_index_d];
-    retry_ctx_q   <= ctx_i[retry_index_d];
-    retry_slice_q <= slice_hash(vpn_i[retry_index_d], Slices);
+    retry_vpn_q   <= retry_vpn_d;
+    retry_ctx_q   <= retry_ctx_d;
+    retry_slice_q <= retry_slice_d;
   end
 
   // Lookups present in allocation order. A retry waits while an older entry
   // of the other parity is still waiting, and a new miss while any entry
   // waits. Otherwise a younger lookup can take every window of a sweeping
   // slice and hold an older one past its bound.
-  logic retry_behind;
+  logic [Entries-1:0] behind;
+  logic               retry_behind;
 
-  assign retry_behind  = |(lookup_i & older_than_i[retry_index_q]);
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      behind[e] = retry_pick_q[e] && (|(lookup_i & older_than_i[e]));
+    end
+  end
+
+  assign retry_behind  = |behind;
   assign retry_present = retry_found_q && retry_alive_q && !retry_behind;
   assign present_new_o = new_alloc_i && !retry_found_q && !(|lookup_i);
   assign admit_index_o = retry_found_q ? retry_index_q : new_index_i;
+  assign admit_pick_o  = retry_found_q ? retry_pick_q : new_pick_i;
 
   assign slc_req_valid_o      = retry_present || present_new_o;
-  assign slc_req_o.slice      = retry_found_q ? retry_slice_q : slice_hash(new_vpn_i, Slices);
+  assign slc_req_o.slice      = retry_found_q ? retry_slice_q : new_slice_i;
   assign slc_req_o.core       = core_id_t'(CoreId);
   assign slc_req_o.miss       = miss_id_t'(admit_index_o);
   assign slc_req_o.vpn        = retry_found_q ? retry_vpn_q : new_vpn_i;
@@ -178,35 +215,93 @@ module gdt_miss_lookup
 
   assign conflict_count_o = refused_all_q - ConflictCountWidth'(admit_q);
 
-  // The answer must be usable by every live waiter of its entry. A guest
-  // translation that the G-stage refuses for one of them goes to walk, so
-  // that waiter gets its guest-page fault with the guest physical address.
-  logic [Waiters-1:0] usable;
+  // Answer entry
+  // The slice answers exactly five cycles after the admission, so the entry
+  // of each answer is known from the admissions and its waiters are judged
+  // from held state. The answer's own fields only meet the result in the
+  // last gates. The entry number in the answer is checked against it.
+  logic [Entries-1:0] expect_q[LookupLatency];
 
-  always_comb begin
-    for (int unsigned w = 0; w < Waiters; w++) begin
-      usable[w] = entry_usable(slc_rsp_i.entry, access_i[w], gmxr_i[w]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < LookupLatency; i++) expect_q[i] <= '0;
+    end else begin
+      expect_q[0] <= admit_o ? admit_pick_o : '0;
+      for (int unsigned i = 1; i < LookupLatency; i++) expect_q[i] <= expect_q[i-1];
     end
   end
 
-  // A squash covers every waiter younger than its index, so when the oldest
-  // of a set of waiters is squashed, all of them are. The oldest waiter is
-  // picked from held state, and the squash of this cycle, which arrives
-  // late, only cancels the answer.
-  logic       oldest_found;
-  waiter_id_t oldest;
-  logic       primary_found;
+  logic [Entries-1:0] answer_entry;
+
+  assign answer_entry   = expect_q[LookupLatency-1];
+  assign answer_entry_o = answer_entry;
+  assign answer_here_o  = slc_rsp_valid_i ? answer_entry : '0;
+
+  // Waiters of the answer entry. A squash covers every waiter younger than
+  // its index, so when the oldest of a set of waiters is squashed, all of
+  // them are.
+  logic [Waiters-1:0] members;
+  logic [Waiters-1:0] live;
+  logic [Waiters-1:0] oldest;
+  logic               oldest_found;
+  waiter_id_t         oldest_index;
+  logic               primary_found;
+
+  always_comb begin
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      logic [Entries-1:0] held_by;
+      for (int unsigned e = 0; e < Entries; e++) held_by[e] = member_i[e][w];
+      members[w] = |(held_by & answer_entry);
+    end
+  end
+
+  assign live = members & ~squash_i;
 
   gdt_miss_oldest #(
     .Width     (Waiters),
     .IndexWidth(WaiterIdWidth)
   ) u_oldest (
-    .rst_ni (rst_ni),
-    .mask_i (member_i[slice_index_o]),
-    .older_i(older_i),
-    .found_o(oldest_found),
-    .index_o(oldest)
+    .rst_ni  (rst_ni),
+    .mask_i  (members),
+    .older_i (older_i),
+    .found_o (oldest_found),
+    .oldest_o(oldest),
+    .index_o (oldest_index)
   );
+
+  assign primary_found    = oldest_found && !(|(oldest & squash_i));
+  assign slice_any_live_o = |live;
+  assign slice_rest_o     = live & ~oldest;
+  assign slice_rest_any_o = |(live & ~oldest);
+  assign slice_waiter_o   = oldest;
+  assign slice_members_o  = members;
+
+  // What the live waiters need of a translation: A always, D for a write,
+  // and for a guest entry the G-stage bit of each access class (a read
+  // under MXR takes R or X).
+  logic need_a;
+  logic need_d;
+  logic need_gx;
+  logic need_gw;
+  logic need_gr;
+  logic need_grx;
+
+  always_comb begin
+    logic [Waiters-1:0] write;
+    logic [Waiters-1:0] exec;
+    logic [Waiters-1:0] read;
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      write[w] = is_write(access_i[w]);
+      exec[w]  = is_fetch(access_i[w]) || (access_i[w] == AccHlvx);
+      read[w]  = !write[w] && !exec[w];
+    end
+    need_a   = |live;
+    need_d   = |(live & write);
+    need_gx  = |(live & exec);
+    need_gw  = need_d;
+    need_gr  = |(live & read & ~gmxr_i);
+    need_grx = |(live & read & gmxr_i);
+  end
 
   // Core epoch of the admission cycle, scope included. The slice's fixed
   // latency lines the last stage up with the answer.
@@ -224,25 +319,36 @@ module gdt_miss_lookup
   end
 
   // drop cases
-  assign slice_index_o  = entry_id_t'(slc_rsp_i.miss);
-  assign slice_drop_o   = epoch_stale(slc_rsp_i.epoch, admit_epoch_q[EpochDelay-1]) ||
-                          covered_i[slice_index_o] ||
-                          (inv_apply_i && key_scope_i[slice_index_o]);
-  assign slice_usable_o = slc_rsp_i.hit && ((live_of_i[slice_index_o] & ~usable) == '0);
-  assign primary_found  = oldest_found && !squash_i[oldest];
-  assign slice_waiter_o = oldest;
+  logic drop_held;
+  logic gperm_fit;
+  logic entry_fits;
+  gperm_t rsp_gperm;
+
+  assign drop_held = (|(answer_entry & covered_i)) ||
+                     (inv_apply_i && (|(answer_entry & key_scope_i)));
+  assign rsp_gperm = slc_rsp_i.entry.gperm;
+  assign gperm_fit = (!need_gx || rsp_gperm.x) && (!need_gw || rsp_gperm.w) &&
+                     (!need_gr || rsp_gperm.r) && (!need_grx || rsp_gperm.r || rsp_gperm.x);
+
+  // The answer must be usable by every live waiter of its entry. A guest
+  // translation that the G-stage refuses for one of them goes to walk, so
+  // that waiter gets its guest-page fault with the guest physical address.
+  assign entry_fits     = (!need_a || slc_rsp_i.entry.perm.a) &&
+                          (!need_d || slc_rsp_i.entry.perm.d) &&
+                          (!slc_rsp_i.entry.virt || gperm_fit);
+  assign slice_drop_o   = epoch_stale(slc_rsp_i.epoch, admit_epoch_q[EpochDelay-1]) || drop_held;
+  assign slice_usable_o = slc_rsp_i.hit && entry_fits;
   assign slice_answer_o = slc_rsp_valid_i && !slice_drop_o && slice_usable_o && primary_found;
-  assign slice_repeat   = slc_rsp_valid_i && slice_drop_o && (|live_of_i[slice_index_o]);
+  assign slice_repeat   = slc_rsp_valid_i && slice_drop_o && slice_any_live_o;
 
   // only the sharing bit of the control register is used, and the slice
   // position of a hit goes to the shadow insert
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, slc_rsp_i.core, slc_rsp_i.set, slc_rsp_i.way};
+  assign unused_bits = ^{ctrl_i, slc_rsp_i.core, slc_rsp_i.miss, slc_rsp_i.set, slc_rsp_i.way,
+                         oldest_index};
 
 `ifndef SYNTHESIS
   // admitted lookups, to check the slice answer's cycle
-  localparam int unsigned LookupLatency = 5;
-
   logic [LookupLatency-1:0] pipe_valid_q;
   entry_id_t                pipe_entry_q [LookupLatency];
   logic [Entries-1:0]       has_waiter;
@@ -285,6 +391,43 @@ module gdt_miss_lookup
     end
   end
 
+  // The slice answer as judged from the entry number it carries, with a
+  // usable check per waiter.
+  entry_id_t          ref_index;
+  logic [Waiters-1:0] ref_usable;
+  logic               ref_drop;
+  logic               ref_usable_all;
+  logic               ref_oldest_found;
+  waiter_id_t         ref_oldest;
+  logic               ref_answer;
+  logic [Waiters-1:0] ref_oldest_pick;
+
+  assign ref_index = entry_id_t'(slc_rsp_i.miss);
+
+  always_comb begin
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      ref_usable[w] = entry_usable(slc_rsp_i.entry, access_i[w], gmxr_i[w]);
+    end
+  end
+
+  gdt_miss_oldest #(
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
+  ) u_ref_oldest (
+    .rst_ni  (rst_ni),
+    .mask_i  (member_i[ref_index]),
+    .older_i (older_i),
+    .found_o (ref_oldest_found),
+    .oldest_o(ref_oldest_pick),
+    .index_o (ref_oldest)
+  );
+
+  assign ref_drop       = epoch_stale(slc_rsp_i.epoch, admit_epoch_q[EpochDelay-1]) ||
+                          covered_i[ref_index] || (inv_apply_i && key_scope_i[ref_index]);
+  assign ref_usable_all = slc_rsp_i.hit && ((live_of_i[ref_index] & ~ref_usable) == '0);
+  assign ref_answer     = slc_rsp_valid_i && !ref_drop && ref_usable_all && ref_oldest_found &&
+                          !squash_i[ref_oldest];
+
   a_retry_registered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_present |-> retry_found && retry_index_q == retry_index);
@@ -295,12 +438,22 @@ module gdt_miss_lookup
     retry_found_q && !retry_alive_q |-> !lookup_i[retry_index_q]);
   a_retry_pick_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(retry_pick_d));
+  a_retry_pick_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retry_found_q |-> retry_pick_q == (Entries'(1) << retry_index_q));
   a_retry_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_found_q |-> retry_vpn_q == vpn_i[retry_index_q] && retry_ctx_q == ctx_i[retry_index_q] &&
                       retry_slice_q == slice_hash(
     vpn_i[retry_index_q], Slices
   ));
+  a_retry_alive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retry_found_d |-> retry_alive_d == (|live_next_i[retry_index_d]));
+  a_new_slice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_alloc_i |-> new_slice_i == slice_hash(
+    new_vpn_i, Slices
+  ) && new_pick_i == (Entries'(1) << new_index_i));
 
   a_slice_answer_timing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -309,7 +462,17 @@ module gdt_miss_lookup
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_rsp_valid_i |-> slc_rsp_i.miss == miss_id_t'(pipe_entry_q[LookupLatency-1]) &&
                         slc_rsp_i.core == core_id_t'(CoreId) &&
-                        slice_i[slice_index_o]);
+                        slice_i[ref_index]);
+  a_slice_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slc_rsp_valid_i |-> answer_entry == (Entries'(1) << ref_index));
+  a_slice_answer_ref :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slc_rsp_valid_i |-> slice_answer_o == ref_answer && slice_drop_o == ref_drop &&
+                        slice_any_live_o == (|live_of_i[ref_index]) &&
+                        (!slice_any_live_o || slice_usable_o == ref_usable_all) &&
+                        (!oldest_found || (oldest_index == ref_oldest &&
+                                           oldest == ref_oldest_pick)));
   a_lookup_parity :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_req_valid_o && retry_present |-> lookup_i[retry_index_q] && due_i[retry_index_q]);
@@ -317,7 +480,7 @@ module gdt_miss_lookup
   assert property (@(posedge clk_i) disable iff (!rst_ni) (retry_cand & ~has_waiter) == '0);
   a_slice_pick_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slc_rsp_valid_i |-> primary_found == (|live_of_i[slice_index_o]));
+    slc_rsp_valid_i |-> primary_found == slice_any_live_o);
   a_one_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slc_req_valid_o |-> !(present_new_o && retry_present));
@@ -328,7 +491,7 @@ module gdt_miss_lookup
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_o |-> new_alloc_i || (|retry_cand));
   a_slice_answer_usable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slice_answer_o |-> entry_usable(
-    slc_rsp_i.entry, access_i[oldest], gmxr_i[oldest]
+    slc_rsp_i.entry, access_i[oldest_index], gmxr_i[oldest_index]
   ));
 `endif
 

@@ -3,31 +3,33 @@ module gdt_miss_oldest #(
   parameter int unsigned Width      = 16,
   parameter int unsigned IndexWidth = (Width > 1) ? $clog2(Width) : 1
 ) (
-  input  logic                             rst_ni,   // for the check only
+  input  logic                             rst_ni,    // for the check only
   input  logic [     Width-1:0]            mask_i,
-  input  logic [     Width-1:0][Width-1:0] older_i,  // [i][j]: slot i is older than slot j
+  input  logic [     Width-1:0][Width-1:0] older_i,   // [i][j]: slot i is older than slot j
   output logic                             found_o,
+  output logic [     Width-1:0]            oldest_o,
   output logic [IndexWidth-1:0]            index_o
 );
 
   logic [Width-1:0] oldest;
 
   always_comb begin
-    index_o = '0;
     for (int unsigned w = 0; w < Width; w++) begin
-      logic beaten;
-      beaten = 1'b0;
+      logic [Width-1:0] beats;
       for (int unsigned j = 0; j < Width; j++) begin
-        if (j != w && mask_i[j] && older_i[j][w]) beaten = 1'b1;
+        beats[j] = (j != w) && mask_i[j] && older_i[j][w];
       end
-      oldest[w] = mask_i[w] && !beaten;
+      oldest[w] = mask_i[w] && !(|beats);
     end
-    for (int unsigned w = 0; w < Width; w++) begin
-      if (oldest[w]) index_o = index_o | IndexWidth'(w);
+    for (int unsigned b = 0; b < IndexWidth; b++) begin
+      logic [Width-1:0] has_bit;
+      for (int unsigned w = 0; w < Width; w++) has_bit[w] = oldest[w] && ((w >> b) & 1) != 0;
+      index_o[b] = |has_bit;
     end
   end
 
-  assign found_o = |mask_i;
+  assign found_o  = |mask_i;
+  assign oldest_o = oldest;
 
 `ifndef SYNTHESIS
   logic checked;

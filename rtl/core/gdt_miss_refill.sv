@@ -117,14 +117,15 @@ module gdt_miss_refill
                                    trans_i, fault_i, fault_kind_i, gpa_i, implicit_i, update_i,
                                    verdict_i);
 
+  // The L2 hit is known last and takes the lane from the other two.
   always_comb begin
-    if (fence_ack_i) begin
+    if (slice_i) begin
+      refill_d = slice_answer;
+    end else if (fence_ack_i) begin
       refill_d           = '0;
       refill_d.rob       = fence_ack_rob_i;
       refill_d.fence_ack = 1'b1;
       refill_d.cause     = CauseNone;
-    end else if (slice_i) begin
-      refill_d = slice_answer;
     end else begin
       refill_d = held_answer;
     end

@@ -11,8 +11,7 @@ module gdt_miss_result
 #(
   parameter int unsigned Entries = 8,
   parameter int unsigned Waiters = 16,
-  parameter int unsigned CoreId  = 0,
-  parameter int unsigned Slices  = 4
+  parameter int unsigned CoreId  = 0
 ) (
   input logic      clk_i,             // for the checks only
   input logic      rst_ni,
@@ -23,13 +22,13 @@ module gdt_miss_result
 
   input logic [Entries-1:0] key_scope_i,
 
-  input vpn_t                  vpn_i   [Entries],
-  input logic    [Waiters-1:0] member_i[Entries],
-  input access_e               access_i[Waiters],
-  input priv_e                 priv_i  [Waiters],
-  input logic    [Waiters-1:0] sum_i,
-  input logic    [Waiters-1:0] mxr_i,
-  input logic    [Waiters-1:0] gmxr_i,
+  input slice_id_t               slice_id_i[Entries],
+  input logic      [Waiters-1:0] member_i  [Entries],
+  input access_e                 access_i  [Waiters],
+  input priv_e                   priv_i    [Waiters],
+  input logic      [Waiters-1:0] sum_i,
+  input logic      [Waiters-1:0] mxr_i,
+  input logic      [Waiters-1:0] gmxr_i,
 
   output logic        [Entries-1:0] target_o,
   output logic        [Entries-1:0] drop_o,
@@ -66,11 +65,50 @@ module gdt_miss_result
 
   assign update = walk_rsp_i.update && !walk_rsp_i.fault;
 
+  // The checks of ad_verdict, with each waiter's access class decoded from
+  // held state so that the walk's permission bits enter last.
   always_comb begin
+    logic   leaf_r;
+    logic   leaf_w;
+    logic   leaf_x;
+    logic   leaf_u;
+    gperm_t g_leaf_perm;
+    logic   vs_bare;
+    logic   table_kind;
+    logic   g_leaf;
+    leaf_r      = walk_rsp_i.entry.perm.r;
+    leaf_w      = walk_rsp_i.entry.perm.w;
+    leaf_x      = walk_rsp_i.entry.perm.x;
+    leaf_u      = walk_rsp_i.entry.perm.u;
+    g_leaf_perm = walk_rsp_i.entry.gperm;
+    vs_bare     = walk_rsp_i.entry.vs_bare;
+    table_kind  = walk_rsp_i.ad_kind == AdTable;
+    g_leaf      = walk_rsp_i.ad_kind == AdGLeaf;
     for (int unsigned w = 0; w < Waiters; w++) begin
-      verdict_o[w] = ad_verdict(walk_rsp_i.ad_kind, walk_rsp_i.entry, access_i[w], priv_i[w],
-                                sum_i[w], mxr_i[w], gmxr_i[w]);
-      refused_o[w] = update && (verdict_o[w] != AdNeeded);
+      logic exec;
+      logic write;
+      logic read;
+      logic user;
+      logic supervisor_any;
+      logic priv_ok;
+      logic type_ok;
+      logic g_ok;
+      logic page_fault;
+      logic guest_fault;
+      exec           = is_fetch(access_i[w]) || (access_i[w] == AccHlvx);
+      write          = is_write(access_i[w]);
+      read           = !exec && !write;
+      user           = priv_i[w] == PrivU;
+      supervisor_any = !user && sum_i[w] && !is_fetch(access_i[w]);
+      priv_ok        = (user && leaf_u) || (!user && !leaf_u) || supervisor_any;
+      type_ok        = (exec && leaf_x) || (write && leaf_w) || (read && leaf_r) ||
+                       (read && mxr_i[w] && leaf_x);
+      g_ok           = (exec && g_leaf_perm.x) || (write && g_leaf_perm.w) ||
+                       (read && g_leaf_perm.r) || (read && gmxr_i[w] && g_leaf_perm.x);
+      page_fault     = !table_kind && !vs_bare && !(priv_ok && type_ok);
+      guest_fault    = !table_kind && !page_fault && g_leaf && !g_ok;
+      verdict_o[w]   = page_fault ? AdPageFault : guest_fault ? AdGuestFault : AdNeeded;
+      refused_o[w]   = update && (page_fault || guest_fault);
     end
   end
 
@@ -80,13 +118,14 @@ module gdt_miss_result
   // the owner search. Every target shares the walk's 4 KiB VPN, so any of
   // them names the slice.
   always_comb begin
-    waiters_o = '0;
-    slice_o   = '0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (target_o[e]) waiters_o = waiters_o | member_i[e];
+    slice_o = '0;
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      logic [Entries-1:0] held_by;
+      for (int unsigned e = 0; e < Entries; e++) held_by[e] = member_i[e][w];
+      waiters_o[w] = |(held_by & target_o);
     end
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (target_o[e]) slice_o = slice_hash(vpn_i[e], Slices);
+      slice_o = slice_o | (target_o[e] ? slice_id_i[e] : '0);
     end
   end
 
@@ -95,6 +134,23 @@ module gdt_miss_result
   assign unused_bits = ^{walk_rsp_i};
 
 `ifndef SYNTHESIS
+  logic [Waiters-1:0] verdict_ok;
+
+  always_comb begin
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      verdict_ok[w] = verdict_o[w] == ad_verdict(walk_rsp_i.ad_kind, walk_rsp_i.entry, access_i[w],
+                                                 priv_i[w], sum_i[w], mxr_i[w], gmxr_i[w]);
+    end
+  end
+
+  a_verdict_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_rsp_valid_i |-> (waiters_o & ~verdict_ok) == '0);
+  for (genvar e = 0; e < Entries; e++) begin : g_target_assert
+    a_slice_of_target :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      target_o[e] |-> slice_o == slice_id_i[e]);
+  end
   a_targets_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_rsp_valid_i |-> (MaxMissEntries'(walk_rsp_i.targets[CoreId]) &

@@ -31,11 +31,18 @@ module gdt_miss_waiters
   input logic                         new_mxr_i,
   input logic                         new_gmxr_i,
 
-  // answered waiter and the pending changes of the entry table
-  input logic                     answer_valid_i,
-  input logic [WaiterIdWidth-1:0] answer_index_i,
-  input logic [      Waiters-1:0] pending_set_i,
-  input logic [      Waiters-1:0] pending_clear_i,
+  // Answered waiter. An L2 hit answered this cycle (answer_slice_i, late)
+  // takes its waiter, otherwise the held answer's waiter goes (answer_held_i,
+  // empty when no held answer can be taken). Both masks are one-hot or empty.
+  input logic               answer_slice_i,
+  input logic [Waiters-1:0] slice_waiter_i,
+  input logic [Waiters-1:0] answer_held_i,
+
+  // pending changes of the entry table: set by an L2 hit answered this
+  // cycle, set by a walk result, and cleared by a scope
+  input logic [Waiters-1:0] pending_slice_i,
+  input logic [Waiters-1:0] pending_walk_i,
+  input logic [Waiters-1:0] pending_clear_i,
 
   // A/D verdicts of an update outcome, kept by the waiters of its targets
   input logic        [Waiters-1:0] verdict_set_i,
@@ -61,7 +68,7 @@ module gdt_miss_waiters
   output logic [Waiters-1:0] live_o,
   output logic [Waiters-1:0] member_o      [Entries],
   output logic [Waiters-1:0] live_of_o     [Entries],
-  output logic [Waiters-1:0] live_next_of_o[Entries],
+  output logic [Waiters-1:0] live_next_of_o[Entries],  // for the checks of the entry table
 
   // free slots
   output logic [WaiterCountWidth-1:0] free_count_o,
@@ -74,6 +81,7 @@ module gdt_miss_waiters
   logic [Waiters-1:0]              valid_q;
   logic [Waiters-1:0]              pending_q;
   entry_id_t                       entry_q  [Waiters];
+  logic [Entries-1:0]              entry_oh_q [Waiters];
   rob_idx_t [Waiters-1:0]          rob_q;
   access_e                         access_q [Waiters];
   priv_e                           priv_q   [Waiters];
@@ -91,10 +99,7 @@ module gdt_miss_waiters
   logic [Waiters-1:0] answer_mask;
   logic [Waiters-1:0] new_mask;
 
-  always_comb begin
-    answer_mask = '0;
-    if (answer_valid_i) answer_mask[answer_index_i] = 1'b1;
-  end
+  assign answer_mask = answer_slice_i ? slice_waiter_i : answer_held_i;
 
   always_comb begin
     new_mask = '0;
@@ -108,7 +113,7 @@ module gdt_miss_waiters
     end
     for (int unsigned e = 0; e < Entries; e++) begin
       for (int unsigned w = 0; w < Waiters; w++) begin
-        member_o[e][w] = valid_q[w] && (entry_q[w] == entry_id_t'(e));
+        member_o[e][w] = valid_q[w] && entry_oh_q[w][e];
       end
       live_of_o[e] = member_o[e] & live_o;
     end
@@ -141,9 +146,16 @@ module gdt_miss_waiters
   logic [Waiters-1:0] valid_d;
   logic [Waiters-1:0] pending_d;
 
-  assign valid_d   = (valid_q & ~squash_o & ~answer_mask) | new_mask;
-  assign pending_d = ((pending_q & ~squash_o & ~answer_mask & ~new_mask) | pending_set_i) &
-                     ~pending_clear_i;
+  // The answer of an L2 hit and the walk's pending bits are known late, so
+  // they come last. A scope never clears a bit that is set in the same cycle.
+  logic [Waiters-1:0] valid_keep;
+  logic [Waiters-1:0] pending_keep;
+
+  assign valid_keep   = (valid_q & ~squash_o) | new_mask;
+  assign pending_keep = pending_q & ~squash_o & ~new_mask & ~pending_clear_i;
+  assign valid_d      = valid_keep & ~answer_mask;
+  assign pending_d    = (pending_keep & ~answer_mask) | (answer_slice_i ? pending_slice_i : '0) |
+                        pending_walk_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,6 +178,7 @@ module gdt_miss_waiters
         older_q[free_index][w] <= !diff[RobIdxWidth-1];
       end
       entry_q[free_index]  <= new_entry_i;
+      entry_oh_q[free_index] <= Entries'(1) << new_entry_i;
       rob_q[free_index]    <= new_req_i.rob;
       access_q[free_index] <= new_req_i.access;
       priv_q[free_index]   <= new_req_i.priv;
@@ -218,8 +231,11 @@ module gdt_miss_waiters
 
   assign squash_all = rob_idx_t'(squash_idx_i + 1'b1) == retire_ptr_i;
 
+  logic [Waiters-1:0] onehot_ok;
+
   always_comb begin
     for (int unsigned w = 0; w < Waiters; w++) begin
+      onehot_ok[w]   = entry_oh_q[w] == (Entries'(1) << entry_q[w]);
       covered_ref[w] = squash_valid_i && squash_covers(rob_q[w], squash_idx_i, squash_all);
       squash_ref[w]  = valid_q[w] && squash_valid_i &&
         rob_squashed(rob_q[w], squash_idx_i, retire_ptr_i);
@@ -232,17 +248,31 @@ module gdt_miss_waiters
   assert property (@(posedge clk_i) disable iff (!rst_ni) (squash_o & valid_q) == squash_ref);
   a_new_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) new_valid_i |-> free_found_o);
+  logic [Waiters-1:0] pending_set;
+
+  assign pending_set = (answer_slice_i ? pending_slice_i : '0) | pending_walk_i;
+
+  a_answer_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    slice_waiter_i
+  ) && $onehot0(
+    answer_held_i
+  ));
   a_answer_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    answer_valid_i |-> valid_q[answer_index_i] && !squash_o[answer_index_i]);
+    (answer_mask & ~(valid_q & ~squash_o)) == '0);
   a_answered_freed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_valid_i |=> !valid_q[$past(
-    answer_index_i
-  )]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> (valid_q & $past(
+    answer_mask
+  )) == '0);
   a_verdict_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (verdict_set_i & ~valid_q) == '0);
   a_pending_disjoint :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_set_i & pending_clear_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_set & pending_clear_i) == '0);
+  a_pending_slice_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_slice_i & slice_waiter_i) == '0);
+  a_entry_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q & ~onehot_ok) == '0);
 
   for (genvar w = 0; w < Waiters; w++) begin : g_waiter_assert
     a_pending_valid :

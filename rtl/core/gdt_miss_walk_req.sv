@@ -30,26 +30,28 @@ module gdt_miss_walk_req
   input logic     [Entries-1:0] needs_d_i,
 
   // waiters
-  input logic     [     Waiters-1:0]              member_i      [Entries],
-  input logic     [     Waiters-1:0]              live_of_i     [Entries],
-  input logic     [     Waiters-1:0]              live_next_of_i[Entries],
-  input logic     [     Waiters-1:0]              squash_i,
-  input logic     [EntryIdWidth-1:0]              entry_i       [Waiters],
-  input rob_idx_t [     Waiters-1:0]              rob_i,
-  input logic     [     Waiters-1:0]              spec_i,
-  input access_e                                  access_i      [Waiters],
-  input priv_e                                    priv_i        [Waiters],
-  input logic     [     Waiters-1:0]              sum_i,
-  input logic     [     Waiters-1:0]              mxr_i,
-  input logic     [     Waiters-1:0][Waiters-1:0] older_i,
+  input logic [Waiters-1:0] member_i[Entries],
+  input logic [Waiters-1:0] live_of_i[Entries],
+  input logic [Waiters-1:0] live_next_of_i[Entries],  // for the checks only
+  input logic [Entries-1:0] merge_i,  // a new waiter joins the entry
+  input logic [Waiters-1:0] squash_i,
+  input logic [EntryIdWidth-1:0] entry_i[Waiters],
+  input rob_idx_t [Waiters-1:0] rob_i,
+  input logic [Waiters-1:0] spec_i,
+  input access_e access_i[Waiters],
+  input priv_e priv_i[Waiters],
+  input logic [Waiters-1:0] sum_i,
+  input logic [Waiters-1:0] mxr_i,
+  input logic [Waiters-1:0][Waiters-1:0] older_i,
 
   // entry taken into the request register this cycle
   output logic load_o,
+  output logic [Entries-1:0] load_pick_o,  // one-hot of load_index_o
   output logic [EntryIdWidth-1:0] load_index_o,
   output logic load_commit_o,
   output logic [WaiterIdWidth-1:0] load_waiter_o,
   output logic withdraw_o,
-  output logic [EntryIdWidth-1:0] withdraw_index_o,
+  output logic [Entries-1:0] withdraw_pick_o,
   output logic [Entries-1:0] nonspec_o,  // oldest live waiter is at the head or not speculative
 
   output logic      walk_req_valid_o,
@@ -64,9 +66,11 @@ module gdt_miss_walk_req
   logic [Waiters-1:0] at_head;
   logic [Waiters-1:0] ready_waiters;
   logic               oldest_found;
+  logic [Waiters-1:0] oldest_pick;
   waiter_id_t         oldest_index;
   logic               pick_found;
   entry_id_t          pick_index;
+  logic [Entries-1:0] pick;
   logic               pick_commit;
 
   always_comb begin
@@ -84,21 +88,27 @@ module gdt_miss_walk_req
     .Width     (Waiters),
     .IndexWidth(WaiterIdWidth)
   ) u_oldest (
-    .rst_ni (rst_ni),
-    .mask_i (ready_waiters),
-    .older_i(older_i),
-    .found_o(oldest_found),
-    .index_o(oldest_index)
+    .rst_ni  (rst_ni),
+    .mask_i  (ready_waiters),
+    .older_i (older_i),
+    .found_o (oldest_found),
+    .oldest_o(oldest_pick),
+    .index_o (oldest_index)
   );
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) pick[e] = |(oldest_pick & member_i[e]);
+  end
 
   // A squash that covers the oldest waiter covers every younger one too.
   logic      walk_req_valid_q;
   walk_req_t walk_req_q;
 
-  assign pick_found   = oldest_found && !squash_i[oldest_index];
+  assign pick_found   = oldest_found && !(|(oldest_pick & squash_i));
   assign pick_index   = entry_i[oldest_index];
-  assign pick_commit  = park_i[pick_index];
+  assign pick_commit  = |(pick & park_i);
   assign load_o        = pick_found && (!walk_req_valid_q || walk_req_ready_i);
+  assign load_pick_o   = pick;
   assign load_index_o  = pick_index;
   assign load_commit_o = pick_commit;
   assign load_waiter_o = oldest_index;
@@ -128,21 +138,31 @@ module gdt_miss_walk_req
   // request is withdrawn once its entry keeps no live waiter, counting one
   // that merges in this cycle, so no context or AXI read goes to squashed
   // work.
-  entry_id_t  held_entry_q;
-  waiter_id_t held_waiter_q;
-  logic       held_live;
-  logic       withdraw;
+  entry_id_t          held_entry_q;
+  logic [Entries-1:0] held_pick_q;
+  waiter_id_t         held_waiter_q;
+  logic               held_live;
+  logic               withdraw;
 
   always_ff @(posedge clk_i) begin
     if (load_o) begin
       held_entry_q  <= pick_index;
+      held_pick_q   <= pick;
       held_waiter_q <= oldest_index;
     end
   end
 
+  // A held plain request's entry takes no answer, so only a merge can add
+  // to its live waiters.
+  logic [Entries-1:0] entry_live;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) entry_live[e] = |live_of_i[e];
+  end
+
   assign held_live = walk_req_q.commit ?
                      member_i[held_entry_q][held_waiter_q] && !squash_i[held_waiter_q] :
-                     |live_next_of_i[held_entry_q];
+                     |(held_pick_q & (entry_live | merge_i));
 
   // The waiters see the squash one cycle late, so a commit walk may be
   // loaded in the cycle in which the port squash takes the head. We hide it
@@ -161,8 +181,8 @@ module gdt_miss_walk_req
 
   assign withdraw = walk_req_valid_q && (!walk_req_ready_i || turn_squashed_q) && !held_live;
 
-  assign withdraw_o       = withdraw;
-  assign withdraw_index_o = held_entry_q;
+  assign withdraw_o      = withdraw;
+  assign withdraw_pick_o = held_pick_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,6 +267,15 @@ module gdt_miss_walk_req
                  live_next_of_i[held_entry_q] == '0);
   a_turn_squashed_withdrawn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) turn_squashed_q |-> withdraw);
+  a_held_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_valid_q |-> held_pick_q == (Entries'(1) << held_entry_q));
+  a_load_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_found |-> pick == (Entries'(1) << pick_index));
+  a_held_live_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_req_valid_q && !walk_req_q.commit |-> held_live == (|live_next_of_i[held_entry_q]));
   a_withdrawn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) withdraw |=> !walk_req_valid_o);
   a_held_commit_live :
