@@ -37,6 +37,7 @@ module gdt_miss_entries
   // waiters are (gdt_miss_lookup)
   input logic       [Entries-1:0] answer_here_i,
   input logic                     slice_drop_i,
+  input logic                     slice_drop_held_i,  // the drop cases other than the epoch
   input logic                     slice_usable_i,
   input logic                     slice_any_live_i,
   input logic                     slice_rest_any_i,
@@ -81,9 +82,15 @@ module gdt_miss_entries
   output logic [Entries-1:0] park_o,  // waits for a waiter at the retire pointer
   output logic [Entries-1:0] commit_o,  // walk request or walk is a commit walk
   output logic [WaiterIdWidth-1:0] commit_waiter_o[Entries],
+  output logic [Waiters-1:0] commit_pick_o[Entries],  // one-hot of commit_waiter_o
 
   output logic [Entries-1:0] due_o,  // a waiting lookup may present this cycle
-  output logic [Entries-1:0] retry_next_o,  // due next cycle, unless this cycle's squash frees it
+  // Lookups due next cycle, unless this cycle's squash frees them:
+  // retry_next_o whatever the epochs of the answers in transit, and the
+  // others when the slice answer's or the walk result's epoch is stale.
+  output logic [Entries-1:0] retry_next_o,
+  output logic [Entries-1:0] retry_slice_stale_o,
+  output logic [Entries-1:0] retry_walk_stale_o,
   output logic [Entries-1:0] covered_o,  // a covering scope came since the lookup was admitted
   output logic [Entries-1:0] key_scope_o,  // this cycle's scope covers the key, apply or not
   output logic [Entries-1:0] older_than_o[Entries],  // [e][i]: i was allocated before e
@@ -133,6 +140,7 @@ module gdt_miss_entries
   logic [Entries-1:0] older_d  [Entries];
   logic [Entries-1:0] commit_q;
   waiter_id_t         commit_waiter_q [Entries];
+  logic [Waiters-1:0] commit_pick_q   [Entries];
 
   vpn_t               vpn_q      [Entries];
   tlb_ctx_t           ctx_q      [Entries];
@@ -189,9 +197,11 @@ module gdt_miss_entries
   // waiters now with the answered one and a merging one applied, and only
   // these can change them: a merge reaches a WalkReq or Walk entry that no
   // walk result names, an answer of an L2 hit an entry that gets its slice
-  // answer, and a held answer an Answer entry. The forms below use that.
+  // answer, and a held answer an Answer entry, never in the cycle of a scope.
+  // A held walk request is withdrawn only in a cycle without its result.
+  // The forms below use that.
   logic [Entries-1:0] youngest;
-  logic [Entries-1:0] walk_answer;
+  logic [Entries-1:0] walk_keep;
 
   always_comb begin
     pending_walk_o  = '0;
@@ -256,8 +266,8 @@ module gdt_miss_entries
       nxt[StLookup]  = (cur[StFree] && alloc_here && !alloc_admit_i) ||
                        (cur[StLookup] && !started && lookup_left) ||
                        (cur[StSlice] && here && slice_left && slice_drop_i) ||
-                       (cur[StWalk] && !withdrawn && target && walk_left && walk_drop_i[e]) ||
-                       (cur[StAnswer] && answer_left && scope_back);
+                       (cur[StWalk] && target && walk_left && walk_drop_i[e]) ||
+                       (cur[StAnswer] && live_any && scope_back);
       nxt[StSlice]   = (cur[StFree] && alloc_here && alloc_admit_i) ||
                        (cur[StLookup] && started) ||
                        (cur[StSlice] && !here);
@@ -266,30 +276,32 @@ module gdt_miss_entries
       nxt[StWalk]    = ((cur[StWalkReq] || cur[StPark]) && walk_sent) ||
                        (cur[StWalk] && !withdrawn && !target);
       nxt[StAnswer]  = (cur[StSlice] && here && slice_left && answered) ||
-                       (cur[StWalk] && !withdrawn && target && walk_left && !walk_drop_i[e] &&
-                        !parks) ||
+                       (cur[StWalk] && target && walk_left && !parks && !walk_drop_i[e]) ||
                        (cur[StAnswer] && answer_left && !scope_back &&
                         !(update_q[e] && !answer_pending));
       // After an update outcome the waiters it did not refuse stay live
       // but never pending, and the entry parks once the others are gone.
-      nxt[StPark]    = (cur[StWalk] && !withdrawn && target && walk_left && !walk_drop_i[e] &&
-                        parks) ||
+      nxt[StPark]    = (cur[StWalk] && target && walk_left && parks && !walk_drop_i[e]) ||
                        (cur[StAnswer] && answer_left && !scope_back && update_q[e] &&
                         !answer_pending) ||
                        (cur[StPark] && !walk_sent && park_left);
       state_d[e]     = nxt;
 
-      walk_answer[e] = cur[StWalk] && !withdrawn && target && walk_left && !walk_drop_i[e] &&
-                       !parks;
+      walk_keep[e]   = cur[StWalk] && target && !walk_drop_i[e];
       youngest[e]    = (cur[StFree] && alloc_here) ||
-                       (cur[StWalk] && !withdrawn && target && walk_left && walk_drop_i[e]) ||
-                       (cur[StAnswer] && answer_left && scope_back);
+                       (cur[StWalk] && target && walk_left && walk_drop_i[e]) ||
+                       (cur[StAnswer] && live_any && scope_back);
 
-      pending_walk_o  = pending_walk_o |
-                        (walk_answer[e] ? (live_of_i[e] & (walk_update ? walk_refused_i : '1)) :
-                                          '0);
-      pending_clear_o = pending_clear_o |
-                        ((cur[StAnswer] && answer_left && scope_back) ? member_i[e] : '0);
+      pending_clear_o = pending_clear_o | ((cur[StAnswer] && live_any && scope_back) ?
+                                           member_i[e] : '0);
+    end
+
+    // A live waiter of a kept walk result becomes pending unless an update
+    // outcome leaves it waiting, and then its entry answers too.
+    for (int unsigned w = 0; w < Waiters; w++) begin
+      logic [Entries-1:0] live_in;
+      for (int unsigned e = 0; e < Entries; e++) live_in[e] = live_of_i[e][w];
+      pending_walk_o[w] = (|(live_in & walk_keep)) && (!walk_update || walk_refused_i[w]);
     end
   end
 
@@ -323,13 +335,16 @@ module gdt_miss_entries
   // registers whether one is left.
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      logic held;
-      held = |member_i[e];
-      retry_next_o[e] = held && !due_q[e] &&
-                        (state_q[e][StLookup] ||
-                         (state_q[e][StSlice] && answer_here_i[e] && slice_drop_i) ||
-                         (state_q[e][StWalk] && walk_target_i[e] && walk_drop_i[e]) ||
-                         (state_q[e][StAnswer] && inv_apply_i && key_scope[e]));
+      logic retry_turn;
+      retry_turn             = (|member_i[e]) && !due_q[e];
+      retry_next_o[e]        = retry_turn &&
+                               (state_q[e][StLookup] ||
+                                (state_q[e][StSlice] && answer_here_i[e] && slice_drop_held_i) ||
+                                (state_q[e][StWalk] && walk_target_i[e] && inv_apply_i &&
+                                 key_scope[e]) ||
+                                (state_q[e][StAnswer] && inv_apply_i && key_scope[e]));
+      retry_slice_stale_o[e] = retry_turn && state_q[e][StSlice] && answer_here_i[e];
+      retry_walk_stale_o[e]  = retry_turn && state_q[e][StWalk] && walk_target_i[e];
     end
   end
 
@@ -351,16 +366,20 @@ module gdt_miss_entries
       for (int unsigned e = 0; e < Entries; e++) begin
         if (walk_load_i && walk_pick_i[e]) commit_q[e] <= walk_commit_i;
         if (answer_here_i[e]) update_q[e] <= 1'b0;
-        if (walk_target_i[e] && !walk_drop_i[e]) update_q[e] <= walk_update;
+        if (walk_target_i[e]) update_q[e] <= walk_update;
       end
     end
   end
 
   // Key and result. The result registers of an entry are read only while it
-  // answers, so a slice answer is written whether or not it is used.
+  // answers, so a slice answer or walk result is written whether or not it
+  // is kept.
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (walk_load_i && walk_pick_i[e]) commit_waiter_q[e] <= walk_waiter_i;
+      if (walk_load_i && walk_pick_i[e]) begin
+        commit_waiter_q[e] <= walk_waiter_i;
+        commit_pick_q[e]   <= Waiters'(1) << walk_waiter_i;
+      end
       if (alloc_i && alloc_pick_i[e]) begin
         vpn_q[e]      <= alloc_vpn_i;
         ctx_q[e]      <= alloc_ctx_i;
@@ -371,7 +390,7 @@ module gdt_miss_entries
         trans_q[e] <= slice_entry_i;
         fault_q[e] <= 1'b0;
       end
-      if (walk_target_i[e] && !walk_drop_i[e]) begin
+      if (walk_target_i[e]) begin
         trans_q[e]    <= walk_rsp_i.entry;
         fault_q[e]    <= walk_rsp_i.fault;
         cause_q[e]    <= walk_rsp_i.cause;
@@ -395,6 +414,7 @@ module gdt_miss_entries
   assign implicit_o   = implicit_q;
   assign update_o     = update_q;
   assign commit_waiter_o = commit_waiter_q;
+  assign commit_pick_o   = commit_pick_q;
 
   // the targets, drop flag and epoch of a walk result are judged outside
   logic unused_bits;
@@ -537,7 +557,9 @@ module gdt_miss_entries
       withdraw_i && withdraw_pick_i[e] |-> live_next_i[e] == '0);
     a_retry_next :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (retry_next_o[e] && (|live_next_i[e])) == (state_d[e][StLookup] && due_d[e]));
+      ((retry_next_o[e] || (retry_slice_stale_o[e] && slice_drop_i) ||
+        (retry_walk_stale_o[e] && walk_drop_i[e])) && (|live_next_i[e])) ==
+      (state_d[e][StLookup] && due_d[e]));
     a_walk_target_state :
     assert property (@(posedge clk_i) disable iff (!rst_ni) walk_target_i[e] |-> walk_o[e]);
     a_free_no_waiter :

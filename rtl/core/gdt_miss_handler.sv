@@ -221,8 +221,11 @@ module gdt_miss_handler
   logic [Entries-1:0] ent_park;
   logic [Entries-1:0] ent_commit;
   waiter_id_t         ent_commit_waiter [Entries];
+  logic [Waiters-1:0] ent_commit_pick   [Entries];
   logic [Entries-1:0] ent_due;
   logic [Entries-1:0] ent_retry_next;
+  logic [Entries-1:0] ent_retry_slice_stale;
+  logic [Entries-1:0] ent_retry_walk_stale;
   logic [Entries-1:0] ent_covered;
   logic [Entries-1:0] ent_key_scope;
   logic [Entries-1:0] ent_older_than [Entries];   // [e][i]: i was allocated before e
@@ -251,6 +254,7 @@ module gdt_miss_handler
   logic [Entries-1:0] answer_here;
   logic [Entries-1:0] answer_entry;
   logic               slice_drop;
+  logic               slice_drop_held;
   logic               slice_usable;
   logic               slice_any_live;
   logic               slice_rest_any;
@@ -262,6 +266,7 @@ module gdt_miss_handler
   logic               walk_withdraw;
   logic [Entries-1:0] walk_withdraw_pick;
   logic [Entries-1:0] walk_target;
+  logic               walk_stale;
   logic [Entries-1:0] walk_drop;
   logic [Waiters-1:0] walk_refused;
 
@@ -270,68 +275,72 @@ module gdt_miss_handler
     .Waiters(Waiters),
     .Slices (Cfg.NumSlices)
   ) u_entries (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .alloc_i         (new_alloc),
-    .alloc_pick_i    (free_entry_pick.pick),
-    .alloc_vpn_i     (new_vpn),
-    .alloc_ctx_i     (miss_ctx_i),
-    .alloc_needs_d_i (new_needs_d),
-    .alloc_slice_i   (new_slice),
-    .alloc_admit_i   (present_new && lookup_admit),
-    .admit_i         (lookup_admit),
-    .admit_pick_i    (lookup_pick),
-    .answer_here_i   (answer_here),
-    .slice_drop_i    (slice_drop),
-    .slice_usable_i  (slice_usable),
-    .slice_any_live_i(slice_any_live),
-    .slice_rest_any_i(slice_rest_any),
-    .slice_entry_i   (slc_rsp_i.entry),
-    .walk_load_i     (walk_load),
-    .walk_pick_i     (walk_load_pick),
-    .walk_commit_i   (walk_load_commit),
-    .walk_waiter_i   (walk_load_waiter),
-    .withdraw_i      (walk_withdraw),
-    .withdraw_pick_i (walk_withdraw_pick),
-    .walk_target_i   (walk_target),
-    .walk_drop_i     (walk_drop),
-    .walk_rsp_i      (walk_rsp_i),
-    .walk_refused_i  (walk_refused),
-    .inv_apply_i     (inv_apply_i),
-    .inv_scope_i     (inv_scope_i),
-    .member_i        (wt_member),
-    .live_of_i       (wt_live_of),
-    .live_next_i     (wt_live_next),
-    .merge_i         (new_joins),
-    .pending_i       (wt_pending),
-    .answer_held_i   (held_waiter),
-    .answer_slice_i  (slice_answer),
-    .pending_walk_o  (pending_walk),
-    .pending_clear_o (pending_clear),
-    .free_o          (ent_free),
-    .lookup_o        (ent_lookup),
-    .slice_o         (ent_slice),
-    .walk_req_o      (ent_walk_req),
-    .walk_o          (ent_walk),
-    .answer_o        (ent_answer),
-    .park_o          (ent_park),
-    .commit_o        (ent_commit),
-    .commit_waiter_o (ent_commit_waiter),
-    .due_o           (ent_due),
-    .retry_next_o    (ent_retry_next),
-    .covered_o       (ent_covered),
-    .key_scope_o     (ent_key_scope),
-    .older_than_o    (ent_older_than),
-    .vpn_o           (ent_vpn),
-    .ctx_o           (ent_ctx),
-    .needs_d_o       (ent_needs_d),
-    .slice_id_o      (ent_slice_id),
-    .trans_o         (ent_trans),
-    .fault_o         (ent_fault),
-    .cause_o         (ent_cause),
-    .gpa_o           (ent_gpa),
-    .implicit_o      (ent_implicit),
-    .update_o        (ent_update)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .alloc_i            (new_alloc),
+    .alloc_pick_i       (free_entry_pick.pick),
+    .alloc_vpn_i        (new_vpn),
+    .alloc_ctx_i        (miss_ctx_i),
+    .alloc_needs_d_i    (new_needs_d),
+    .alloc_slice_i      (new_slice),
+    .alloc_admit_i      (present_new && lookup_admit),
+    .admit_i            (lookup_admit),
+    .admit_pick_i       (lookup_pick),
+    .answer_here_i      (answer_here),
+    .slice_drop_i       (slice_drop),
+    .slice_drop_held_i  (slice_drop_held),
+    .slice_usable_i     (slice_usable),
+    .slice_any_live_i   (slice_any_live),
+    .slice_rest_any_i   (slice_rest_any),
+    .slice_entry_i      (slc_rsp_i.entry),
+    .walk_load_i        (walk_load),
+    .walk_pick_i        (walk_load_pick),
+    .walk_commit_i      (walk_load_commit),
+    .walk_waiter_i      (walk_load_waiter),
+    .withdraw_i         (walk_withdraw),
+    .withdraw_pick_i    (walk_withdraw_pick),
+    .walk_target_i      (walk_target),
+    .walk_drop_i        (walk_drop),
+    .walk_rsp_i         (walk_rsp_i),
+    .walk_refused_i     (walk_refused),
+    .inv_apply_i        (inv_apply_i),
+    .inv_scope_i        (inv_scope_i),
+    .member_i           (wt_member),
+    .live_of_i          (wt_live_of),
+    .live_next_i        (wt_live_next),
+    .merge_i            (new_joins),
+    .pending_i          (wt_pending),
+    .answer_held_i      (held_waiter),
+    .answer_slice_i     (slice_answer),
+    .pending_walk_o     (pending_walk),
+    .pending_clear_o    (pending_clear),
+    .free_o             (ent_free),
+    .lookup_o           (ent_lookup),
+    .slice_o            (ent_slice),
+    .walk_req_o         (ent_walk_req),
+    .walk_o             (ent_walk),
+    .answer_o           (ent_answer),
+    .park_o             (ent_park),
+    .commit_o           (ent_commit),
+    .commit_waiter_o    (ent_commit_waiter),
+    .commit_pick_o      (ent_commit_pick),
+    .due_o              (ent_due),
+    .retry_next_o       (ent_retry_next),
+    .retry_slice_stale_o(ent_retry_slice_stale),
+    .retry_walk_stale_o (ent_retry_walk_stale),
+    .covered_o          (ent_covered),
+    .key_scope_o        (ent_key_scope),
+    .older_than_o       (ent_older_than),
+    .vpn_o              (ent_vpn),
+    .ctx_o              (ent_ctx),
+    .needs_d_o          (ent_needs_d),
+    .slice_id_o         (ent_slice_id),
+    .trans_o            (ent_trans),
+    .fault_o            (ent_fault),
+    .cause_o            (ent_cause),
+    .gpa_o              (ent_gpa),
+    .implicit_o         (ent_implicit),
+    .update_o           (ent_update)
   );
 
   // ---------------------------------------------------------------------------
@@ -413,55 +422,59 @@ module gdt_miss_handler
     .CoreId (CoreId),
     .Slices (Cfg.NumSlices)
   ) u_lookup (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .ctrl_i          (ctrl_i),
-    .lookup_i        (ent_lookup),
-    .slice_i         (ent_slice),
-    .due_i           (ent_due),
-    .retry_next_i    (ent_retry_next),
-    .any_live_i      (ent_any_live),
-    .live_next_i     (wt_live_next),
-    .covered_i       (ent_covered),
-    .key_scope_i     (ent_key_scope),
-    .older_than_i    (ent_older_than),
-    .vpn_i           (ent_vpn),
-    .ctx_i           (ent_ctx),
-    .slice_id_i      (ent_slice_id),
-    .new_alloc_i     (new_alloc),
-    .new_index_i     (free_entry_pick.index),
-    .new_pick_i      (free_entry_pick.pick),
-    .new_vpn_i       (new_vpn),
-    .new_ctx_i       (miss_ctx_i),
-    .new_slice_i     (new_slice),
-    .member_i        (wt_member),
-    .live_of_i       (wt_live_of),
-    .squash_i        (wt_squash),
-    .access_i        (wt_access),
-    .gmxr_i          (wt_gmxr),
-    .older_i         (wt_older),
-    .epoch_i         (epoch_i),
-    .inv_apply_i     (inv_apply_i),
-    .slc_req_valid_o (slc_req_valid_o),
-    .slc_req_ready_i (slc_req_ready_i),
-    .slc_req_o       (slc_req_o),
-    .slc_rsp_valid_i (slc_rsp_valid_i),
-    .slc_rsp_i       (slc_rsp_i),
-    .admit_o         (lookup_admit),
-    .admit_pick_o    (lookup_pick),
-    .admit_index_o   (lookup_entry),
-    .present_new_o   (present_new),
-    .answer_here_o   (answer_here),
-    .answer_entry_o  (answer_entry),
-    .slice_drop_o    (slice_drop),
-    .slice_usable_o  (slice_usable),
-    .slice_answer_o  (slice_answer),
-    .slice_any_live_o(slice_any_live),
-    .slice_rest_any_o(slice_rest_any),
-    .slice_waiter_o  (slice_waiter),
-    .slice_rest_o    (slice_rest),
-    .slice_members_o (slice_members),
-    .conflict_count_o(conflict_count_o)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ctrl_i             (ctrl_i),
+    .lookup_i           (ent_lookup),
+    .slice_i            (ent_slice),
+    .due_i              (ent_due),
+    .retry_next_i       (ent_retry_next),
+    .retry_slice_stale_i(ent_retry_slice_stale),
+    .retry_walk_stale_i (ent_retry_walk_stale),
+    .walk_stale_i       (walk_stale),
+    .any_live_i         (ent_any_live),
+    .live_next_i        (wt_live_next),
+    .covered_i          (ent_covered),
+    .key_scope_i        (ent_key_scope),
+    .older_than_i       (ent_older_than),
+    .vpn_i              (ent_vpn),
+    .ctx_i              (ent_ctx),
+    .slice_id_i         (ent_slice_id),
+    .new_alloc_i        (new_alloc),
+    .new_index_i        (free_entry_pick.index),
+    .new_pick_i         (free_entry_pick.pick),
+    .new_vpn_i          (new_vpn),
+    .new_ctx_i          (miss_ctx_i),
+    .new_slice_i        (new_slice),
+    .member_i           (wt_member),
+    .live_of_i          (wt_live_of),
+    .squash_i           (wt_squash),
+    .access_i           (wt_access),
+    .gmxr_i             (wt_gmxr),
+    .older_i            (wt_older),
+    .epoch_i            (epoch_i),
+    .inv_apply_i        (inv_apply_i),
+    .slc_req_valid_o    (slc_req_valid_o),
+    .slc_req_ready_i    (slc_req_ready_i),
+    .slc_req_o          (slc_req_o),
+    .slc_rsp_valid_i    (slc_rsp_valid_i),
+    .slc_rsp_i          (slc_rsp_i),
+    .admit_o            (lookup_admit),
+    .admit_pick_o       (lookup_pick),
+    .admit_index_o      (lookup_entry),
+    .present_new_o      (present_new),
+    .answer_here_o      (answer_here),
+    .answer_entry_o     (answer_entry),
+    .slice_drop_o       (slice_drop),
+    .slice_drop_held_o  (slice_drop_held),
+    .slice_usable_o     (slice_usable),
+    .slice_answer_o     (slice_answer),
+    .slice_any_live_o   (slice_any_live),
+    .slice_rest_any_o   (slice_rest_any),
+    .slice_waiter_o     (slice_waiter),
+    .slice_rest_o       (slice_rest),
+    .slice_members_o    (slice_members),
+    .conflict_count_o   (conflict_count_o)
   );
 
   assign l2_hit_event_o = slice_answer;
@@ -494,6 +507,7 @@ module gdt_miss_handler
     .gmxr_i          (wt_gmxr),
     .target_o        (walk_target),
     .drop_o          (walk_drop),
+    .stale_o         (walk_stale),
     .success_o       (walk_success),
     .refused_o       (walk_refused),
     .judged_o        (verdict_set),
@@ -652,11 +666,8 @@ module gdt_miss_handler
   always_comb begin
     miss_live_o = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (ent_commit[e]) begin
-        miss_live_o[e] = wt_member[e][ent_commit_waiter[e]];
-      end else begin
-        miss_live_o[e] = (ent_walk_req[e] || ent_walk[e]) && (|wt_member[e]);
-      end
+      miss_live_o[e] = ent_commit[e] ? (|(wt_member[e] & ent_commit_pick[e])) :
+                                       (ent_walk_req[e] || ent_walk[e]) && (|wt_member[e]);
     end
   end
 

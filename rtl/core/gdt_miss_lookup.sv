@@ -23,14 +23,17 @@ module gdt_miss_lookup
   input logic      [Entries-1:0] slice_i,
   input logic      [Entries-1:0] due_i,
   input logic      [Entries-1:0] retry_next_i,
+  input logic      [Entries-1:0] retry_slice_stale_i,
+  input logic      [Entries-1:0] retry_walk_stale_i,
+  input logic                    walk_stale_i,
   input logic      [Entries-1:0] any_live_i,
-  input logic      [Waiters-1:0] live_next_i [Entries],  // for the checks only
+  input logic      [Waiters-1:0] live_next_i        [Entries],  // for the checks only
   input logic      [Entries-1:0] covered_i,
   input logic      [Entries-1:0] key_scope_i,
-  input logic      [Entries-1:0] older_than_i[Entries],
-  input vpn_t                    vpn_i       [Entries],
-  input tlb_ctx_t                ctx_i       [Entries],
-  input slice_id_t               slice_id_i  [Entries],
+  input logic      [Entries-1:0] older_than_i       [Entries],
+  input vpn_t                    vpn_i              [Entries],
+  input tlb_ctx_t                ctx_i              [Entries],
+  input slice_id_t               slice_id_i         [Entries],
 
   // new miss that takes a free entry this cycle
   input logic                         new_alloc_i,
@@ -70,6 +73,7 @@ module gdt_miss_lookup
   output logic [Entries-1:0] answer_here_o,
   output logic [Entries-1:0] answer_entry_o,
   output logic               slice_drop_o,
+  output logic               slice_drop_held_o,
   output logic               slice_usable_o,
   output logic               slice_answer_o,
   output logic               slice_any_live_o,
@@ -111,15 +115,29 @@ module gdt_miss_lookup
   slice_id_t          retry_slice_d;
 
   // An entry allocated this cycle is not due next cycle, so the age order of
-  // the held entries is enough. The key and slice go through one-hot
-  // selects, because the pick is late when a slice answer or a walk result
-  // sends its entry back.
+  // the held entries is enough. The epoch checks of the slice answer and the
+  // walk result come last, so the pick is made for each outcome of the two
+  // and the checks choose one. The key and slice go through one-hot selects.
+  logic               slice_stale;
+  logic [Entries-1:0] retry_pick_by[4];
+
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      logic [Entries-1:0] cand;
+      cand = retry_next_i | (k[0] ? retry_slice_stale_i : '0) | (k[1] ? retry_walk_stale_i : '0);
+      for (int unsigned e = 0; e < Entries; e++) begin
+        retry_pick_by[k][e] = cand[e] && !(|(cand & older_than_i[e]));
+      end
+    end
+  end
+
+  assign retry_pick_d = retry_pick_by[{walk_stale_i, slice_stale}];
+
   always_comb begin
     retry_vpn_d   = '0;
     retry_ctx_d   = '0;
     retry_slice_d = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      retry_pick_d[e] = retry_next_i[e] && !(|(retry_next_i & older_than_i[e]));
       retry_vpn_d     = retry_vpn_d | (retry_pick_d[e] ? vpn_i[e] : '0);
       retry_ctx_d     = retry_ctx_d | (retry_pick_d[e] ? ctx_i[e] : '0);
       retry_slice_d   = retry_slice_d | (retry_pick_d[e] ? slice_id_i[e] : '0);
@@ -336,7 +354,10 @@ module gdt_miss_lookup
   assign entry_fits     = (!need_a || slc_rsp_i.entry.perm.a) &&
                           (!need_d || slc_rsp_i.entry.perm.d) &&
                           (!slc_rsp_i.entry.virt || gperm_fit);
-  assign slice_drop_o   = epoch_stale(slc_rsp_i.epoch, admit_epoch_q[EpochDelay-1]) || drop_held;
+  assign slice_stale       = slc_rsp_valid_i &&
+                             epoch_stale(slc_rsp_i.epoch, admit_epoch_q[EpochDelay-1]);
+  assign slice_drop_held_o = drop_held;
+  assign slice_drop_o      = slice_stale || drop_held;
   assign slice_usable_o = slc_rsp_i.hit && entry_fits;
   assign slice_answer_o = slc_rsp_valid_i && !slice_drop_o && slice_usable_o && primary_found;
   assign slice_repeat   = slc_rsp_valid_i && slice_drop_o && slice_any_live_o;

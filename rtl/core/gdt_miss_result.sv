@@ -32,6 +32,7 @@ module gdt_miss_result
 
   output logic        [Entries-1:0] target_o,
   output logic        [Entries-1:0] drop_o,
+  output logic                      stale_o,             // dropped whatever the scope
   output logic                      success_o,           // a translation for the shadow buffer
   output logic        [Waiters-1:0] refused_o,           // waiters an update outcome answers
   output logic        [Waiters-1:0] judged_o,            // waiters that keep verdict_o
@@ -46,7 +47,8 @@ module gdt_miss_result
   // the scope the core applies now is the one it may have missed.
   logic stale;
 
-  assign stale = walk_rsp_i.dropped || epoch_stale(walk_rsp_i.epoch, epoch_i);
+  assign stale   = walk_rsp_i.dropped || epoch_stale(walk_rsp_i.epoch, epoch_i);
+  assign stale_o = walk_rsp_valid_i && stale;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -58,9 +60,10 @@ module gdt_miss_result
   assign success_o = walk_rsp_valid_i && !walk_rsp_i.fault && !walk_rsp_i.update &&
                      !walk_rsp_i.huge_leaf && (|(target_o & ~drop_o));
 
-  // Every waiter is judged, and the entry table keeps only the live ones
-  // of its targets. The waiters of the targets of an update outcome that is
-  // not dropped keep their verdict, and a refused one is answered from it.
+  // Every waiter is judged, and the waiters of the targets keep their
+  // verdict whatever the result. A verdict is read only after an update
+  // outcome that was kept, which wrote it, so the late epoch and drop checks
+  // stay off the enables. A refused waiter is answered from it.
   logic update;
 
   assign update = walk_rsp_i.update && !walk_rsp_i.fault;
@@ -112,7 +115,7 @@ module gdt_miss_result
     end
   end
 
-  assign judged_o = (update && !(|(target_o & drop_o))) ? waiters_o : '0;
+  assign judged_o = waiters_o;
 
   // Owners are taken from every target, which keeps the epoch compare off
   // the owner search. Every target shares the walk's 4 KiB VPN, so any of
