@@ -31,8 +31,6 @@ module gdt_walk_alloc
   output logic      [NumCores-1:0]                                         alloc_grant_o
 );
 
-  localparam int unsigned CoreIdxWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
-
   typedef logic [MaxCores-1:0][MaxMissEntries-1:0] targets_t;
 
   logic running_q;
@@ -54,13 +52,29 @@ module gdt_walk_alloc
            (a.ctx.asid == b.ctx.asid) && vmid_ok && core_ok &&
            (a.shared_ids == b.shared_ids) && (a.needs_d == b.needs_d);
   endfunction
+
+  // The same compare with the masks taken from the context's key, whose virt
+  // and shared_ids every matching request shares. The context side is
+  // registered, so the masks are ready before the request arrives.
+  function automatic logic key_differs(walk_req_t request, walk_req_t key);
+    return request.commit || (request.vpn != key.vpn) || (request.ctx.virt != key.ctx.virt) ||
+           (request.ctx.asid != key.ctx.asid) || (request.shared_ids != key.shared_ids) ||
+           (request.needs_d != key.needs_d) ||
+           (key.ctx.virt && ((request.ctx.vmid != key.ctx.vmid) || (request.g_mxr != key.g_mxr))) ||
+           (!key.shared_ids && (request.ctx.core != key.ctx.core));
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Abandon and merge
   // ---------------------------------------------------------------------------
-  targets_t                live;
-  logic     [NumCores-1:0] merge_hit;
+  // The live vectors arrive late from the miss handlers, so they meet each
+  // context's targets alone and join the key compare only at its last gate.
+  targets_t                             live;
+  logic     [  NumCtx-1:0]              ctx_live;
+  logic     [  NumCtx-1:0]              ctx_open;
+  logic     [NumCores-1:0][NumCtx-1:0] key_equal;
+  logic     [NumCores-1:0]              merge_hit;
 
   always_comb begin
     live = '0;
@@ -71,12 +85,18 @@ module gdt_walk_alloc
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      abandon_o[c] = ctx_in_table_i[c] && ((ctx_targets_i[c] & live) == '0);
+      ctx_live[c]  = (ctx_targets_i[c] & live) != '0;
+      abandon_o[c] = ctx_in_table_i[c] && !ctx_live[c];
+      ctx_open[c]  = ctx_in_table_i[c] && !ctx_key_i[c].commit;
     end
+  end
+
+  always_comb begin
     for (int k = 0; k < NumCores; k++) begin
       for (int c = 0; c < NumCtx; c++) begin
-        merge_o[k][c] = walk_req_valid_i[k] && ctx_in_table_i[c] && !abandon_o[c] &&
-          key_match(walk_req_i[k], ctx_key_i[c]);
+        key_equal[k][c] = walk_req_valid_i[k] && ctx_open[c] &&
+                          !key_differs(walk_req_i[k], ctx_key_i[c]);
+        merge_o[k][c] = key_equal[k][c] && ctx_live[c];
       end
       merge_hit[k] = merge_o[k] != '0;
     end
@@ -85,18 +105,45 @@ module gdt_walk_alloc
   // ---------------------------------------------------------------------------
   // Allocation by age
   // ---------------------------------------------------------------------------
-  logic [    NumCores-1:0] oldest;
-  logic [    NumCores-1:0] alloc_grant;
-  logic [CoreIdxWidth-1:0] alloc_core;
-  logic                    grant_merges;
-  logic                    free_found;
-  logic                    alloc;
+  // The oldest presenting request takes the lowest free context, and equal
+  // ages go round-robin. We compare the requests in pairs, each pair once,
+  // with the round-robin order taken from the register, so the grant is one
+  // compare and one AND deep. A granted request that merges is accepted by
+  // its merge either way, so its ready needs neither the other merges nor
+  // the allocation itself.
+  logic [NumCores-1:0]               first_q;
+  logic [NumCores-1:0][NumCores-1:0] ahead;
+  logic [NumCores-1:0]               grant;
+  logic                              free_found;
+  logic                              alloc;
 
   always_comb begin
     for (int k = 0; k < NumCores; k++) begin
-      oldest[k] = walk_req_valid_i[k];
       for (int j = 0; j < NumCores; j++) begin
-        if (walk_req_valid_i[j] && (walk_req_i[j].age < walk_req_i[k].age)) oldest[k] = 1'b0;
+        logic order;
+        order = (k < j) ? (first_q[k] || !first_q[j]) : (first_q[k] && !first_q[j]);
+        ahead[k][j] = (walk_req_i[k].age < walk_req_i[j].age) ||
+                       ((walk_req_i[k].age == walk_req_i[j].age) && order);
+      end
+    end
+    for (int k = 0; k < NumCores; k++) begin
+      grant[k] = walk_req_valid_i[k];
+      for (int j = 0; j < NumCores; j++) begin
+        if ((j != k) && walk_req_valid_i[j] && !ahead[k][j]) grant[k] = 1'b0;
+      end
+    end
+  end
+
+  // Cores above the last one granted go first next time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= '1;
+    end else if (alloc) begin
+      for (int k = 0; k < NumCores; k++) begin
+        first_q[k] <= 1'b0;
+        for (int j = 0; j < k; j++) begin
+          if (grant[j]) first_q[k] <= 1'b1;
+        end
       end
     end
   end
@@ -112,32 +159,16 @@ module gdt_walk_alloc
     end
   end
 
-  gdt_rr_arb #(
-    .N(NumCores)
-  ) u_alloc_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (oldest),
-    .advance_i  (alloc),
-    .grant_o    (alloc_grant),
-    .grant_idx_o(alloc_core)
-  );
-
-  assign grant_merges = (alloc_grant & merge_hit) != '0;
-  assign alloc        = running_q && free_found && (oldest != '0) && !grant_merges;
+  assign alloc = running_q && free_found && ((grant & ~merge_hit) != '0);
 
   always_comb begin
     for (int k = 0; k < NumCores; k++) begin
-      walk_req_ready_o[k] = running_q && (merge_hit[k] || (alloc && alloc_grant[k]));
+      walk_req_ready_o[k] = running_q && (merge_hit[k] || (free_found && grant[k]));
     end
   end
 
   assign alloc_o       = alloc;
-  assign alloc_grant_o = alloc_grant;
-
-  // The scheduler selects the granted request one-hot
-  logic unused_core;
-  assign unused_core = ^alloc_core;
+  assign alloc_grant_o = grant;
 
 `ifndef SYNTHESIS
   logic dup_key;
@@ -155,7 +186,7 @@ module gdt_walk_alloc
   a_one_ctx_per_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dup_key);
   a_one_alloc_target :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> $onehot(alloc_grant));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> $onehot(grant));
 
   // a held request's age may change as its core retires
   walk_req_t [NumCores-1:0] req_fixed;
