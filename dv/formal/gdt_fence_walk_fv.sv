@@ -652,7 +652,7 @@ module gdt_fence_walk_fv
   always_comb begin
     sticky_held = 1'b0;
     for (int c = 0; c < NumCtx; c++) begin
-      if (u_dut.u_contexts.ctrl_q[c].state == 3'd3 && u_dut.u_contexts.ctrl_q[c].fenced &&
+      if (u_dut.u_contexts.ctrl[c].state == 3'd3 && u_dut.u_contexts.ctrl[c].fenced &&
           u_dut.u_contexts.apply_i && !u_dut.u_contexts.in_scope_i[c]) begin
         sticky_held = 1'b1;
       end
@@ -864,8 +864,8 @@ module tb_fence_walk_fv
     finished = 0;
     covered  = 0;
     for (int c = 0; c < Contexts; c++) begin
-      if (u_harness.u_dut.u_contexts.ctrl_q[c].state == 3'd3 &&
-          !u_harness.u_dut.u_contexts.ctrl_q[c].drop) begin
+      if (u_harness.u_dut.u_contexts.ctrl[c].state == 3'd3 &&
+          !u_harness.u_dut.u_contexts.ctrl[c].drop) begin
         tlb_entry_t entry;
         finished++;
         entry        = '0;

@@ -181,10 +181,22 @@ module gdt_walk_contexts
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  ctx_ctrl_t ctrl_q[NumCtx];
-  ctx_ctrl_t ctrl_d[NumCtx];
-  ctx_data_t data_q[NumCtx];
-  ctx_data_t data_d[NumCtx];
+  ctx_ctrl_t              ctrl_q [NumCtx];
+  ctx_ctrl_t              ctrl_d [NumCtx];
+  ctx_ctrl_t              ctrl   [NumCtx];
+  ctx_ctrl_t              start_d;
+  ctx_ctrl_t              start_q;
+  logic      [NumCtx-1:0] taken_q;
+  ctx_data_t              data_q [NumCtx];
+  ctx_data_t              data_d [NumCtx];
+
+  // The allocation decides late, after the merge compare and the live
+  // vectors, so it does not write the control of its context. We register
+  // the control of a new walk in every cycle and a flag for the context that
+  // took it, and the flag selects that control for one cycle.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) ctrl[c] = taken_q[c] ? start_q : ctrl_q[c];
+  end
 
   // ---------------------------------------------------------------------------
   // Context views
@@ -198,21 +210,21 @@ module gdt_walk_contexts
   // check.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_valid_o[c] = ctrl_q[c].state != CtxFree;
-      ctx_free_o[c] = ctrl_q[c].state == CtxFree;
-      ctx_lookup_o[c] = ctrl_q[c].state == CtxLookup;
-      ctx_issue_o[c] = ctrl_q[c].state == CtxIssue;
-      ctx_atomic_o[c] = ctrl_q[c].state == CtxAtomic;
-      ctx_pending_o[c] = ctrl_q[c].state inside {CtxBusy, CtxLookup, CtxIssue};
-      ctx_global_o[c] = (ctrl_q[c].state == CtxDone) && data_q[c].result.g;
-      ctx_look_vs_o[c] = ctrl_q[c].look_vs;
-      ctx_look_g_o[c] = ctrl_q[c].look_g;
-      ctx_in_table_o[c] = (ctrl_q[c].state inside {CtxLookup, CtxIssue, CtxBusy, CtxAtomic,
-                                                   CtxAtomicBusy}) && !ctrl_q[c].abandoned;
-      ctx_vs_used_o[c] = ctrl_q[c].vs_cached || (vs_answer_i[c] && vs_found_i);
-      ctx_send_o[c] = (ctrl_q[c].state == CtxDone) || ctrl_q[c].drop;
-      ctx_drop_o[c] = ctrl_q[c].drop;
-      ctx_targets_o[c] = ctrl_q[c].targets;
+      ctx_valid_o[c] = ctrl[c].state != CtxFree;
+      ctx_free_o[c] = ctrl[c].state == CtxFree;
+      ctx_lookup_o[c] = ctrl[c].state == CtxLookup;
+      ctx_issue_o[c] = ctrl[c].state == CtxIssue;
+      ctx_atomic_o[c] = ctrl[c].state == CtxAtomic;
+      ctx_pending_o[c] = ctrl[c].state inside {CtxBusy, CtxLookup, CtxIssue};
+      ctx_global_o[c] = (ctrl[c].state == CtxDone) && data_q[c].result.g;
+      ctx_look_vs_o[c] = ctrl[c].look_vs;
+      ctx_look_g_o[c] = ctrl[c].look_g;
+      ctx_in_table_o[c] = (ctrl[c].state inside {CtxLookup, CtxIssue, CtxBusy, CtxAtomic,
+                                                   CtxAtomicBusy}) && !ctrl[c].abandoned;
+      ctx_vs_used_o[c] = ctrl[c].vs_cached || (vs_answer_i[c] && vs_found_i);
+      ctx_send_o[c] = (ctrl[c].state == CtxDone) || ctrl[c].drop;
+      ctx_drop_o[c] = ctrl[c].drop;
+      ctx_targets_o[c] = ctrl[c].targets;
     end
   end
 
@@ -305,14 +317,14 @@ module gdt_walk_contexts
       logic       start_again;
       walk_info_t info;
 
-      ctrl_d[c]         = ctrl_q[c];
+      ctrl_d[c]         = ctrl[c];
       data_d[c]         = data_q[c];
       info              = ctx_info_o[c];
       record_clear_o[c] = 1'b0;
       fill_take_o[c]    = 1'b0;
       from_root         = 1'b0;
       done              = done_valid_i && (done_ctx_i == ctx_id_t'(c));
-      drop_left         = ctrl_q[c].drop && !sent_i[c];
+      drop_left         = ctrl[c].drop && !sent_i[c];
 
       // merges
       for (int k = 0; k < NumCores; k++) begin
@@ -322,14 +334,14 @@ module gdt_walk_contexts
       // result sent
       if (sent_i[c]) begin
         ctrl_d[c].drop = 1'b0;
-        if (ctrl_q[c].state == CtxDone) ctrl_d[c].state = CtxFree;
+        if (ctrl[c].state == CtxDone) ctrl_d[c].state = CtxFree;
       end
 
       // walk-cache answers
       if (vs_answer_i[c]) begin
         ctrl_d[c].look_vs   = 1'b0;
-        ctrl_d[c].look_g    = vs_found_i ? walk_g_translated(info) : ctrl_q[c].look_g;
-        ctrl_d[c].vs_cached = ctrl_q[c].vs_cached || (vs_found_i && info.virt);
+        ctrl_d[c].look_g    = vs_found_i ? walk_g_translated(info) : ctrl[c].look_g;
+        ctrl_d[c].vs_cached = ctrl[c].vs_cached || (vs_found_i && info.virt);
         ctrl_d[c].state     = ctrl_d[c].look_g ? CtxLookup : CtxIssue;
       end
       if (g_answer_i[c]) begin
@@ -341,22 +353,21 @@ module gdt_walk_contexts
       // finished result that a scope covers keeps its epoch from then on, so
       // the receiver drops it even after later scopes miss it. Other
       // finished results move to the new epoch.
-      if (in_scope_i[c] && (ctrl_q[c].state == CtxDone)) ctrl_d[c].fenced = 1'b1;
+      if (in_scope_i[c] && (ctrl[c].state == CtxDone)) ctrl_d[c].fenced = 1'b1;
       // An AtomicCompare not yet handed over is dropped with the walk.
       if (in_scope_i[c]) begin
-        if ((ctrl_q[c].state inside {CtxIssue, CtxLookup}) ||
-            ((ctrl_q[c].state == CtxAtomic) && !handed_i[c])) begin
+        if ((ctrl[c].state inside {CtxIssue, CtxLookup}) ||
+            ((ctrl[c].state == CtxAtomic) && !handed_i[c])) begin
           {ctrl_d[c].look_vs, ctrl_d[c].look_g} = start_looks(info);
           ctrl_d[c].state                       = CtxLookup;
           ctrl_d[c].vs_cached                   = 1'b0;
           record_clear_o[c]                     = 1'b1;
         end
-        if ((ctrl_q[c].state inside {CtxBusy, CtxAtomicBusy}) || (issue_i && issue_grant_i[c]) ||
+        if ((ctrl[c].state inside {CtxBusy, CtxAtomicBusy}) || (issue_i && issue_grant_i[c]) ||
             handed_i[c]) begin
           ctrl_d[c].restart = 1'b1;
         end
-      end else if (apply_i && (ctrl_q[c].state == CtxDone) && !ctrl_q[c].drop &&
-                   !ctrl_q[c].fenced) begin
+      end else if (apply_i && (ctrl[c].state == CtxDone) && !ctrl[c].drop && !ctrl[c].fenced) begin
         data_d[c].epoch = epoch_i;
       end
 
@@ -369,14 +380,14 @@ module gdt_walk_contexts
         ctrl_d[c].abandoned = 1'b1;
         ctrl_d[c].drop      = 1'b1;
         data_d[c].epoch     = epoch_i;
-        if (ctrl_q[c].state inside {CtxIssue, CtxLookup, CtxAtomic}) ctrl_d[c].state = CtxDone;
+        if (ctrl[c].state inside {CtxIssue, CtxLookup, CtxAtomic}) ctrl_d[c].state = CtxDone;
       end
 
       // step outcome
       if (done) begin
-        if (ctrl_q[c].abandoned || abandon_i[c]) begin
+        if (ctrl[c].abandoned || abandon_i[c]) begin
           ctrl_d[c].state = (drop_left || abandon_i[c]) ? CtxDone : CtxFree;
-        end else if (ctrl_q[c].restart || in_scope_i[c]) begin
+        end else if (ctrl[c].restart || in_scope_i[c]) begin
           from_root = 1'b1;
         end else if (done_atomic_i) begin
           ctrl_d[c].state = CtxAtomic;
@@ -394,13 +405,13 @@ module gdt_walk_contexts
       // walk goes on, after a mismatch it starts again from the root, and an
       // error ends it. A fence that hit the walk meanwhile restarts it too.
       if (atomic_answer_i[c]) begin
-        if (ctrl_q[c].abandoned || abandon_i[c]) begin
+        if (ctrl[c].abandoned || abandon_i[c]) begin
           ctrl_d[c].state = (drop_left || abandon_i[c]) ? CtxDone : CtxFree;
         end else if (atomic_error_i) begin
           ctrl_d[c].state   = CtxDone;
           ctrl_d[c].restart = 1'b0;
           data_d[c].epoch   = epoch_i;
-        end else if (atomic_match_i && !ctrl_q[c].restart && !in_scope_i[c]) begin
+        end else if (atomic_match_i && !ctrl[c].restart && !in_scope_i[c]) begin
           ctrl_d[c].state = CtxIssue;
         end else begin
           from_root = 1'b1;
@@ -421,10 +432,10 @@ module gdt_walk_contexts
       // used, so the abandon and the issue grant stay off these bits and the
       // scope check only picks the start of the walk at the end. An abandoned
       // walk's state means nothing, and its records are cleared or dropped.
-      start_again = (in_scope_i[c] && (ctrl_q[c].state inside {CtxIssue, CtxLookup, CtxAtomic})) ||
-                    (done && (ctrl_q[c].restart || in_scope_i[c])) ||
+      start_again = (in_scope_i[c] && (ctrl[c].state inside {CtxIssue, CtxLookup, CtxAtomic})) ||
+                    (done && (ctrl[c].restart || in_scope_i[c])) ||
                     (atomic_answer_i[c] && !atomic_error_i &&
-                     !(atomic_match_i && !ctrl_q[c].restart && !in_scope_i[c]));
+                     !(atomic_match_i && !ctrl[c].restart && !in_scope_i[c]));
       if (vs_answer_i[c]) data_d[c].walk = vs_walk_i;
       else if (g_answer_i[c]) data_d[c].walk = g_walk_i;
       else if (done && !done_end_i) data_d[c].walk = done_state_i;
@@ -450,21 +461,26 @@ module gdt_walk_contexts
         data_d[c].result = alloc_result;
         data_d[c].epoch  = epoch_i;
       end
-      if (alloc_i && (alloc_ctx_i == ctx_id_t'(c))) begin
-        ctrl_d[c] = '0;
-        {ctrl_d[c].look_vs, ctrl_d[c].look_g} = alloc_looks;
-        ctrl_d[c].state = alloc_ends ? CtxDone : CtxLookup;
-        ctrl_d[c].targets = alloc_target;
-        record_clear_o[c] = 1'b1;
-      end
+      if (alloc_i && (alloc_ctx_i == ctx_id_t'(c))) record_clear_o[c] = 1'b1;
     end
+  end
+
+  always_comb begin
+    start_d = '0;
+    {start_d.look_vs, start_d.look_g} = alloc_looks;
+    start_d.state = alloc_ends ? CtxDone : CtxLookup;
+    start_d.targets = alloc_target;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NumCtx; c++) ctrl_q[c] <= '0;
+      start_q <= '0;
+      taken_q <= '0;
     end else begin
-      ctrl_q <= ctrl_d;
+      ctrl_q  <= ctrl_d;
+      start_q <= start_d;
+      for (int c = 0; c < NumCtx; c++) taken_q[c] <= alloc_i && (alloc_ctx_i == ctx_id_t'(c));
     end
   end
 
@@ -476,13 +492,13 @@ module gdt_walk_contexts
   a_step_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_valid_i |-> (int'(step_ctx_i) < NumCtx) &&
-                     (ctrl_q[ctx_idx_t'(step_ctx_i)].state == CtxBusy));
+                     (ctrl[ctx_idx_t'(step_ctx_i)].state == CtxBusy));
   a_done_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_i |-> ctrl_q[ctx_idx_t'(done_ctx_i)].state == CtxBusy);
+    done_valid_i |-> ctrl[ctx_idx_t'(done_ctx_i)].state == CtxBusy);
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_i |-> ctrl_q[ctx_idx_t'(alloc_ctx_i)].state == CtxFree);
+    alloc_i |-> ctrl[ctx_idx_t'(alloc_ctx_i)].state == CtxFree);
 
   // reads since the walk started, restarted or was answered an update
   // A commit walk that translates a VS leaf's table page for a store makes
@@ -513,7 +529,7 @@ module gdt_walk_contexts
       ctx_valid_o[c] |-> reads_q[c] <= (data_q[c].access.commit ? CommitLimit : ReadLimit));
     a_atomic_answer_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      atomic_answer_i[c] |-> ctrl_q[c].state == CtxAtomicBusy);
+      atomic_answer_i[c] |-> ctrl[c].state == CtxAtomicBusy);
     a_atomic_commit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       handed_i[c] |-> data_q[c].access.commit && data_q[c].access.ad);
@@ -521,22 +537,22 @@ module gdt_walk_contexts
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_valid_o[c] && data_q[c].access.commit |->
       $onehot(
-      ctrl_q[c].targets
+      ctrl[c].targets
     ));
     a_atomic_from_step :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state != CtxAtomic) &&
+      (ctrl[c].state != CtxAtomic) &&
       !(done_valid_i && done_atomic_i && (done_ctx_i == ctx_id_t'(c)))
-      |=> ctrl_q[c].state != CtxAtomic);
+      |=> ctrl[c].state != CtxAtomic);
     a_single_stage_walk :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state inside {CtxLookup, CtxIssue, CtxBusy}) && !data_q[c].key.ctx.virt |->
+      (ctrl[c].state inside {CtxLookup, CtxIssue, CtxBusy}) && !data_q[c].key.ctx.virt |->
       !data_q[c].walk.g_stage);
     // a finished guest leaf passed the G-stage A and U checks, so its gperm
     // allows a read or a fetch, and a single-stage leaf has none
     a_guest_leaf :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].result.fault &&
+      (ctrl[c].state == CtxDone) && !ctrl[c].abandoned && !data_q[c].result.fault &&
       !data_q[c].result.update |->
       data_q[c].result.perm.a &&
       (data_q[c].key.ctx.virt ? (data_q[c].result.gperm.r || data_q[c].result.gperm.x)
@@ -545,16 +561,16 @@ module gdt_walk_contexts
     // VS-stage leaf
     a_vs_level :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].result.fault |->
+      (ctrl[c].state == CtxDone) && !ctrl[c].abandoned && !data_q[c].result.fault |->
       ((data_q[c].key.ctx.virt && !data_q[c].result.vs_bare) ?
        (data_q[c].result.vs_level >= data_q[c].result.level) :
        (data_q[c].result.vs_level == data_q[c].result.level)));
     a_looking :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctrl_q[c].state == CtxLookup |-> ctrl_q[c].look_vs || ctrl_q[c].look_g);
+      ctrl[c].state == CtxLookup |-> ctrl[c].look_vs || ctrl[c].look_g);
     a_guest_gpa :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctrl_q[c].state == CtxDone) && !ctrl_q[c].abandoned && !data_q[c].key.ctx.virt |->
+      (ctrl[c].state == CtxDone) && !ctrl[c].abandoned && !data_q[c].key.ctx.virt |->
       (data_q[c].result.gpa == '0) && !data_q[c].result.implicit);
   end
 `endif
