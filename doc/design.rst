@@ -454,6 +454,20 @@ same core whose walk is queued behind it. Otherwise the head's walk could sit
 behind a younger request of its own core whose stale age loses to every other
 core. A context is held from its first memory reference to its leaf result.
 
+The requests and live vectors reach the scheduler late in the cycle, and
+the ready goes back to the cores in the same cycle, so ``gdt_walk_alloc``
+keeps that path short. The requests are compared in pairs by age, with ties
+broken by a registered round-robin order, which gives a one-hot grant
+without a priority search. A granted request that also matches a walk is
+accepted by its merge, so a ready depends only on its own merge and on the
+grant, never on the other cores' merges. The live vectors meet each
+context's targets alone, and that result joins the key compare at its last
+gate. The abandon and the allocation come last of all, so neither writes
+the control of a context. In every cycle ``gdt_walk_contexts`` registers the
+control that each context would take if it were abandoned and the start
+control of a new walk, and a flag per context selects one of them in the
+next cycle.
+
 The walker is one pipelined step unit shared by all contexts. It checks each
 PTE for validity, reserved bits, superpage alignment, a non-leaf at the last
 level and the A and D bits, and yields the next address, the leaf, or a PTE

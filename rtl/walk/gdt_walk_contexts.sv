@@ -145,6 +145,15 @@ module gdt_walk_contexts
     epoch_t               epoch;
   } ctx_data_t;
 
+  // control fields that an abandon changes beside its flags
+  typedef struct packed {
+    ctx_state_e state;
+    logic       restart;
+    logic       look_vs;
+    logic       look_g;
+    logic       vs_cached;
+  } ctx_gone_t;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
@@ -187,15 +196,31 @@ module gdt_walk_contexts
   ctx_ctrl_t              start_d;
   ctx_ctrl_t              start_q;
   logic      [NumCtx-1:0] taken_q;
+  ctx_gone_t              gone_d [NumCtx];
+  ctx_gone_t              gone_q [NumCtx];
+  logic      [NumCtx-1:0] abandoned_q;
   ctx_data_t              data_q [NumCtx];
   ctx_data_t              data_d [NumCtx];
 
-  // The allocation decides late, after the merge compare and the live
-  // vectors, so it does not write the control of its context. We register
-  // the control of a new walk in every cycle and a flag for the context that
-  // took it, and the flag selects that control for one cycle.
+  // The abandon and the allocation decide late, after the live vectors and
+  // the merge compare, so neither writes the control of its context. Each
+  // cycle we register the control a context would take if it were abandoned,
+  // and the control of a new walk, and a flag per context selects them for
+  // one cycle.
   always_comb begin
-    for (int c = 0; c < NumCtx; c++) ctrl[c] = taken_q[c] ? start_q : ctrl_q[c];
+    for (int c = 0; c < NumCtx; c++) begin
+      ctrl[c] = ctrl_q[c];
+      if (abandoned_q[c]) begin
+        ctrl[c].abandoned = 1'b1;
+        ctrl[c].drop      = 1'b1;
+        ctrl[c].state     = gone_q[c].state;
+        ctrl[c].restart   = gone_q[c].restart;
+        ctrl[c].look_vs   = gone_q[c].look_vs;
+        ctrl[c].look_g    = gone_q[c].look_g;
+        ctrl[c].vs_cached = gone_q[c].vs_cached;
+      end
+      if (taken_q[c]) ctrl[c] = start_q;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -375,18 +400,19 @@ module gdt_walk_contexts
       if (issue_i && issue_grant_i[c]) ctrl_d[c].state = CtxBusy;
       if (handed_i[c]) ctrl_d[c].state = CtxAtomicBusy;
 
-      // abandon
-      if (abandon_i[c]) begin
-        ctrl_d[c].abandoned = 1'b1;
-        ctrl_d[c].drop      = 1'b1;
-        data_d[c].epoch     = epoch_i;
-        if (ctrl[c].state inside {CtxIssue, CtxLookup, CtxAtomic}) ctrl_d[c].state = CtxDone;
-      end
+      // An abandoned walk ends at once unless a read or an AtomicCompare is
+      // still outstanding, and then when it is answered.
+      gone_d[c].state = ((ctrl[c].state inside {CtxIssue, CtxLookup, CtxAtomic}) || done ||
+                         atomic_answer_i[c]) ? CtxDone : ctrl_d[c].state;
+      gone_d[c].restart = ctrl_d[c].restart;
+      gone_d[c].look_vs = ctrl_d[c].look_vs;
+      gone_d[c].look_g = ctrl_d[c].look_g;
+      gone_d[c].vs_cached = ctrl_d[c].vs_cached;
 
       // step outcome
       if (done) begin
-        if (ctrl[c].abandoned || abandon_i[c]) begin
-          ctrl_d[c].state = (drop_left || abandon_i[c]) ? CtxDone : CtxFree;
+        if (ctrl[c].abandoned) begin
+          ctrl_d[c].state = drop_left ? CtxDone : CtxFree;
         end else if (ctrl[c].restart || in_scope_i[c]) begin
           from_root = 1'b1;
         end else if (done_atomic_i) begin
@@ -405,8 +431,8 @@ module gdt_walk_contexts
       // walk goes on, after a mismatch it starts again from the root, and an
       // error ends it. A fence that hit the walk meanwhile restarts it too.
       if (atomic_answer_i[c]) begin
-        if (ctrl[c].abandoned || abandon_i[c]) begin
-          ctrl_d[c].state = (drop_left || abandon_i[c]) ? CtxDone : CtxFree;
+        if (ctrl[c].abandoned) begin
+          ctrl_d[c].state = drop_left ? CtxDone : CtxFree;
         end else if (atomic_error_i) begin
           ctrl_d[c].state   = CtxDone;
           ctrl_d[c].restart = 1'b0;
@@ -424,7 +450,7 @@ module gdt_walk_contexts
         ctrl_d[c].state                       = CtxLookup;
         ctrl_d[c].restart                     = 1'b0;
         ctrl_d[c].vs_cached                   = 1'b0;
-        record_clear_o[c]                     = 1'b1;
+        record_clear_o[c]                     = !abandon_i[c];
       end
 
       // Walk state, result and fill records. They follow the steps, answers
@@ -461,6 +487,7 @@ module gdt_walk_contexts
         data_d[c].result = alloc_result;
         data_d[c].epoch  = epoch_i;
       end
+      if (abandon_i[c]) data_d[c].epoch = epoch_i;
       if (alloc_i && (alloc_ctx_i == ctx_id_t'(c))) record_clear_o[c] = 1'b1;
     end
   end
@@ -477,10 +504,14 @@ module gdt_walk_contexts
       for (int c = 0; c < NumCtx; c++) ctrl_q[c] <= '0;
       start_q <= '0;
       taken_q <= '0;
+      for (int c = 0; c < NumCtx; c++) gone_q[c] <= '0;
+      abandoned_q <= '0;
     end else begin
       ctrl_q  <= ctrl_d;
       start_q <= start_d;
       for (int c = 0; c < NumCtx; c++) taken_q[c] <= alloc_i && (alloc_ctx_i == ctx_id_t'(c));
+      gone_q      <= gone_d;
+      abandoned_q <= abandon_i;
     end
   end
 
