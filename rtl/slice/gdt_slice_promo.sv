@@ -14,6 +14,7 @@ module gdt_slice_promo
   input  logic                        clk_i,
   input  logic                        rst_ni,
   input  epoch_t                      epoch_i,
+  input  epoch_t                      epoch_next_i,
   input  logic     [Cfg.NumCores-1:0] prm_valid_i,
   output logic     [Cfg.NumCores-1:0] prm_ready_o,
   input  promo_t   [Cfg.NumCores-1:0] prm_i,
@@ -21,38 +22,44 @@ module gdt_slice_promo
   output logic                        touch_valid_o,
   output set_idx_t                    touch_set_o,
   output way_t                        touch_way_o,
-  // head of the fill queue
+  // head of the fill queue, now and in the next cycle
   output logic                        fill_valid_o,
+  output logic                        fill_valid_next_o,
   input  logic                        fill_pop_i,
   output promo_t                      fill_o,
   output logic     [    SetWidth-1:0] fill_set_o,
-  input  logic                        fill_busy_i
+  output logic     [    SetWidth-1:0] fill_set_next_o,
+  input  logic                        fill_busy_i,
+  input  logic                        fill_busy_next_i
 );
 
   localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned IdxWidth = $clog2(NumCores > 1 ? NumCores : 2);
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
   typedef struct packed {
     promo_t                record;
     logic [SetWidth-1:0]   set;
   } queued_t;
 
-  logic [NumCores-1:0] grant;
-  logic [IdxWidth-1:0] grant_idx;
-  logic                take;
-  logic                held_q;
-  promo_t              held_rec_q;
-  logic                held_stale;
-  logic                held_touch;
-  logic                touch_ready;
-  logic                held_leaves;
-  logic                queue_ready;
-  queued_t             queue_in;
-  queued_t             queue_out;
-  // the queue depth is not needed, only its ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(QueueDepth+1)-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumCores-1:0]   grant;
+  logic [IdxWidth-1:0]   grant_idx;
+  logic                  take;
+  logic                  take_open_q;
+  logic                  held_q;
+  promo_t                held_rec_q;
+  logic                  held_stale_q;
+  logic                  held_touch;
+  logic                  touch_ready;
+  logic                  held_leaves;
+  logic                  queue_ready;
+  logic                  push;
+  logic                  pop;
+  queued_t               queue_in;
+  queued_t [QueueDepth-1:0] queue_q;
+  queued_t [QueueDepth-1:0] queue_d;
+  logic [QueueCountWidth-1:0] count_q;
+  logic [QueueCountWidth-1:0] count_d;
 
   gdt_rr_arb #(
     .N(NumCores)
@@ -66,29 +73,16 @@ module gdt_slice_promo
   );
 
   // The record is judged a cycle after it is taken, so the path from the
-  // core ports ends at the holding register.
-  assign held_stale  = epoch_stale(held_rec_q.epoch, epoch_i);
+  // core ports ends at the holding register. Whether the holding register
+  // can take a record is known a cycle ahead, so the ready is the grant of
+  // this cycle's valids and one flop.
   assign held_touch  = (held_rec_q.kind == PromoTouch);
   assign touch_ready = !fill_valid_o && !fill_busy_i;
-  assign held_leaves = held_q && (held_stale || (held_touch ? touch_ready : queue_ready));
-  assign take        = rst_ni && (|grant) && (!held_q || held_leaves);
-  assign prm_ready_o = take ? grant : '0;
+  assign held_leaves = held_q && (held_stale_q || (held_touch ? touch_ready : queue_ready));
+  assign take        = rst_ni && (|grant) && take_open_q;
+  assign prm_ready_o = (rst_ni && take_open_q) ? grant : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= 1'b0;
-    end else if (take) begin
-      held_q <= 1'b1;
-    end else if (held_leaves) begin
-      held_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take) held_rec_q <= prm_i[grant_idx];
-  end
-
-  assign touch_valid_o = held_q && held_touch && !held_stale && touch_ready;
+  assign touch_valid_o = held_q && held_touch && !held_stale_q && touch_ready;
   assign touch_set_o   = held_rec_q.set;
   assign touch_way_o   = held_rec_q.way;
 
@@ -104,24 +98,83 @@ module gdt_slice_promo
     endcase
   end
 
-  gdt_fifo #(
-    .data_t(queued_t),
-    .Depth (QueueDepth)
-  ) u_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .push_valid_i(held_q && !held_touch && !held_stale && queue_ready),
-    .push_ready_o(queue_ready),
-    .push_data_i (queue_in),
-    .pop_valid_o (fill_valid_o),
-    .pop_ready_i (fill_pop_i),
-    .pop_data_o  (queue_out),
-    .count_o     (queue_count)
-  );
+  // ---------------------------------------------------------------------------
+  // Fill queue, head in entry 0
+  // ---------------------------------------------------------------------------
+  assign queue_ready = (count_q != QueueCountWidth'(QueueDepth));
+  assign push        = held_q && !held_touch && !held_stale_q && queue_ready;
+  assign pop         = fill_pop_i && fill_valid_o;
 
-  assign fill_o     = queue_out.record;
-  assign fill_set_o = queue_out.set;
+  always_comb begin
+    queue_d = queue_q;
+    count_d = count_q;
+    if (pop) begin
+      for (int i = 0; i < QueueDepth - 1; i++) queue_d[i] = queue_q[i+1];
+      count_d = count_d - 1'b1;
+    end
+    if (push) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (QueueCountWidth'(i) == count_d) queue_d[i] = queue_in;
+      end
+      count_d = count_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    queue_q <= queue_d;
+  end
+
+  assign fill_valid_o      = (count_q != '0);
+  assign fill_o            = queue_q[0].record;
+  assign fill_set_o        = queue_q[0].set;
+  assign fill_valid_next_o = (count_d != '0);
+  assign fill_set_next_o   = queue_d[0].set;
+
+  // ---------------------------------------------------------------------------
+  // Holding register, and its state one cycle ahead
+  // ---------------------------------------------------------------------------
+  logic   held_d;
+  promo_t held_rec_d;
+  logic   held_stale_d;
+  logic   held_leaves_d;
+
+  always_comb begin
+    held_d     = held_q;
+    held_rec_d = held_rec_q;
+    if (take) begin
+      held_d     = 1'b1;
+      held_rec_d = prm_i[grant_idx];
+    end else if (held_leaves) begin
+      held_d = 1'b0;
+    end
+    held_stale_d  = epoch_stale(held_rec_d.epoch, epoch_next_i);
+    held_leaves_d = held_d && (held_stale_d || ((held_rec_d.kind == PromoTouch) ?
+      (count_d == '0 && !fill_busy_next_i) : (count_d != QueueCountWidth'(QueueDepth))));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= 1'b0;
+      held_stale_q <= 1'b0;
+      take_open_q  <= 1'b1;
+    end else begin
+      held_q       <= held_d;
+      held_stale_q <= held_stale_d;
+      take_open_q  <= !held_d || held_leaves_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_rec_q <= held_rec_d;
+  end
 
 `ifndef SYNTHESIS
   a_one_taken :
@@ -138,6 +191,16 @@ module gdt_slice_promo
     held_q && !held_leaves |=> held_q && $stable(
     held_rec_q
   ));
+  a_queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= QueueCountWidth'(QueueDepth));
+
+  // the flops judged ahead agree with this cycle's state
+  a_stale_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> held_stale_q == epoch_stale(
+    held_rec_q.epoch, epoch_i
+  ));
+  a_take_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_open_q == (!held_q || held_leaves));
 `endif
 
 endmodule
