@@ -80,8 +80,8 @@ module gdt_slice_book
   bank_mask_t                           p4_book_q;
   bank_mask_t [2:0]                     book;
   logic      [NumCores-1:0][NumCores-1:0] prio_q;
-  logic      [NumCores-1:0]             refused_q;
-  logic                                 admitted_q;
+  logic      [NumCores-1:0][NumCores-1:0] prio_d;
+  logic      [NumCores-1:0]             enable_q;
   lookup_t   [NumCores-1:0]             presented_q;
   logic      [NumCores-1:0]             grant_q;
   lookup_t                              p2;
@@ -144,28 +144,29 @@ module gdt_slice_book
   set_t [NumCores-1:0] req_set_2m;
   set_t [NumCores-1:0] req_set_1g;
   logic [NumCores-1:0] fits;
-  logic [NumCores-1:0] enable;
   logic [NumCores-1:0] candidate;
   logic [NumCores-1:0] grant;
+  logic [NumCores-1:0] enable_next;
+  logic [NumCores-1:0] refused;
   logic                admit;
-  logic                window_open;
-  logic                window_first;
+  logic                window_first_next;
+  logic                window_second_next;
 
   // During a sweep a window admits one lookup, at phase 15 or 16 by the
-  // core's parity. At phase 15 a core refused last cycle (due back at 16)
-  // and ahead in order keeps the window for itself.
-  assign window_first = (phase == PhaseWidth'(SweepActive - 1));
-  assign window_open  = !sweep_run || window_first ||
-                        (phase == PhaseWidth'(SweepActive) && !admitted_q);
+  // core's parity. At phase 15 a core refused in the cycle before (due back
+  // at 16) and ahead in order keeps the window for itself. The enable of each
+  // core is registered, so the valids and the set hashes of a cycle meet only
+  // the banks taken and the grant.
+  assign window_first_next  = sweep_run_next_i && (phase == PhaseWidth'(SweepActive - 2));
+  assign window_second_next = (phase == PhaseWidth'(SweepActive - 1));
+  assign refused            = lk_valid_i & ~grant;
 
-  // The enable of each core comes from flops alone, so the valids and the
-  // set hashes of this cycle meet only the banks taken and the grant.
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
-      enable[c] = window_open;
-      if (sweep_run && window_first) begin
+      enable_next[c] = !sweep_run_next_i || window_first_next || (window_second_next && !admit);
+      if (window_first_next) begin
         for (int j = 0; j < NumCores; j++) begin
-          if (j != c && refused_q[j] && prio_q[j][c]) enable[c] = 1'b0;
+          if (j != c && refused[j] && prio_d[j][c]) enable_next[c] = 1'b0;
         end
       end
     end
@@ -179,7 +180,7 @@ module gdt_slice_book
       fits[c] = !plan_q.taken[1][bank_of(req_set_4k[c])] &&
                 !plan_q.taken[2][bank_of(req_set_2m[c])] &&
                 !plan_q.taken[3][bank_of(req_set_1g[c])];
-      candidate[c] = lk_valid_i[c] && fits[c] && enable[c];
+      candidate[c] = lk_valid_i[c] && fits[c] && enable_q[c];
     end
   end
 
@@ -195,6 +196,21 @@ module gdt_slice_book
 
   assign admit      = rst_ni && (|grant);
   assign lk_ready_o = rst_ni ? grant : '0;
+
+  // the admitted core goes behind every other
+  always_comb begin
+    prio_d = prio_q;
+    for (int c = 0; c < NumCores; c++) begin
+      if (grant[c]) begin
+        for (int j = 0; j < NumCores; j++) begin
+          if (j != c) begin
+            prio_d[c][j] = 1'b0;
+            prio_d[j][c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // Every presented lookup is registered, and the admitted one is picked at
   // P2 by the registered grant. The grant comes late in the cycle, and this
@@ -306,8 +322,7 @@ module gdt_slice_book
       for (int i = 0; i < NumCores; i++) begin
         for (int j = 0; j < NumCores; j++) prio_q[i][j] <= (i < j);
       end
-      refused_q  <= '0;
-      admitted_q <= 1'b0;
+      enable_q   <= '1;
       grant_q    <= '0;
       maint_book_q <= '0;
       p3_book_q    <= '0;
@@ -317,18 +332,8 @@ module gdt_slice_book
       probe_set_2m_q <= '0;
       probe_set_1g_q <= '0;
     end else begin
-      for (int c = 0; c < NumCores; c++) begin
-        if (grant[c]) begin
-          for (int j = 0; j < NumCores; j++) begin
-            if (j != c) begin
-              prio_q[c][j] <= 1'b0;
-              prio_q[j][c] <= 1'b1;
-            end
-          end
-        end
-      end
-      refused_q  <= lk_valid_i & ~grant;
-      admitted_q <= admit;
+      prio_q     <= prio_d;
+      enable_q   <= enable_next;
       grant_q    <= grant;
       maint_book_q[0] <= maint_book_q[1] | maint_book[1];
       maint_book_q[1] <= maint_book_q[2] | maint_book[2];
@@ -371,6 +376,39 @@ module gdt_slice_book
   assign fill_go_o      = fill_go;
 
 `ifndef SYNTHESIS
+  logic [NumCores-1:0] refused_q;
+  logic                admitted_q;
+  logic                window_open;
+  logic                window_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q  <= '0;
+      admitted_q <= 1'b0;
+    end else begin
+      refused_q  <= refused;
+      admitted_q <= admit;
+    end
+  end
+
+  assign window_first = (phase == PhaseWidth'(SweepActive - 1));
+  assign window_open  = !sweep_run || window_first ||
+                        (phase == PhaseWidth'(SweepActive) && !admitted_q);
+
+  // the registered enable is the one this cycle's window and order give
+  for (genvar c = 0; c < NumCores; c++) begin : g_enable_check
+    logic held_back;
+    always_comb begin
+      held_back = 1'b0;
+      for (int j = 0; j < NumCores; j++) begin
+        if (j != c && refused_q[j] && prio_q[j][c]) held_back = 1'b1;
+      end
+    end
+    a_enable_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enable_q[c] == (window_open && !(sweep_run && window_first && held_back)));
+  end
+
   a_one_admit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lk_ready_o));
   a_admit_presented :

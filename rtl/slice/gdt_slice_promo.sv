@@ -61,16 +61,39 @@ module gdt_slice_promo
   logic [QueueCountWidth-1:0] count_q;
   logic [QueueCountWidth-1:0] count_d;
 
-  gdt_rr_arb #(
-    .N(NumCores)
-  ) u_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (prm_valid_i),
-    .advance_i  (take),
-    .grant_o    (grant),
-    .grant_idx_o(grant_idx)
-  );
+  // Round robin, the lowest core above the last grant first. Core j goes
+  // ahead of core i when only j is above the last grant, or when both or
+  // neither are and j is the lower. The order comes from flops, so the valids
+  // meet only the last gates of the grant.
+  logic [NumCores-1:0] above_q;
+
+  function automatic logic ahead(logic [NumCores-1:0] above, int unsigned j, int unsigned i);
+    return (above[j] && !above[i]) || (above[j] == above[i] && j < i);
+  endfunction
+
+  always_comb begin
+    grant_idx = '0;
+    for (int unsigned i = 0; i < NumCores; i++) begin
+      grant[i] = prm_valid_i[i];
+      for (int unsigned j = 0; j < NumCores; j++) begin
+        if (j != i && prm_valid_i[j] && ahead(above_q, j, i)) grant[i] = 1'b0;
+      end
+      if (grant[i]) grant_idx = IdxWidth'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q <= '1;
+    end else if (take) begin
+      for (int unsigned i = 0; i < NumCores; i++) begin
+        above_q[i] <= 1'b0;
+        for (int unsigned k = 0; k < i; k++) begin
+          if (grant[k]) above_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // The record is judged a cycle after it is taken, so the path from the
   // core ports ends at the holding register. Whether the holding register
@@ -191,6 +214,10 @@ module gdt_slice_promo
     held_q && !held_leaves |=> held_q && $stable(
     held_rec_q
   ));
+  a_grant_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    grant
+  ) && (|grant) == (|prm_valid_i));
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= QueueCountWidth'(QueueDepth));
 
