@@ -144,7 +144,8 @@ module gdt_slice_book
   set_t [NumCores-1:0] req_set_2m;
   set_t [NumCores-1:0] req_set_1g;
   logic [NumCores-1:0] fits;
-  logic [NumCores-1:0] candidate;
+  logic [NumCores-1:0] clear;
+  logic [NumCores-1:0][NumCores-1:0] ahead;
   logic [NumCores-1:0] grant;
   logic [NumCores-1:0] enable_next;
   logic [NumCores-1:0] refused;
@@ -180,17 +181,18 @@ module gdt_slice_book
       fits[c] = !plan_q.taken[1][bank_of(req_set_4k[c])] &&
                 !plan_q.taken[2][bank_of(req_set_2m[c])] &&
                 !plan_q.taken[3][bank_of(req_set_1g[c])];
-      candidate[c] = lk_valid_i[c] && fits[c] && enable_q[c];
+      clear[c] = fits[c] && enable_q[c];
     end
   end
 
-  // least recently admitted core first
+  // Least recently admitted core first. The valids come in last, so a grant
+  // is the core's valid and an AND-OR-invert of the other valids.
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
-      grant[c] = candidate[c];
       for (int j = 0; j < NumCores; j++) begin
-        if (j != c && candidate[j] && prio_q[j][c]) grant[c] = 1'b0;
+        ahead[c][j] = (j != c) && clear[j] && prio_q[j][c];
       end
+      grant[c] = lk_valid_i[c] && clear[c] && !(|(lk_valid_i & ahead[c]));
     end
   end
 

@@ -169,18 +169,38 @@ module gdt_slice_promo
   logic   held_stale_d;
   logic   held_leaves_d;
 
+  // Each core's record is judged against the next epoch before the grant
+  // picks one, so the valids only select the result.
+  logic [NumCores-1:0] offer_stale;
+  logic [NumCores-1:0] offer_touch;
+  logic                next_touch;
+  logic                next_touch_ready;
+  logic                next_queue_ready;
+
   always_comb begin
-    held_d     = held_q;
-    held_rec_d = held_rec_q;
+    for (int c = 0; c < NumCores; c++) begin
+      offer_stale[c] = epoch_stale(prm_i[c].epoch, epoch_next_i);
+      offer_touch[c] = (prm_i[c].kind == PromoTouch);
+    end
+  end
+
+  assign next_touch_ready = (count_d == '0) && !fill_busy_next_i;
+  assign next_queue_ready = (count_d != QueueCountWidth'(QueueDepth));
+
+  always_comb begin
+    held_d       = held_q;
+    held_rec_d   = held_rec_q;
+    held_stale_d = epoch_stale(held_rec_q.epoch, epoch_next_i);
+    next_touch   = held_touch;
     if (take) begin
-      held_d     = 1'b1;
-      held_rec_d = prm_i[grant_idx];
+      held_d       = 1'b1;
+      held_rec_d   = prm_i[grant_idx];
+      held_stale_d = |(grant & offer_stale);
+      next_touch   = |(grant & offer_touch);
     end else if (held_leaves) begin
       held_d = 1'b0;
     end
-    held_stale_d  = epoch_stale(held_rec_d.epoch, epoch_next_i);
-    held_leaves_d = held_d && (held_stale_d || ((held_rec_d.kind == PromoTouch) ?
-      (count_d == '0 && !fill_busy_next_i) : (count_d != QueueCountWidth'(QueueDepth))));
+    held_leaves_d = held_d && (held_stale_d || (next_touch ? next_touch_ready : next_queue_ready));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
