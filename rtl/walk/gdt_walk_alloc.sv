@@ -106,9 +106,10 @@ module gdt_walk_alloc
   // Allocation by age
   // ---------------------------------------------------------------------------
   // The oldest presenting request takes the lowest free context, and equal
-  // ages go round-robin. We compare the requests in pairs, each pair once,
-  // with the round-robin order taken from the register, so the grant is one
-  // compare and one AND deep. A granted request that merges is accepted by
+  // ages go round-robin. We compare every pair of requests, with the
+  // round-robin order of the pair taken from a register, so the grant is one
+  // compare and one AND deep. first_q marks the cores above the last one
+  // granted, which go first. A granted request that merges is accepted by
   // its merge either way, so its ready needs neither the other merges nor
   // the allocation itself.
   logic [NumCores-1:0]               first_q;
@@ -134,7 +135,6 @@ module gdt_walk_alloc
     end
   end
 
-  // Cores above the last one granted go first next time
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q <= '1;
