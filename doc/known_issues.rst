@@ -28,18 +28,13 @@ Failing tests
 Missed targets
 --------------
 
-- Clock guide of the core TLB and the walk unit. ``make synth`` meets 533
-  MHz by 3 ps by the layout estimate, so the clock target holds. The guide
-  that a unit's worst path before buffering repair should come within about
-  150 ps of the clock is missed by the core TLB at -288 ps and the walk
-  unit at -224 ps. In the core TLB the worst paths run from the state of the
-  miss handler's entries into its waiters (-288) and entries (-270), then
-  come the ITLB (-139), the DTLB (-99), the shadow buffer (-52) and the
-  fence slot (-43). In the walk unit the worst path runs from the walk
-  scheduler's fill register into the valid bits of a walk cache (-224), and
-  the next is at -36. Figures move from run to run by more than the RTL
-  changes explain: in the run before, with only the reset of the shootdown
-  unit different, the core TLB stood at -472 and the walk unit at -38.
+- Clock guide of the core TLB. ``make synth`` meets 533 MHz by 55 ps by
+  the layout estimate, so the clock target holds. The guide that a unit's
+  worst path before buffering repair should come within about 150 ps of the
+  clock is missed by the core TLB at -188 ps, from the valid bits of the
+  miss handler's waiters into its walk request register. Then come the
+  shadow buffer's owner fields (-93). The walk unit's worst path is at -34
+  and the shootdown unit has none that fails.
 
 - Address-scoped fence behind another core's group. The requirements ask
   for every address-scoped fence to be acknowledged within 24 cycles with
@@ -68,8 +63,9 @@ Layout
   (README, Measured results), and each unit port takes its budget from the
   timing of the full-size cluster netlist, shared so that the budgets along
   every path add up to the period. The ``make pnr`` run on the current RTL
-  routed every unit with no DRC violation and proved each equal to its RTL,
-  and four of the five units miss their budgets:
+  routed every unit with no DRC violation and proved each equal to its RTL.
+  The core TLB, the walk unit and the shootdown unit meet their budgets at
+  both corners, and two units miss setup at the slow corner:
 
   .. list-table::
      :header-rows: 1
@@ -77,46 +73,50 @@ Layout
      * - unit
        - WC setup, hold
        - BC setup, hold
-       - worst paths
-     * - core TLB (core 0)
-       - -10.3, -23.7
-       - +41.6, -23.4
-       - setup from a walk request register to ``walk_req_o[12]``, hold
-         from ``ctrl_i[126]`` to ``slc_req_o[0]``
+       - worst path
      * - L2 slice (slice 0)
-       - -33.4, +20.9
-       - +39.2, +13.4
-       - ``rsp_o[21]`` from its register
+       - -34.0, +5.1
+       - +49.1, +12.2
+       - ``rsp_o[153]`` from its register
      * - slice crossbar
-       - -24.7, +5.0
-       - +18.8, -1.7
-       - setup from ``slc_req_ready_i[15]`` to ``core_req_ready_o[3]``, hold
-         on ``core_req_i[281]``, which only passes through to
-         ``slc_req_o[281]``
-     * - walk unit
-       - -1.3, +11.5
-       - +59.4, +12.6
-       - ``walk_rsp_o[605]`` from its register
+       - -14.8, +15.0
+       - +28.5, +1.4
+       - ``slc_req_ready_i[0]`` to ``core_req_ready_o[0]``
 
-  Every setup miss lies on a short piece between a register and a unit
-  port, or on the crossbar's ready select, and every hold miss on a bit
-  that passes a unit without logic. The core TLB's hold miss was the sharing
-  bit of the control register, which the miss handler passed from
-  ``ctrl_i`` straight to the slice port. The slice now takes that bit from
-  the control register itself (Design specification, L2 slices), so the
-  path is gone, but ``make pnr`` has not been run since. The flat timing has buffers but no
-  wires and an ideal clock, and the slack is shared in proportion to its
-  delays, so such a piece gets less room than the wires and clock tree of
-  its own layout take. Two rules were tried. The one in use (proportional
-  shares, half the earliest arrival for early data) gave the figures above.
-  A second one, which gave each port 40 ps for its wire before sharing and
-  a floor for hold, met every budget of the crossbar (WC +44.6 and +5.1, BC
-  +103.1 and +0.7) but left the slice at -39.5 ps at the slow corner and
-  took room from the core TLB, so the first rule stays. The wires between
-  the units, the 115 inverters that the cluster top holds and the skew
-  between the units' clock trees are not laid out, so even a unit layout
-  that meets its budgets shows 533 MHz only as far as these take no more
-  than the flat timing leaves them.
+  Both misses are short pieces of paths that cross three units, and the
+  slack of such a path is shared in proportion to the delay on each side.
+  The slice's answer register drives ``rsp_o`` through a buffer and an
+  inverter, 155 ps with the wire, and its clock arrives 23 ps after that
+  of the register the budgets refer to, against a budget of 137 ps. The
+  rest of that path, the crossbar's select by core and the miss handler's
+  judgement of the answer, still takes 1,138 ps in the flat timing. The
+  crossbar's ready select gets 101 ps for two gates that take 115 ps in its
+  layout, because the slice's lookup ready still leaves at 904 ps.
+
+  What was tried. In the flow, a repair on extracted wires after detailed
+  routing (kept), a buffer on every bare port-to-port net (kept, it cured
+  the crossbar's hold miss on bits that only pass through), high effort
+  with a higher price of period in area, and useful skew in the clock
+  tree. The last two changed neither miss. In the RTL, the slice takes the
+  sharing bit from the control register (it cured the core TLB's hold
+  miss), the miss handler judges slice answers and walk results from held
+  state (the depth behind ``slc_rsp_i`` fell from 1,404 to 846 ps), the
+  walk scheduler's ready logic is shallower (``walk_req_i`` 1,222 to
+  1,086 ps) and the slice's lookup grant takes its valids last
+  (``lk_ready_o`` 954 to 904 ps). These closed the core TLB (-10.3 to
+  +35.3 ps) and the walk unit (-1.3 to +33.5 ps) and raised the slice's
+  answer budgets from 94 to 137 ps, which is not yet enough. Layouts also
+  spread from run to run: on the RTL before the three shallower paths,
+  with the same flow, one run gave the slice -18.1 and the crossbar -5.5.
+  Not tried: a one-hot answer valid per core from the slice, so the
+  crossbar compares no core number, and a lookup ready of the slice made
+  from registered state alone, which would change when lookups are
+  admitted.
+
+  The wires between the units, the inverters that the cluster top holds and
+  the skew between the units' clock trees are not laid out, so even a unit
+  layout that meets its budgets shows 533 MHz only as far as these take no
+  more than the flat timing leaves them.
 - The slice crossbar holds no flops, so it is timed port to port against
   the virtual clock. Its ports set its die (4% utilization), so its area
   says nothing about its real footprint between the cores and the slices.
