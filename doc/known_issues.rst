@@ -134,10 +134,10 @@ Checks outside CI
 
 - ``make coverage`` over every row, ``make synth``, ``make pnr``, ``make
   model`` and ``make xcheck`` run from make but not in CI, because of their
-  run time. On the current RTL one ``make pnr`` call in a clean build
-  folder (synthesis, port budgets, five unit layouts two at a time and the
-  gate-level step) took 28 minutes, on a machine that also ran tests and
-  proofs. CI runs every task of ``make formal`` as ``make formal-ci``, and
+  run time. On the current RTL ``make synth`` and ``make pnr`` in a clean
+  build folder (synthesis, port budgets, five unit layouts side by side and
+  the gate-level step) took about 25 minutes, on a machine that also ran
+  CI. CI runs every task of ``make formal`` as ``make formal-ci``, and
   ``make coverage-ci`` in place of ``make coverage``.
 - CI's CPU time moves widely with the load of the machine and has come
   close to its 220-minute budget. An earlier tree took 155 CPU minutes in
