@@ -418,24 +418,7 @@ late in the cycle. The slice therefore registers every presented lookup
 with its three set hashes, and P2 picks the admitted one with the
 registered grant. For the same reason the reservation table's flops hold
 only maintenance, and the reads of admitted lookups are added to it from the
-P2 to P4 registers.
-
-A lookup ready returns through the crossbar into the core in the same
-cycle, so the slice keeps everything else out of the admission. It decides
-in each cycle the maintenance of the next one (an address probe, else the
-head fill) and the banks that this maintenance and the lookups already
-admitted leave free at P2, P3 and P4 of a lookup admitted then. A lookup
-admitted now reads its 2 MiB and 1 GiB sets in the next two cycles, so this
-plan is made once without an admission and once for each core's presented
-lookup, and the grant picks one of them into flops. The filter and the
-promotion intake hand over their state of the next cycle for it. The
-enable of each core, from the sweep window and the order at phase 15, is
-registered in the same way. A core's ready is then its valid, three bank
-bits of the registered plan picked by its set hashes, its enable, and the
-order against the other cores. None of this changes which lookup is
-admitted in which cycle.
-
-The bank reservation table, the sweep windows and the
+P2 to P4 registers. The bank reservation table, the sweep windows and the
 admission sit in ``gdt_slice_book``, the stages from P2 on in
 ``gdt_slice_probe``, and the banks with the valid and PLRU bits in
 ``gdt_l2_slice`` itself. The slice parts share their set and row helpers
@@ -456,12 +439,6 @@ whole row back, because the macros have no write mask. Its bank cycles are
 reserved in the same table as lookups and never take a cycle an admitted
 lookup holds. A second fill to one set waits while the first is between its
 read and its write. A touch changes only PLRU bits.
-
-The intake takes one record per cycle into a holding register, round robin
-among the cores. Whether the register can take a record, and whether the
-record it will hold is stale, are registered a cycle ahead, so a promotion
-ready is the round-robin grant of the valids and one flop. The fill queue
-keeps its head in its first entry, so the head's set is a flop as well.
 
 A fill that finds its own entry in the set takes that way as its victim,
 writes the entry back in place and touches the way's PLRU bits, which is

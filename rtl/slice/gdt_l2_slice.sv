@@ -96,16 +96,13 @@ module gdt_l2_slice
   // Invalidation leaf and promotion intake
   // ---------------------------------------------------------------------------
   epoch_t                            epoch;
-  epoch_t                            epoch_next;
   logic      [Slots-1:0]             slot_valid;
   scope_t    [Slots-1:0]             slot_scope;
   logic      [Slots-1:0]             slot_valid_next;
   scope_t    [Slots-1:0]             slot_scope_next;
   logic      [Slots-1:0]             probe_pick;
-  logic      [Slots-1:0]             probe_pick_next;
   logic                              probe_go;
   logic                              sweep_run;
-  logic                              sweep_run_next;
   logic      [PhaseWidth-1:0]        phase;
   row_t      [Banks-1:0]             sweep_row;
   bank_mask_t                        sweep_read;
@@ -125,16 +122,13 @@ module gdt_l2_slice
     .ack_ready_i      (ack_ready_i),
     .ack_flit_o       (ack_flit_o),
     .epoch_o          (epoch),
-    .epoch_next_o     (epoch_next),
     .slot_valid_o     (slot_valid),
     .slot_scope_o     (slot_scope),
     .slot_valid_next_o(slot_valid_next),
     .slot_scope_next_o(slot_scope_next),
     .probe_pick_o     (probe_pick),
-    .probe_pick_next_o(probe_pick_next),
     .probe_issue_i    (probe_go),
     .sweep_run_o      (sweep_run),
-    .sweep_run_next_o (sweep_run_next),
     .phase_o          (phase),
     .sweep_row_o      (sweep_row),
     .sweep_read_i     (sweep_read)
@@ -149,41 +143,33 @@ module gdt_l2_slice
   /* verilator lint_on UNUSEDSIGNAL */
   way_t     touch_way;
   logic     fill_head_valid;
-  logic     fill_head_valid_next;
   set_t     fill_set;
-  set_t     fill_set_next;
   // A queued fill needs only its entry and epoch.
   /* verilator lint_off UNUSEDSIGNAL */
   promo_t   fill_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     fill_go;
   logic     fill_blocked;
-  logic     fill_blocked_next;
   logic     fill_busy;
-  logic     fill_busy_next;
 
   gdt_slice_promo #(
     .Cfg     (Cfg),
     .SetWidth(SetWidth)
   ) u_promo (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .epoch_i          (epoch),
-    .epoch_next_i     (epoch_next),
-    .prm_valid_i      (prm_valid_i),
-    .prm_ready_o      (prm_ready_o),
-    .prm_i            (prm_i),
-    .touch_valid_o    (touch_valid),
-    .touch_set_o      (touch_set),
-    .touch_way_o      (touch_way),
-    .fill_valid_o     (fill_head_valid),
-    .fill_valid_next_o(fill_head_valid_next),
-    .fill_pop_i       (fill_go),
-    .fill_o           (fill_head),
-    .fill_set_o       (fill_set),
-    .fill_set_next_o  (fill_set_next),
-    .fill_busy_i      (fill_busy),
-    .fill_busy_next_i (fill_busy_next)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .epoch_i      (epoch),
+    .prm_valid_i  (prm_valid_i),
+    .prm_ready_o  (prm_ready_o),
+    .prm_i        (prm_i),
+    .touch_valid_o(touch_valid),
+    .touch_set_o  (touch_set),
+    .touch_way_o  (touch_way),
+    .fill_valid_o (fill_head_valid),
+    .fill_pop_i   (fill_go),
+    .fill_o       (fill_head),
+    .fill_set_o   (fill_set),
+    .fill_busy_i  (fill_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -206,38 +192,33 @@ module gdt_l2_slice
     .Slots     (Slots),
     .PhaseWidth(PhaseWidth)
   ) u_book (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .lk_valid_i         (lk_valid_i),
-    .lk_ready_o         (lk_ready_o),
-    .lk_req_i           (lk_req_i),
-    .shared_ids_i       (ctrl_i.shared_ids),
-    .admit_o            (admit),
-    .lookup_valid_o     (lookup_valid),
-    .lookup_req_o       (lookup_req),
-    .lookup_shared_o    (lookup_shared),
-    .lookup_set_4k_o    (lookup_set_4k),
-    .lookup_set_2m_o    (lookup_set_2m),
-    .lookup_set_1g_o    (lookup_set_1g),
-    .sweep_run_i        (sweep_run),
-    .sweep_run_next_i   (sweep_run_next),
-    .phase_i            (phase),
-    .slot_scope_i       (slot_scope),
-    .probe_pick_i       (probe_pick),
-    .probe_pick_next_i  (probe_pick_next),
-    .probe_go_o         (probe_go),
-    .probe_set_4k_o     (probe_set_4k),
-    .probe_set_2m_o     (probe_set_2m),
-    .probe_set_1g_o     (probe_set_1g),
-    .fill_valid_i       (fill_head_valid),
-    .fill_blocked_i     (fill_blocked),
-    .fill_set_i         (fill_set),
-    .fill_valid_next_i  (fill_head_valid_next),
-    .fill_blocked_next_i(fill_blocked_next),
-    .fill_set_next_i    (fill_set_next),
-    .fill_go_o          (fill_go),
-    .booked_o           (booked),
-    .sweep_read_o       (sweep_read)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lk_valid_i     (lk_valid_i),
+    .lk_ready_o     (lk_ready_o),
+    .lk_req_i       (lk_req_i),
+    .shared_ids_i   (ctrl_i.shared_ids),
+    .admit_o        (admit),
+    .lookup_valid_o (lookup_valid),
+    .lookup_req_o   (lookup_req),
+    .lookup_shared_o(lookup_shared),
+    .lookup_set_4k_o(lookup_set_4k),
+    .lookup_set_2m_o(lookup_set_2m),
+    .lookup_set_1g_o(lookup_set_1g),
+    .sweep_run_i    (sweep_run),
+    .phase_i        (phase),
+    .slot_scope_i   (slot_scope),
+    .probe_pick_i   (probe_pick),
+    .probe_go_o     (probe_go),
+    .probe_set_4k_o (probe_set_4k),
+    .probe_set_2m_o (probe_set_2m),
+    .probe_set_1g_o (probe_set_1g),
+    .fill_valid_i   (fill_head_valid),
+    .fill_blocked_i (fill_blocked),
+    .fill_set_i     (fill_set),
+    .fill_go_o      (fill_go),
+    .booked_o       (booked),
+    .sweep_read_o   (sweep_read)
   );
 
   // ---------------------------------------------------------------------------
@@ -428,30 +409,27 @@ module gdt_l2_slice
     .SetWidth(SetWidth),
     .RowBits (RowBits)
   ) u_fill (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .issue_i       (fill_go),
-    .entry_i       (fill_head.entry),
-    .epoch_i       (fill_head.epoch),
-    .set_i         (fill_set),
-    .blocked_o     (fill_blocked),
-    .next_set_i    (fill_set_next),
-    .blocked_next_o(fill_blocked_next),
-    .read_o        (fill_read),
-    .read_set_o    (fill_read_set),
-    .check_set_o   (fill_check_set),
-    .bank_rdata_i  (bank_rdata),
-    .check_valid_i (valid_q[fill_check_set]),
-    .check_plru_i  (plru_q[fill_check_set]),
-    .write_valid_o (fill_write_valid),
-    .write_entry_o (fill_write_entry),
-    .write_epoch_o (fill_write_epoch),
-    .write_set_o   (fill_write_set),
-    .write_row_o   (fill_row),
-    .write_way_o   (fill_way),
-    .write_clear_o (fill_clear),
-    .busy_o        (fill_busy),
-    .busy_next_o   (fill_busy_next)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .issue_i      (fill_go),
+    .entry_i      (fill_head.entry),
+    .epoch_i      (fill_head.epoch),
+    .set_i        (fill_set),
+    .blocked_o    (fill_blocked),
+    .read_o       (fill_read),
+    .read_set_o   (fill_read_set),
+    .check_set_o  (fill_check_set),
+    .bank_rdata_i (bank_rdata),
+    .check_valid_i(valid_q[fill_check_set]),
+    .check_plru_i (plru_q[fill_check_set]),
+    .write_valid_o(fill_write_valid),
+    .write_entry_o(fill_write_entry),
+    .write_epoch_o(fill_write_epoch),
+    .write_set_o  (fill_write_set),
+    .write_row_o  (fill_row),
+    .write_way_o  (fill_way),
+    .write_clear_o(fill_clear),
+    .busy_o       (fill_busy)
   );
 
   // A fill of an older epoch, or one a filled slot covers, is dropped at the

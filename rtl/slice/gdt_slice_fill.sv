@@ -21,9 +21,6 @@ module gdt_slice_fill
   input  epoch_t                                       epoch_i,
   input  logic       [      SetWidth-1:0]              set_i,
   output logic                                         blocked_o,
-  // the queue head of the next cycle, and whether it may issue then
-  input  logic       [      SetWidth-1:0]              next_set_i,
-  output logic                                         blocked_next_o,
   // row read, one cycle after issue
   output logic                                         read_o,
   output logic       [      SetWidth-1:0]              read_set_o,
@@ -40,8 +37,7 @@ module gdt_slice_fill
   output logic       [       RowBits-1:0]              write_row_o,
   output way_t                                         write_way_o,
   output logic       [ Cfg.SliceWays-1:0]              write_clear_o,
-  output logic                                         busy_o,
-  output logic                                         busy_next_o
+  output logic                                         busy_o
 );
 
   localparam int unsigned Banks = Cfg.SliceBanks;
@@ -86,9 +82,6 @@ module gdt_slice_fill
   // reads the row with the first fill in it.
   assign blocked_o = (read_q.valid && read_q.set == set_i) ||
                      (check_q.valid && check_q.set == set_i);
-
-  assign blocked_next_o = (issue_i && set_i == next_set_i) ||
-                          (read_q.valid && read_q.set == next_set_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,7 +149,6 @@ module gdt_slice_fill
   assign write_way_o   = victim;
   assign write_clear_o = write_data_q.duplicates & ~(way_mask_t'(1) << victim);
   assign busy_o        = read_q.valid || check_q.valid || write_q;
-  assign busy_next_o   = issue_i || read_q.valid || check_q.valid;
 
 `ifndef SYNTHESIS
   a_not_blocked :

@@ -23,7 +23,6 @@ module gdt_slice_filter
   input  logic                                         ack_ready_i,
   output inv_flit_t                                    ack_flit_o,
   output epoch_t                                       epoch_o,
-  output epoch_t                                       epoch_next_o,
   // filter slots
   output logic      [         Slots-1:0]               slot_valid_o,
   output scope_t    [         Slots-1:0]               slot_scope_o,
@@ -31,11 +30,9 @@ module gdt_slice_filter
   output scope_t    [         Slots-1:0]               slot_scope_next_o,
   // address probe of one slot, its scope read from slot_scope_o
   output logic      [         Slots-1:0]               probe_pick_o,
-  output logic      [         Slots-1:0]               probe_pick_next_o,
   input  logic                                         probe_issue_i,
   // sweep
   output logic                                         sweep_run_o,
-  output logic                                         sweep_run_next_o,
   output logic      [    PhaseWidth-1:0]               phase_o,
   output logic      [Cfg.SliceBanks-1:0][RowWidth-1:0] sweep_row_o,
   input  logic      [Cfg.SliceBanks-1:0]               sweep_read_i
@@ -73,15 +70,8 @@ module gdt_slice_filter
   cover_t    [Slots-1:0][Banks-1:0]      cover_next;
   logic      [Slots-1:0]                 valid_d;
   scope_t    [Slots-1:0]                 scope_d;
-  logic      [Slots-1:0]                 swept_d;
-  logic      [Slots-1:0]                 settled_d;
-  logic      [Slots-1:0]                 probe_issued_d;
-  logic      [Slots-1:0][2:0]            probe_timer_d;
-  cover_t    [Slots-1:0][Banks-1:0]      cover_d;
-  slot_idx_t                             young_d;
-  epoch_t                                epoch_d;
+  logic      [Slots-1:0]                 probe_pending;
   slot_idx_t                             probe_slot;
-  slot_idx_t                             probe_slot_next;
   logic                                  fill_any;
   slot_idx_t                             fill_slot;
 
@@ -163,21 +153,15 @@ module gdt_slice_filter
 
   // Older slot first. A probe waits a cycle after its scope is written, so
   // the slice can hash the scope's sets into flops first.
-  function automatic slot_idx_t probe_order(logic [Slots-1:0] pending, slot_idx_t young);
-    slot_idx_t slot;
-    slot = young;
+  always_comb begin
+    probe_pending = valid_q & ~swept_q & ~probe_issued_q & settled_q;
+    probe_slot    = young_q;
     for (int s = 0; s < Slots; s++) begin
-      if (pending[s] && slot_idx_t'(s) != young) slot = slot_idx_t'(s);
+      if (probe_pending[s] && slot_idx_t'(s) != young_q) probe_slot = slot_idx_t'(s);
     end
-    return slot;
-  endfunction
+  end
 
-  logic [Slots-1:0] probe_pending;
-  logic [Slots-1:0] probe_pending_next;
-
-  assign probe_pending = valid_q & ~swept_q & ~probe_issued_q & settled_q;
-  assign probe_slot    = probe_order(probe_pending, young_q);
-  assign probe_pick_o  = (|probe_pending) ? (Slots'(1) << probe_slot) : '0;
+  assign probe_pick_o = (|probe_pending) ? (Slots'(1) << probe_slot) : '0;
 
   // slot contents of the next cycle
   always_comb begin
@@ -191,46 +175,6 @@ module gdt_slice_filter
     end
   end
 
-  // slot state of the next cycle
-  always_comb begin
-    swept_d        = swept_q;
-    settled_d      = valid_q;
-    probe_issued_d = probe_issued_q;
-    probe_timer_d  = probe_timer_q;
-    cover_d        = cover_next;
-    young_d        = young_q;
-    for (int s = 0; s < Slots; s++) begin
-      if (probe_timer_q[s] != '0) probe_timer_d[s] = probe_timer_q[s] - 1'b1;
-    end
-
-    if (probe_issue_i) begin
-      probe_issued_d[probe_slot] = 1'b1;
-      probe_timer_d[probe_slot]  = 3'(ProbeSpan);
-    end
-
-    if (scope_in && fill_any) begin
-      swept_d[fill_slot]        = scope_in_swept;
-      probe_issued_d[fill_slot] = 1'b0;
-      probe_timer_d[fill_slot]  = '0;
-      cover_d[fill_slot]        = '0;
-      settled_d[fill_slot]      = 1'b0;
-      young_d                   = fill_slot;
-    end else if (scope_in) begin
-      swept_d[young_q]        = 1'b1;
-      probe_issued_d[young_q] = 1'b0;
-      probe_timer_d[young_q]  = '0;
-      cover_d[young_q]        = '0;
-      settled_d[young_q]      = 1'b0;
-    end
-  end
-
-  // The slice books its bank cycles a cycle ahead, so it takes the probe
-  // pick and the sweep state of the next cycle as well.
-  assign probe_pending_next = valid_d & ~swept_d & ~probe_issued_d & settled_d;
-  assign probe_slot_next    = probe_order(probe_pending_next, young_d);
-  assign probe_pick_next_o  = (|probe_pending_next) ? (Slots'(1) << probe_slot_next) : '0;
-  assign sweep_run_next_o   = |(valid_d & swept_d);
-
   // slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,26 +187,43 @@ module gdt_slice_filter
       cover_q        <= '0;
       young_q        <= '0;
     end else begin
-      valid_q        <= valid_d;
-      scope_q        <= scope_d;
-      swept_q        <= swept_d;
-      settled_q      <= settled_d;
-      probe_issued_q <= probe_issued_d;
-      probe_timer_q  <= probe_timer_d;
-      cover_q        <= cover_d;
-      young_q        <= young_d;
+      valid_q   <= valid_d;
+      scope_q   <= scope_d;
+      cover_q   <= cover_next;
+      settled_q <= valid_q;
+      for (int s = 0; s < Slots; s++) begin
+        if (probe_timer_q[s] != '0) probe_timer_q[s] <= probe_timer_q[s] - 1'b1;
+      end
+
+      if (probe_issue_i) begin
+        probe_issued_q[probe_slot] <= 1'b1;
+        probe_timer_q[probe_slot]  <= 3'(ProbeSpan);
+      end
+
+      if (scope_in && fill_any) begin
+        swept_q[fill_slot]        <= scope_in_swept;
+        probe_issued_q[fill_slot] <= 1'b0;
+        probe_timer_q[fill_slot]  <= '0;
+        cover_q[fill_slot]        <= '0;
+        settled_q[fill_slot]      <= 1'b0;
+        young_q                   <= fill_slot;
+      end else if (scope_in) begin
+        swept_q[young_q]        <= 1'b1;
+        probe_issued_q[young_q] <= 1'b0;
+        probe_timer_q[young_q]  <= '0;
+        cover_q[young_q]        <= '0;
+        settled_q[young_q]      <= 1'b0;
+      end
     end
   end
 
   // epoch and acknowledgment
-  assign epoch_d = scope_in ? inv_flit_i.epoch : epoch_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q <= '0;
       ack_q   <= 1'b0;
     end else begin
-      epoch_q <= epoch_d;
+      if (scope_in) epoch_q <= inv_flit_i.epoch;
       if (scope_in && inv_flit_i.last) begin
         ack_q <= 1'b1;
       end else if (ack_ready_i) begin
@@ -279,8 +240,7 @@ module gdt_slice_filter
   end
 
   assign ack_valid_o = ack_q;
-  assign epoch_o      = epoch_q;
-  assign epoch_next_o = epoch_d;
+  assign epoch_o     = epoch_q;
 
   // Sweep phase and row pointers. The phase runs freely, so a sweep that
   // stops and starts again does not move the lookup windows.
