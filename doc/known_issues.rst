@@ -28,13 +28,15 @@ Failing tests
 Missed targets
 --------------
 
-- Clock guide of the core TLB. ``make synth`` meets 533 MHz by 55 ps by
-  the layout estimate, so the clock target holds. The guide that a unit's
-  worst path before buffering repair should come within about 150 ps of the
-  clock is missed by the core TLB at -188 ps, from the valid bits of the
-  miss handler's waiters into its walk request register. Then come the
-  shadow buffer's owner fields (-93). The walk unit's worst path is at -34
-  and the shootdown unit has none that fails.
+- Clock guide of the core TLB and the walk unit. ``make synth`` meets 533
+  MHz by 24 ps by the layout estimate, so the clock target holds. The guide
+  that a unit's worst path before buffering repair should come within about
+  150 ps of the clock is missed by the core TLB at -267 ps, from the valid
+  bits of the miss handler's waiters into its walk request register, and by
+  the walk unit at -172 ps, from the walk contexts into the result
+  register. The shootdown unit has no path that fails. These figures move
+  from run to run by more than the RTL changes explain (the same miss
+  handler gave -188 and -267 in two runs).
 
 - Address-scoped fence behind another core's group. The requirements ask
   for every address-scoped fence to be acknowledged within 24 cycles with
@@ -59,64 +61,26 @@ Missed targets
 Layout
 ------
 
-- Clock after layout, a missed target. Layout is done unit by unit
-  (README, Measured results), and each unit port takes its budget from the
-  timing of the full-size cluster netlist, shared so that the budgets along
-  every path add up to the period. The ``make pnr`` run on the current RTL
-  routed every unit with no DRC violation and proved each equal to its RTL.
-  The core TLB, the walk unit and the shootdown unit meet their budgets at
-  both corners, and two units miss setup at the slow corner:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - unit
-       - WC setup, hold
-       - BC setup, hold
-       - worst path
-     * - L2 slice (slice 0)
-       - -34.0, +5.1
-       - +49.1, +12.2
-       - ``rsp_o[153]`` from its register
-     * - slice crossbar
-       - -14.8, +15.0
-       - +28.5, +1.4
-       - ``slc_req_ready_i[0]`` to ``core_req_ready_o[0]``
-
-  Both misses are short pieces of paths that cross three units, and the
-  slack of such a path is shared in proportion to the delay on each side.
-  The slice's answer register drives ``rsp_o`` through a buffer and an
-  inverter, 155 ps with the wire, and its clock arrives 23 ps after that
-  of the register the budgets refer to, against a budget of 137 ps. The
-  rest of that path, the crossbar's select by core and the miss handler's
-  judgement of the answer, still takes 1,138 ps in the flat timing. The
-  crossbar's ready select gets 101 ps for two gates that take 115 ps in its
-  layout, because the slice's lookup ready still leaves at 904 ps.
-
-  What was tried. In the flow, a repair on extracted wires after detailed
-  routing (kept), a buffer on every bare port-to-port net (kept, it cured
-  the crossbar's hold miss on bits that only pass through), high effort
-  with a higher price of period in area, and useful skew in the clock
-  tree. The last two changed neither miss. In the RTL, the slice takes the
-  sharing bit from the control register (it cured the core TLB's hold
-  miss), the miss handler judges slice answers and walk results from held
-  state (the depth behind ``slc_rsp_i`` fell from 1,404 to 846 ps), the
-  walk scheduler's ready logic is shallower (``walk_req_i`` 1,222 to
-  1,086 ps) and the slice's lookup grant takes its valids last
-  (``lk_ready_o`` 954 to 904 ps). These closed the core TLB (-10.3 to
-  +35.3 ps) and the walk unit (-1.3 to +33.5 ps) and raised the slice's
-  answer budgets from 94 to 137 ps, which is not yet enough. Layouts also
-  spread from run to run: on the RTL before the three shallower paths,
-  with the same flow, one run gave the slice -18.1 and the crossbar -5.5.
-  Not tried: a one-hot answer valid per core from the slice, so the
-  crossbar compares no core number, and a lookup ready of the slice made
-  from registered state alone, which would change when lookups are
-  admitted.
+- Thin layout margins. The ``make pnr`` run on the current RTL meets every
+  port budget at both corners, but the crossbar keeps only 1.8 ps of setup
+  at the slow corner and 1.1 ps of hold at the fast one, and the shootdown
+  unit 6.5 ps of setup. Layouts spread from run to run by some 15 to 30 ps
+  at these pieces, because the flat netlist that sets the budgets changes
+  with every synthesis: an earlier run of this work, with the slice's
+  lookup grant reworked, left the slice at -34.0 ps and the crossbar at
+  -14.8 ps. That rework was not kept. It moved the timing that the
+  fence-meet coverage row relies on, and it gained only 50 ps on
+  ``lk_ready_o``. The crossbar's ready select and the slice's answer
+  register are short pieces of paths that cross three units, and the slack
+  of such a path is shared in proportion to the delay on each side, so
+  they get little room. A one-hot answer valid per core from the slice
+  would take the core number out of the crossbar's select, and is not
+  built.
 
   The wires between the units, the inverters that the cluster top holds and
-  the skew between the units' clock trees are not laid out, so even a unit
-  layout that meets its budgets shows 533 MHz only as far as these take no
-  more than the flat timing leaves them.
+  the skew between the units' clock trees are not laid out, so the unit
+  layouts show 533 MHz only as far as these take no more than the flat
+  timing leaves them.
 - The slice crossbar holds no flops, so it is timed port to port against
   the virtual clock. Its ports set its die (4% utilization), so its area
   says nothing about its real footprint between the cores and the slices.
@@ -136,7 +100,7 @@ Checks outside CI
   model`` and ``make xcheck`` run from make but not in CI, because of their
   run time. On the current RTL ``make synth`` and ``make pnr`` in a clean
   build folder (synthesis, port budgets, five unit layouts side by side and
-  the gate-level step) took about 25 minutes, on a machine that also ran
+  the gate-level step) took about 27 minutes, on a machine that also ran
   CI. CI runs every task of ``make formal`` as ``make formal-ci``, and
   ``make coverage-ci`` in place of ``make coverage``.
 - CI's CPU time moves widely with the load of the machine and has come
