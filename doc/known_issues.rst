@@ -108,7 +108,8 @@ Checks outside CI
   one run with a layout beside it and 221 in CI, and the release 1.1 bench
   with the port reset took 196.5 with nothing beside it. The current tree,
   whose test list adds one row of about 10 CPU seconds to that one's, took
-  81.9 with nothing beside it. No check was cut to make room.
+  81.9 with nothing beside it, and the current RTL 149.2 with a layout
+  beside it. No check was cut to make room.
 - ``make coverage`` over every row ran to its end on the release 1.1 RTL
   and failed. Lines reached 99.9% (3,330 of 3,332) and branches 99.9%
   (993 of 994), but the six guest fence rows (``top_guest_fence_2m_base``
