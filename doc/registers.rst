@@ -140,7 +140,7 @@ Control
 
 Bits 0 to 2 change only when PSTRB[0] is set, and ``CLEAR_EVENTS`` acts only when PSTRB[1] is set. The other bits read as zero and ignore writes.
 
-A control bit is used from the cycle after the write, by the work that starts from then on. ``SHARED_IDS`` is taken by each L2 lookup in the cycle the slice admits it and by each walk request when it is made, and each keeps that value to its end, so work already under way keeps the value it started with, and entries keep the core tag they were made with. After ``SHARED_IDS`` is set, every core can hit entries that another core made before, and after it is cleared each core again hits only its own. ``AD_HARDWARE`` is taken when a walk gets its context. ``BROADCAST`` is taken when a local fence's scope reaches the fabric port, so a fence already in flight when the bit changes may or may not be broadcast. Either way it is answered as usual.
+A control bit is used from the cycle after the write, by the work that starts from then on. ``SHARED_IDS`` is taken by each L2 lookup in the cycle the slice admits it, by each walk request when it is made, for the walks it may join, and by each lookup of an L1 TLB, a shadow buffer or a walk cache in its own cycle. Entries keep the core tag they were made with. Software sets it only when every ASID and VMID in use, by work already under way too, means one address space on every core. After ``SHARED_IDS`` is set, every core can hit entries that another core made before, and after it is cleared each core again hits only its own. ``AD_HARDWARE`` is taken when a walk gets its context. ``BROADCAST`` is taken when a local fence's scope reaches the fabric port, so a fence already in flight when the bit changes may or may not be broadcast. Either way it is answered as usual.
 
 ``CLUSTER_MASK`` bit n is set when cluster n is present on the fabric. Bits 15:0 are writable by byte lane, and bits 31:16 read as zero. The bit of this cluster's own number reads back as written, and the fabric port ignores it. When a bit is set, the fabric port sends a reset notice to that cluster and discards everything from it until it has answered. When a bit is cleared, the port forgets that cluster. Everything from it is discarded without an error, no broadcast waits for its acknowledgment any longer, and every acknowledgment owed to it is cancelled, so software clears a bit only for a cluster that has been reset or no longer waits for acknowledgments. Because the mask resets to zero, software sets it after every cluster reset, and that is what sends the notices.
 
