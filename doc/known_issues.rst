@@ -64,13 +64,9 @@ Layout
 - Thin layout margins. The ``make pnr`` run on the current RTL meets every
   port budget at both corners, but the crossbar keeps only 1.8 ps of setup
   at the slow corner and 1.1 ps of hold at the fast one, and the shootdown
-  unit 6.5 ps of setup. Layouts spread from run to run by some 15 to 30 ps
-  at these pieces, because the flat netlist that sets the budgets changes
-  with every synthesis: an earlier run of this work, with the slice's
-  lookup grant reworked, left the slice at -34.0 ps and the crossbar at
-  -14.8 ps. That rework was not kept. It moved the timing that the
-  fence-meet coverage row relies on, and it gained only 50 ps on
-  ``lk_ready_o``. The crossbar's ready select and the slice's answer
+  unit 6.5 ps of setup. The budgets come from the synthesized cluster, so
+  any RTL change moves them, and at these pieces changes so far have moved
+  them by some 15 to 30 ps. The crossbar's ready select and the slice's answer
   register are short pieces of paths that cross three units, and the slack
   of such a path is shared in proportion to the delay on each side, so
   they get little room. A one-hot answer valid per core from the slice
