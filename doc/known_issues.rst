@@ -34,9 +34,9 @@ Missed targets
   150 ps of the clock is missed by the core TLB at -267 ps, from the valid
   bits of the miss handler's waiters into its walk request register, and by
   the walk unit at -172 ps, from the walk contexts into the result
-  register. The shootdown unit has no path that fails. These figures move
-  from run to run by more than the RTL changes explain (the same miss
-  handler gave -188 and -267 in two runs).
+  register. The slice and the shootdown unit have no path that fails. The
+  cluster is synthesized as one netlist, so any RTL change, in another unit
+  too, moves these figures.
 
 - Address-scoped fence behind another core's group. The requirements ask
   for every address-scoped fence to be acknowledged within 24 cycles with
