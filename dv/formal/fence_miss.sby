@@ -32,8 +32,8 @@ cover: smtbmc yices
 wrapcover: smtbmc yices
 
 [script]
-base: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv
-start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv -G EpochStart=250
+base: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_onehot_index.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv
+start250: read_slang -D FORMAL -D SYNTHESIS gdt_pkg.sv gdt_xlate_pkg.sv gdt_onehot_index.sv gdt_miss_oldest.sv gdt_miss_insert.sv gdt_miss_refill.sv gdt_miss_answer.sv gdt_miss_lookup.sv gdt_miss_result.sv gdt_miss_waiters.sv gdt_miss_entries.sv gdt_miss_walk_req.sv gdt_miss_handler.sv gdt_fence_miss_fv.sv --top gdt_fence_miss_fv -G EpochStart=250
 prep -top gdt_fence_miss_fv
 memory_map
 opt -fast
@@ -44,6 +44,7 @@ droponly: chformal -assert -remove c:*f_entries_clean* c:*f_refill_clean* c:*f_i
 ../../rtl/pkg/gdt_pkg.sv
 ../../rtl/pkg/gdt_xlate_pkg.sv
 ../../rtl/pkg/gdt_tree_table.svh
+../../rtl/common/gdt_onehot_index.sv
 ../../rtl/core/gdt_miss_oldest.sv
 ../../rtl/core/gdt_miss_insert.sv
 ../../rtl/core/gdt_miss_refill.sv

@@ -107,7 +107,6 @@ module gdt_miss_handler
   typedef struct packed {
     logic               found;
     logic [Entries-1:0] pick;    // one-hot
-    entry_id_t          index;
   } entry_pick_t;
 
   function automatic entry_pick_t first_entry(logic [Entries-1:0] mask);
@@ -115,11 +114,6 @@ module gdt_miss_handler
     result.found = |mask;
     for (int unsigned e = 0; e < Entries; e++) begin
       result.pick[e] = mask[e] && ((mask & ((Entries'(1) << e) - 1'b1)) == '0);
-    end
-    for (int unsigned b = 0; b < EntryIdWidth; b++) begin
-      logic [Entries-1:0] has_bit;
-      for (int unsigned e = 0; e < Entries; e++) has_bit[e] = result.pick[e] && ((e >> b) & 1) != 0;
-      result.index[b] = |has_bit;
     end
     return result;
   endfunction
@@ -243,6 +237,7 @@ module gdt_miss_handler
 
   logic               new_alloc;
   entry_pick_t        free_entry_pick;
+  entry_id_t          free_entry_index;
   vpn_t               new_vpn;
   slice_id_t          new_slice;
   logic               new_needs_d;
@@ -369,6 +364,7 @@ module gdt_miss_handler
   logic [Entries-1:0] merge_match;
   logic [Entries-1:0] merge_open;
   entry_pick_t        merge_pick;
+  entry_id_t          merge_index;
   logic               new_merge;
 
   // The incoming request is never retired either, so it takes the waiter
@@ -403,10 +399,26 @@ module gdt_miss_handler
     free_entry_pick = first_entry(ent_free);
   end
 
+  gdt_onehot_index #(
+    .Width     (Entries),
+    .IndexWidth(EntryIdWidth)
+  ) u_merge_index (
+    .onehot_i(merge_pick.pick),
+    .index_o (merge_index)
+  );
+
+  gdt_onehot_index #(
+    .Width     (Entries),
+    .IndexWidth(EntryIdWidth)
+  ) u_free_index (
+    .onehot_i(free_entry_pick.pick),
+    .index_o (free_entry_index)
+  );
+
   assign new_merge  = miss_valid_i && merge_pick.found;
   assign new_alloc  = miss_valid_i && !merge_pick.found;
   assign new_waiter = miss_valid_i && !new_squashed;
-  assign new_entry  = new_merge ? merge_pick.index : free_entry_pick.index;
+  assign new_entry  = new_merge ? merge_index : free_entry_index;
   assign new_joins  = (miss_valid_i && !new_squashed) ? merge_pick.pick : '0;
 
   // ---------------------------------------------------------------------------
@@ -440,7 +452,7 @@ module gdt_miss_handler
     .ctx_i              (ent_ctx),
     .slice_id_i         (ent_slice_id),
     .new_alloc_i        (new_alloc),
-    .new_index_i        (free_entry_pick.index),
+    .new_index_i        (free_entry_index),
     .new_pick_i         (free_entry_pick.pick),
     .new_vpn_i          (new_vpn),
     .new_ctx_i          (miss_ctx_i),
@@ -710,11 +722,9 @@ module gdt_miss_handler
     miss_req_i.rob, squash_idx_i, retire_ptr_i
   )));
   a_no_merge_parked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    new_merge |-> !ent_park[merge_pick.index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_merge |-> !ent_park[merge_index]);
   a_no_merge_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    new_merge |-> !ent_commit[merge_pick.index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_merge |-> !ent_commit[merge_index]);
   a_held_request_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_req_valid_o |-> walk_req_o.commit == ent_commit[walk_req_o.miss[EntryIdWidth-1:0]] &&

@@ -141,13 +141,15 @@ module gdt_miss_lookup
       retry_ctx_d     = retry_ctx_d | (retry_pick_d[e] ? ctx_i[e] : '0);
       retry_slice_d   = retry_slice_d | (retry_pick_d[e] ? slice_id_i[e] : '0);
     end
-    for (int unsigned b = 0; b < EntryIdWidth; b++) begin
-      logic [Entries-1:0] has_bit;
-      for (int unsigned e = 0; e < Entries; e++)
-      has_bit[e] = retry_pick_d[e] && ((e >> b) & 1) != 0;
-      retry_index_d[b] = |has_bit;
-    end
   end
+
+  gdt_onehot_index #(
+    .Width     (Entries),
+    .IndexWidth(EntryIdWidth)
+  ) u_retry_index (
+    .onehot_i(retry_pick_d),
+    .index_o (retry_index_d)
+  );
 
   // An entry that goes back to its lookup takes no waiter and answers none
   // in that cycle, so its live waiters now are the ones it keeps, and the

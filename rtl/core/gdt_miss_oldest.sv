@@ -21,12 +21,15 @@ module gdt_miss_oldest #(
       end
       oldest[w] = mask_i[w] && !(|beats);
     end
-    for (int unsigned b = 0; b < IndexWidth; b++) begin
-      logic [Width-1:0] has_bit;
-      for (int unsigned w = 0; w < Width; w++) has_bit[w] = oldest[w] && ((w >> b) & 1) != 0;
-      index_o[b] = |has_bit;
-    end
   end
+
+  gdt_onehot_index #(
+    .Width     (Width),
+    .IndexWidth(IndexWidth)
+  ) u_index (
+    .onehot_i(oldest),
+    .index_o (index_o)
+  );
 
   assign found_o  = |mask_i;
   assign oldest_o = oldest;

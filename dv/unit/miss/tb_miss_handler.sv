@@ -695,7 +695,7 @@ module tb_miss_handler
     if (slc_rsp_valid && dut.slice_drop && (|dut.wt_live_of[slc_rsp.miss])) cov_slice_repeat++;
     if (slc_rsp_valid && dut.ent_covered[slc_rsp.miss]) cov_poison_drop++;
     if (dut.u_insert.spare_load) cov_spare++;
-    if (dut.new_merge && !dut.new_squashed && !miss_live[dut.merge_pick.index]) cov_late_merge++;
+    if (dut.new_merge && !dut.new_squashed && !miss_live[dut.merge_index]) cov_late_merge++;
     if (squash_valid && squash_idx == retire_ptr - 1'b1) begin
       for (int e = 0; e < Cfg.MissEntries; e++) begin
         if ((dut.ent_slice[e] || dut.ent_walk[e]) && (|dut.wt_live_of[e]) == 1'b0 &&
