@@ -197,13 +197,20 @@ dict for {instance ports} $borders {
 puts "port_budgets: borders timed after [expr {[clock seconds] - $started}] s"
 
 # A port that no timed path of the cluster crosses (a constant, or a signal
-# that the other side does not read) still gets both delays, those of a port
-# of the cluster, so every unit port is constrained.
+# that the other side does not read) still gets both delays, those that the
+# cluster's constraints give a port of the cluster, so every unit port is
+# constrained.
+foreach name {port_share port_input_min port_output_min} {
+  if {![info exists ::$name]} {
+    puts stderr "port_budgets: $::env(BUDGET_SDC) sets no $name"
+    exit 2
+  }
+}
 proc fallback_of {direction period} {
   if {$direction eq "input"} {
-    return [list [expr {0.20 * $period}] 30.0]
+    return [list [expr {$::port_share * $period}] [expr {double($::port_input_min)}]]
   }
-  return [list [expr {0.80 * $period}] 20.0]
+  return [list [expr {(1.0 - $::port_share) * $period}] [expr {-double($::port_output_min)}]]
 }
 
 # Unit constraint files and tables
