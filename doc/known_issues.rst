@@ -226,7 +226,7 @@ Weaknesses
   interface specification leaves free, so neither a test nor a proof of
   unchanged outputs can show them. Bug 13 (the other check of bug 7's pair)
   is caught by ``formal_core_tlb_stale_9``, and bug 14 (the other check of
-  bug 8's pair) by ``top_epoch_window``. Bug 11's line is gone.
+  bug 8's pair) by ``top_epoch_window``.
 - Planted bug 21 changes ``PrivS``, which no RTL compares a privilege
   with, so no output can show it. Planted bug 28 drops VPN bits 25:24 from
   the slice hash. Only the cluster bench's slice probe, which reads a net
