@@ -144,12 +144,13 @@ module gdt_miss_answer
   assign answer_valid_o    = slice_answer_i || pending_take;
   assign answer_index_o    = slice_answer_i ? slice_index : pick_index;
 
-  always_comb begin
-    slice_index = '0;
-    for (int unsigned w = 0; w < Waiters; w++) begin
-      slice_index = slice_index | (slice_waiter_i[w] ? waiter_id_t'(w) : '0);
-    end
-  end
+  gdt_onehot_index #(
+    .Width     (Waiters),
+    .IndexWidth(WaiterIdWidth)
+  ) u_slice_index (
+    .onehot_i(slice_waiter_i),
+    .index_o (slice_index)
+  );
 
   // Ready stays low while a live waiter is still pending after this cycle.
   // Holding it only after a lost cycle let a new lookup in whenever another
